@@ -1,0 +1,236 @@
+Aljanah-RX design
+=================
+
+This chapter explains how the receiver is built, for a colleague who joins
+the team. The ports and registers are specified in the interface chapter, and
+the repair protocol in its own chapter. Here we describe the units, how they
+are connected, their pipelines and their budgets.
+
+Overview
+--------
+
+::
+
+           per physical lane p (NUM_LANES + 1 copies)                         shared
+  adc[p] --> frontend -+-> ffe --> mlse --> marker ----------> deskew buffer[p] --+
+  P x 7b               |    ^       ^      (search, lock,       (SRAM, tags)      |
+                       |    | bank  |       aligner)                              v
+                       |  adapt ----+  (banks, LMS, swap)             xbar and output stage
+                       |    ^                                         TDATA, TUSER, TVALID
+                       +-> slicer (timing branch) --> cdr --> pi_code[p]          ^
+                            |                          ^                          |
+                            +--> health ---------------|----------> lane_mgr <----+
+                                                       |              ^    ^
+                                            freq_share (F, master)    |    +--> link manager
+                                                            csr (APB4, shadow registers,
+                                                                 counters, irq)
+
+The block runs on one clock, and one cycle is one beat of P symbols per lane.
+No unit can stall: every unit takes one beat per lane per cycle and gives one
+beat per lane per cycle after a fixed latency, so order is kept by
+construction. Flow control reduces to valid bits, tags and erasure flags that
+travel with the data.
+
+Each physical lane is an ``ajr_lane``, which holds the lane's front end, FFE,
+timing branch, adaptation sequencer, MLSE, clock recovery, marker unit and
+health monitor. The shared part holds frequency sharing, the deskew buffers,
+the crossbar and output stage, the lane manager, the eye histogram and the
+register block.
+
+Fixed point
+-----------
+
+The widths below are package constants in ``ajr_pkg``. The equalized signal
+uses 16 LSB per PAM4 level unit, so the default levels are -48, -16, +16 and
++48 and the 1+αD levels at α = 0.6 reach ±77.
+
+============= ===== =================================================
+Signal        Bits  Format
+============= ===== =================================================
+ADC sample    7     signed
+Front end out 8     signed, saturated
+Gain          10    unsigned, 7 fractional bits (128 = 1.0)
+FFE tap       8     signed, 6 fractional bits (64 = 1.0)
+Equalized     8     signed, saturated
+Level         8     signed
+α             8     unsigned, 8 fractional bits
+Expected      9     signed, L[a] + α·L[b]
+Slicer error  8     signed, saturated
+Phase step    22    signed, codes with 16 fractional bits
+Integrator    24    signed, codes per beat with 16 fractional bits
+============= ===== =================================================
+
+Tap and window conventions
+--------------------------
+
+Tap j multiplies the front-end sample x[n + NUM_PRE - j], so taps 0 to
+NUM_PRE - 1 are the pre-cursors (tap NUM_PRE - 1 is the first pre-cursor),
+tap NUM_PRE is the main tap and the rest are post-cursors. The FFE needs
+NUM_PRE samples of the next beat for the last outputs of a beat, so instead of
+waiting a beat it shifts its output window back by NUM_PRE symbols: output k
+of beat b is the equalized symbol b·P + k - NUM_PRE. The MLSE shifts its
+window back by MLSE_OVERLAP the same way. The marker aligner finds the marker
+at any symbol offset, so these fixed shifts never show at the output.
+
+Lane datapath
+-------------
+
+=============== ======================================================= =======
+Unit            Job                                                     Beats
+=============== ======================================================= =======
+ajr_frontend    Offset, gain (trim times AGC), saturation; AGC loop     1
+ajr_ffe         P outputs, NUM_TAPS taps from the beat's bank           2
+ajr_slicer      Timing branch: K positions straight from the front      2
+                end, tentative decisions and errors
+ajr_adapt       Shadow and two datapath banks, sign-sign LMS, swaps,    n/a
+                training sequence
+ajr_mlse        4-state 1+αD sliding-block Viterbi, Gray decoding       20
+ajr_cdr         Mueller-Muller detector, loop filter, clamp, phase      1
+                accumulator, lock detector
+ajr_marker      Marker search, lock, aligner, tags                      3
+ajr_health      MSE, fast quality detector, failure declaration         n/a
+=============== ======================================================= =======
+
+The MLSE latency is ``ajr_mlse_latency(CFG)``: the 32 trellis steps of a
+block at ACS_PER_STAGE steps per stage, plus four stages for branch metrics,
+best-state selection and decoding. Swaps are spaced by ``ajr_swap_guard(CFG)``
+beats, which covers the FFE and the MLSE with two beats to spare.
+
+Timing loop round trip
+~~~~~~~~~~~~~~~~~~~~~~
+
+A code leaves the block in beat b and sets the phase of the ADC word that
+arrives in beat b + 1. The front end registers that word with its correction
+in the same stage, the timing branch takes two stages, and the clock-recovery
+stage sums the detector, adds the proportional term to F + Ip (added a beat
+ahead), clamps and accumulates. The new code is therefore driven in beat
+b + 5, which is the 5-beat round trip that the jitter budget needs.
+
+Unit interfaces
+---------------
+
+Every unit takes ``CFG``, ``clk`` and ``rst_n``. Lane units also take
+``soft_reset``, a synchronous, active-high hold from the lane's soft reset.
+``banks`` is ``ajr_bank_t [1:0]``, indexed by the bank tag. Arrays are packed,
+highest index first, and indexed by symbol or lane.
+
+ajr_frontend
+  in: ``adc_valid``, ``adc_data[P][ADC_W]``, ``fe_offset``, ``fe_gain_trim``,
+  ``agc_run``, ``agc_target``, ``agc_shift``.
+  out: ``fe_valid``, ``fe_data[P][FE_W]``, ``agc_gain[GAIN_W]``,
+  ``agc_settled``.
+
+ajr_ffe
+  in: ``in_valid``, ``in_data[P][FE_W]``, ``active_sel``, ``banks``.
+  out: ``out_valid``, ``out_data[P][EQ_W]``, ``out_tag``.
+
+ajr_slicer
+  in: ``in_valid``, ``in_data[P][FE_W]``, ``active_sel``, ``banks``.
+  out: ``pd_valid``, ``pd_tag``, ``pd[K]`` of ``ajr_pd_pos_t`` (decision and
+  previous decision, errors, equalized value, and the signs of the front-end
+  samples under each tap for LMS).
+
+ajr_adapt
+  in: ``lms_en``, ``level_adapt_en``, ``lms_shift``, ``swap_interval``,
+  ``train_en``, ``agc_en``, ``cdr_en``, ``bank_sw_own``, ``bank_commit``,
+  ``bank_wr``, ``pd_valid``, ``pd_tag``, ``pd[K]``, ``agc_settled``,
+  ``cdr_lock``.
+  out: ``banks``, ``active_sel``, ``swap_pending``, ``shadow``,
+  ``train_state``, ``agc_run``, ``cdr_run``.
+
+ajr_mlse
+  in: ``in_valid``, ``in_data[P][EQ_W]``, ``in_tag``, ``banks``.
+  out: ``out_valid``, ``out_data[P][SYM_W]`` (Gray-decoded).
+
+ajr_cdr
+  in: ``cdr_run``, ``signal_detect``, ``kp_shift``, ``ki_shift``,
+  ``lock_thresh``, ``pd_valid``, ``pd[K]``, ``freq``, ``freq_valid``,
+  ``common_step``, ``transfer``.
+  out: ``pi_code``, ``step``, ``integrator``, ``tracking``, ``cdr_lock``.
+  The accumulator is reset only by ``rst_n``.
+
+ajr_marker
+  in: ``in_valid``, ``in_data[P][SYM_W]``, ``force_unlock``,
+  ``hunt_restart``, ``hunt_id``, ``hunt_id_valid``.
+  out: ``out_valid``, ``out_data[P][SYM_W]``, ``out_marker``,
+  ``out_seq[SEQ_W]``, ``locked``, ``marker_id``, and one-cycle events
+  ``good_marker``, ``bad_marker``, ``crc_error``, ``lock_loss``,
+  ``id_mismatch``.
+
+ajr_health
+  in: ``pd_valid``, ``pd[K]``, ``signal_detect``, ``cdr_lock``,
+  ``marker_lock``, ``bad_marker``, ``mse_thresh``, ``mse_window_log2``,
+  ``burst_thresh``, ``bad_marker_thresh``.
+  out: ``mse``, ``quality_ok`` (fast detector), ``failed``,
+  ``failed_event``.
+
+ajr_freq_share
+  in: ``enable``, ``pref_master``, ``transfer_shift``, per lane
+  ``healthy``, ``tracking``, ``integrator``, ``step``.
+  out: ``freq``, ``freq_valid``, ``transfer``, ``common_step``, ``master``,
+  ``master_valid``, ``master_change``, ``ref_pi_code``.
+
+ajr_deskew
+  in: ``bond_en``, per lane ``wr_valid``, ``wr_data[P][SYM_W]``,
+  ``wr_marker``, ``wr_seq``, ``wr_good``, ``lane_reset``, ``mapped``.
+  out: per lane ``rd_data``, ``rd_marker``, ``rd_seq``, ``rd_good``,
+  ``aligned``, ``skew_error``, ``delay``; ``group_up``, ``marker_beat``,
+  ``read_phase``, ``expected_seq`` and events ``align_drop[p]``,
+  ``skew_event[p]``, ``group_down``.
+
+ajr_xbar
+  in: ``map_active``, ``lanes_active``, per lane read data and tags,
+  ``aligned``, ``good_now``, ``failed``, ``marker_id``; ``group_up``,
+  ``marker_beat``.
+  out: ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tuser`` (registered),
+  per lane ``erased_beat``.
+
+ajr_lane_mgr
+  in: global shadow map, lane count, ``commit``, ``repair_en``,
+  ``repair_timeout``, per lane status, link-manager request ready and
+  response.
+  out: ``map_active``, ``lanes_active``, commit result, per lane
+  ``hunt_restart``, ``hunt_id``, ``reserved``, repair status, link-manager
+  request and status, interrupt events.
+
+ajr_eye_hist
+  in: ``start``, ``lane``, ``window``, per lane ``pd_valid`` and ``pd``.
+  out: ``bins[64]``, ``busy``, ``done``. Bin i counts equalized values v with
+  v >>> 2 equal to i - 32.
+
+ajr_csr
+  in: APB request, ``glob_stat``, per lane ``lane_stat`` and ``lane_event``,
+  interrupt events.
+  out: APB response, ``glob_cfg``, per lane ``lane_cfg``, ``irq``.
+
+Deskew buffer
+-------------
+
+Each physical lane's buffer is a single-port SRAM behind ``ajr_ram_1rw``,
+two beats to a word: a write register collects two beats and writes them on
+an even cycle, and a read on the odd cycle fills a read register that hands
+out two beats. With DESKEW_DEPTH = 256 beats a lane needs 128 words of about
+670 bits (two beats of 320 data bits and the tags), which maps to eleven
+128 x 64 macros. The depth covers 2W + DMIN + 1 = 161 beats with room to
+spare.
+
+Budgets
+-------
+
+============================ ==============================================
+Item                         Figure
+============================ ==============================================
+Payload                      4,095/4,096 x 2,560 bits x 332.03 MHz
+                             = 849.8 Gb/s
+Timing loop round trip       5 beats
+Worst PI step needed         2.048 codes/beat (200 ppm) + 0.24 codes/beat
+                             (0.2 UIpp at 2 MHz), limit 4
+Repair                       first marker within 4,096 beats of the
+                             restarted hunt, the second 4,096 later, then
+                             alignment within the buffer delay, under
+                             8,500 of the 10,000 beats allowed
+Deskew storage               9 x 256 beats x about 335 bits
+FFE                          9 x 160 x 12 multipliers of 8 x 8 bits
+MLSE                         9 x 10 blocks x 32 add-compare-select steps
+                             per beat, two per stage
+============================ ==============================================

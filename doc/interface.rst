@@ -1,0 +1,496 @@
+Aljanah-RX interface specification
+==================================
+
+Aljanah-RX takes the ADC samples of nine physical lanes (eight logical lanes
+plus one spare), recovers each lane's PAM4 symbols and delivers the logical
+lanes side by side as one bonded AXI4-Stream. Everything runs on one clock,
+``clk``, and one cycle is one beat: ``P`` symbols per lane. Nothing in the
+block can stall. This chapter specifies everything that is seen at the ports
+and registers. Figures are for the shipped build (8 + 1 lanes, P = 160, 12
+taps) unless a formula is given.
+
+Build parameters
+----------------
+
+The top level ``ajr_top`` takes one configuration struct, ``CFG`` of type
+``ajr_pkg::ajr_cfg_t``.
+
+================ ======= ==================================================
+Field            Default Meaning
+================ ======= ==================================================
+NUM_LANES        8       Logical lanes, 1 to 8. There are NUM_LANES + 1
+                         physical lanes, numbered 0 to NUM_LANES.
+P                160     Symbols per lane per beat: 32, 64 or 160.
+NUM_TAPS         12      FFE taps, 8 to 16.
+NUM_PRE          3       Pre-cursor taps. Tap NUM_PRE is the main tap.
+K                16      Phase-detector positions per beat.
+MLSE_BLOCK       16      Decided symbols per trellis block.
+MLSE_OVERLAP     8       Trellis overlap on each side of a block.
+ACS_PER_STAGE    2       Add-compare-select steps per pipeline stage.
+MARKER_PERIOD    4096    Beats from one marker to the next.
+SKEW_BEATS       64      Largest skew between any two lanes, in beats.
+SKEW_MARGIN      8       Extra deskew window, in beats.
+DMIN             16      Smallest deskew delay, in beats.
+DESKEW_DEPTH     256     Deskew buffer depth per lane, in beats.
+================ ======= ==================================================
+
+The window half-width is W = SKEW_BEATS + SKEW_MARGIN = 72 beats. Small
+builds are made with ``ajr_pkg::ajr_cfg_small(num_lanes, p, num_taps)``,
+which keeps every other field.
+
+Ports
+-----
+
+Every port is synchronous to the rising edge of ``clk`` except ``rst_n``.
+Inputs are sampled at the rising edge, with an input delay of at most 1.0 ns
+and at least 0.1 ns after the edge. Outputs are driven from flops, with an
+output delay (the receiver's setup) of 1.0 ns and a hold of 0.1 ns. The
+clock period is 3.0117 ns (332.03 MHz). ``NUM_PHYS`` is NUM_LANES + 1.
+
+============== ====== =================================== ====================================
+Port           Dir    Width                               Description
+============== ====== =================================== ====================================
+clk            in     1                                   Recovered word clock
+rst_n          in     1                                   Asynchronous reset, active low
+adc_valid      in     NUM_PHYS                            Signal detect per physical lane
+adc_data       in     NUM_PHYS x P x 7                    ADC samples, two's complement
+pi_code        out    NUM_PHYS x 6                        Phase-interpolator code per lane
+ref_pi_code    out    6                                   Common phase code for the word clock
+m_axis_tvalid  out    1                                   Output beat valid
+m_axis_tdata   out    NUM_LANES x P x 2                   Gray-decoded symbols
+m_axis_tuser   out    NUM_LANES                           Erasure mask, one bit per logical lane
+psel           in     1                                   APB select
+penable        in     1                                   APB enable
+pwrite         in     1                                   APB write
+paddr          in     16                                  APB byte address
+pwdata         in     32                                  APB write data
+pstrb          in     4                                   APB write strobes
+pprot          in     3                                   APB protection (ignored)
+pready         out    1                                   APB ready
+prdata         out    32                                  APB read data
+pslverr        out    1                                   APB error
+irq            out    1                                   Interrupt, active high, level
+lm_status      out    NUM_PHYS x ajr_lane_status_t        Lane status, every cycle
+lm_req_valid   out    1                                   Remap request valid
+lm_req_ready   in     1                                   Remap request ready
+lm_req         out    ajr_remap_req_t                     Remap request (l, p, s)
+lm_rsp_valid   in     1                                   Remap response valid
+lm_rsp_ready   out    1                                   Remap response ready
+lm_rsp         in     ajr_remap_rsp_t                     Remap response (accept, l, p, s)
+============== ====== =================================== ====================================
+
+Multi-dimensional ports are packed with the highest index in the most
+significant bits. Sample ``k`` of lane ``p`` is ``adc_data[p][k]`` and sits at
+bits ``(p * P + k) * 7`` upwards. Sample and symbol 0 are the earliest in
+time. Symbol ``k`` of logical lane ``l`` is ``m_axis_tdata`` bits
+``(l * P + k) * 2 + 1`` down to ``(l * P + k) * 2``.
+
+The link-manager structs are type parameters of ``ajr_top``. Their default
+layouts, from the most significant field down, are:
+
+=================== ==========================================================
+Struct              Fields
+=================== ==========================================================
+ajr_lane_status_t   signal_detect, cdr_lock, marker_lock, marker_id[3:0],
+                    aligned, failed, master
+ajr_remap_req_t     logical[2:0], failed_phys[3:0], spare_phys[3:0]
+ajr_remap_rsp_t     accept, logical[2:0], failed_phys[3:0], spare_phys[3:0]
+=================== ==========================================================
+
+Symbols and PAM4 levels
+-----------------------
+
+A symbol is two bits, Gray coded onto the four PAM4 levels.
+
+========== ======= ===========
+Level      Index   Bits
+========== ======= ===========
+-3         0       00
+-1         1       01
++1         2       11
++3         3       10
+========== ======= ===========
+
+The output carries the bits of the transmitted symbol. The receiver works on
+the 1+αD target, so the ideal equalized sample is L[a] + α·L[b], where a is
+the current symbol's level index and b the previous symbol's.
+
+Clocking and the PHY contract
+-----------------------------
+
+``clk`` is the link's recovered word clock. The PHY derives it from its
+reference through the common phase code ``ref_pi_code``, with the same phase
+rotation that it applies to each lane through ``pi_code``. Once the common
+frequency has settled, ``clk`` is frequency-locked to the partner and every
+lane delivers exactly one transmitted symbol per sample. There is no rate
+matching in the block.
+
+Codes are six bits, 64 codes per unit interval (UI). The PHY unwraps each
+code: the step taken from beat to beat is the code difference read in the
+range -32 to +31, and the running sum of these steps is the lane's phase
+Φp(b), in codes. A higher phase samples later. The code driven in beat b sets
+the phase of the ADC word delivered in beat b + 1. Sample k of the word
+delivered in beat b + 1 on lane p is taken at time
+(P·(b + 1) + k + Φp(b)/64)·Tref, where Tref is the reference's symbol period.
+The partner's symbols arrive every Tref/(1 + δ) for a frequency offset δ, so
+at δ = 200 ppm every phase must advance 2.048 codes per beat.
+
+The PHY retimes each lane's ADC word into ``clk`` through a FIFO that absorbs a
+drift of ±32 UI (2,048 codes) between that lane's phase and the common phase,
+counted from reset. The block keeps every lane inside that bound. Lanes that
+are not tracking (signal detect low, lane in reset, clock recovery disabled)
+advance by exactly the common step, so they hold their position against the
+common phase. Tracking lanes differ from it only by their own loop's phase
+error.
+
+Every code, the common one included, moves by at most 4 codes per beat in
+every beat outside ``rst_n``. Asserting ``rst_n`` moves every code to zero at
+once, and the PHY must be reset together with the block.
+
+Reset
+-----
+
+``rst_n`` is asynchronous and active low, and is released inside the block
+through a two-flop synchronizer. While the block is in reset (``rst_n`` low
+and two cycles after it rises) ``m_axis_tvalid`` is low, ``m_axis_tuser`` is
+all ones, ``m_axis_tdata`` is zero, every PI code is zero, ``pready`` is low,
+``lm_req_valid`` is low, ``lm_rsp_ready`` is low, ``irq`` is low and
+``lm_status`` is all zero. An APB transfer started in the first cycle after
+``rst_n`` rises waits in its access phase until the block leaves reset, then
+completes normally. After reset every lane acquires from scratch and the
+bonding group forms anew.
+
+Each physical lane has a soft reset, ``LANE_CTRL.SOFT_RESET``. While it is set,
+the lane's front end, equalizer pipeline, adaptation state, clock-recovery
+integrator and lock, marker lock, health state and deskew buffer state are
+held in reset, and the lane is erased wherever it is mapped. The soft reset
+does not touch the lane's coefficient banks (shadow or active), its
+registers, its phase accumulator (which keeps advancing by the common step),
+the active map or any other lane. A lane leaves soft reset in the cycle after
+the bit is cleared and acquires from scratch.
+
+Marker block
+------------
+
+Every MARKER_PERIOD beats the partner replaces one beat of every lane with a
+marker block, on all lanes in the same transmit beat. The header fills the
+first 32 symbols and uses only the outer levels: a header bit of 1 is sent as
++3 (bits 10) and a 0 as -3 (bits 00). Fields are sent most significant bit
+first.
+
+========== ========= ========================================================
+Symbols    Field     Content
+========== ========= ========================================================
+0 to 11    sync      0xF9A (1111 1001 1010)
+12 to 15   lane ID   Logical lane ID, 0 to 7
+16 to 23   sequence  Count, one more than the previous marker's, modulo 256
+24 to 31   CRC       CRC-8 over the 12 bits of lane ID and sequence
+32 to P-1  fill      +3 on even symbol indices, -3 on odd ones
+========== ========= ========================================================
+
+The CRC uses the polynomial x^8 + x^2 + x + 1 (0x07), an initial value of
+0xFF, no reflection and no final inversion, over the lane ID bits followed by
+the sequence bits, most significant first. For example, lane ID 0 and
+sequence 0 give the CRC of twelve zero bits starting from 0xFF.
+
+Payload beats carry any symbols. The testbench's partner sends a PRBS per
+logical lane, which the block does not rely on.
+
+Marker lock
+-----------
+
+Each physical lane searches for the marker header at all P symbol offsets. A
+good marker has the sync word, a good CRC, the expected sequence count (one
+more than the last good marker's) and, where the lane manager has set an
+expected ID, that ID. A lane locks after two good markers exactly
+MARKER_PERIOD beats apart at the same symbol offset. A locked lane checks the
+marker position every MARKER_PERIOD beats and drops lock after four bad
+markers in a row. A locked lane that sees a marker with good sync and CRC but
+another lane ID drops lock at once and hunts again. A lane also drops lock at
+once when its fast quality detector fires, when its signal detect falls, and
+when it is reset. The lane manager can restart a lane's hunt with an expected
+ID, after which only markers with that ID count as good.
+
+Once locked, the lane is rotated so that the marker fills exactly one beat,
+and every later beat goes into the deskew buffer with three tags: marker,
+good (CDR-locked, marker-locked, not failed, not in reset and passing the
+fast quality check at write time) and the marker's sequence count.
+
+Deskew and the bonding group
+----------------------------
+
+All buffers are written at one common write counter. The group forms when
+``CTRL.BOND_EN`` is set and the first marker-locked, mapped lane writes a
+marker at write time a. The group then reads markers at phase
+φR = a + W + DMIN (modulo MARKER_PERIOD) and expects the sequence count of
+that marker plus one at each later marker read. φR does not move while the
+group is up. Any lane, the spare included, that writes a marker at time t
+while the group is up joins with the delay Dp = φR - t (modulo
+MARKER_PERIOD), provided DMIN ≤ Dp ≤ DESKEW_DEPTH - 1. A lane outside that
+range reports a skew error (``LANE_STATUS.SKEW_ERR`` and ``IRQ_SKEW_ERR``) and
+stays erased until a later marker lands inside it.
+
+In the group's marker beat every aligned lane must read a marker tag with the
+expected sequence count. A lane that does not is dropped from alignment,
+counted in ``CNT_ALIGN_ERR``, reported by ``IRQ_ALIGN_DROP``, and rejoins at
+its next good marker. Lanes that are not involved in an event never see a
+change in their delay.
+
+The group is taken down, and ``m_axis_tvalid`` goes low, when ``BOND_EN`` is
+cleared, or when no mapped lane has been aligned for two marker periods
+(8,192 beats), which is what a partner restart produces. ``IRQ_GROUP_DOWN``
+reports it. The group then forms anew from the next marker as above, with a
+new φR and a new expected count.
+
+Bonded output
+-------------
+
+While the group is up, ``m_axis_tvalid`` is low in the beat in which the
+group reads its markers and high in every other beat, so 4,095 of every
+4,096 beats carry payload. Before the group is up it is low. The beat that
+follows the group's marker beat carries, on every logical lane, the payload
+beat that the partner sent right after that marker, and each later valid
+beat carries the next payload beat in order.
+
+``m_axis_tuser[l]`` is set, and lane l's field of ``m_axis_tdata`` is zero,
+when any of these holds in the beat:
+
+1. l is at or above the active lane count.
+2. l has no physical lane in the active map.
+3. Its physical lane p is not aligned.
+4. The beat read from p's buffer has its good tag clear.
+5. Lane p's current good state is low (so a lane failing now also erases
+   the beats already buffered).
+6. Lane p is failed.
+7. Lane p's marker ID is not l.
+
+When ``m_axis_tvalid`` is low, ``m_axis_tdata`` is zero and
+``m_axis_tuser`` is all ones. Every beat that leaves with its bit clear is the
+correct payload of its logical lane, in order, with none lost or repeated.
+
+A lane event (loss of signal, a cycle slip, lock loss, failure) lowers the
+lane's good state within DMIN beats, so every beat written after the event
+leaves erased. The fast quality detector lowers it at once when, in four
+consecutive beats, at least ``BURST_THRESH`` of the K timing positions per
+beat show a slicer error larger than half a level spacing, or when three
+consecutive beats show no decision on an outer level at any timing position
+(a dead input that alternates between the inner levels otherwise looks like a
+locked lane).
+
+Active map and lane count
+-------------------------
+
+Software stages the map in ``MAP_SHADOW`` and the lane count in
+``LANES_SHADOW``, then writes ``COMMIT``. The commit takes effect at one beat
+boundary within four cycles after the write completes: every output beat is
+formed entirely under the old map and count or entirely under the new ones.
+The commit is rejected whole, with the active map and count unchanged, its
+reason in ``LANES_ACTIVE.RESULT`` and ``IRQ_COMMIT_ERR``, when:
+
+1. an entry for a lane below NUM_LANES names a physical lane at or above
+   NUM_PHYS other than 0xF (no lane),
+2. two such entries name the same physical lane,
+3. an entry names a lane reserved by an outstanding repair,
+4. two physical lanes of the new map are marker-locked with the same ID,
+5. the lane count is zero or above NUM_LANES.
+
+An accepted commit raises ``IRQ_COMMIT_DONE``. The active map is one-to-one
+in every cycle. Lanes that leave the active count are erased at once, and
+lanes that join stay erased until aligned. Lanes that are not involved keep
+their delay, buffer and map entry. A planned switch is hitless: the partner
+sends logical lane l on both p and s, and software commits map[l] = s once s
+is aligned with ID l.
+
+Repair
+------
+
+With ``CTRL.REPAIR_EN`` set, the lane manager repairs a mapped lane that the
+health monitor declares failed, through the link manager, as the chapter
+on the repair protocol specifies. In short: a free, healthy, unmapped lane s
+is reserved, request (l, p, s) goes out on ``lm_req``, the link manager answers
+on ``lm_rsp`` with accept or refuse echoing (l, p, s), and after an accept the
+spare's hunt restarts with expected ID l and map[l] moves to s once s is
+aligned with ID l. A response that does not match the outstanding request is
+dropped and counted. One repair is outstanding at a time. A failed lane that
+finds no eligible spare keeps a pending repair that starts when one becomes
+eligible, and the pending repair is cancelled when the failed lane itself
+recovers with its own ID. ``REPAIR_TIMEOUT`` beats after the request without
+completion the reservation ends with ``IRQ_REPAIR_TIMEOUT``.
+
+``lm_req`` holds its value while ``lm_req_valid`` is high and not accepted.
+``lm_rsp_ready`` is high in every cycle outside reset.
+
+Frequency sharing
+-----------------
+
+The common frequency F (codes per beat, 16 fractional bits) is held by the
+block, not by any lane. An elected master lane moves a fraction of its own
+integrator into F each beat, and the same amount is taken in the same beat
+from the integrator of every tracking lane, so no lane's total frequency
+changes. The master is elected among the healthy lanes (CDR locked, not
+failed, not in reset): it keeps the role while it stays healthy and is
+replaced by ``FREQ_CTRL.PREF_MASTER`` if that lane is healthy, or else by the
+lowest-numbered healthy lane. When the master's health drops the transfer
+stops in the same beat, F holds, and the transfer resumes from the new
+master 64 beats later. The transfer per beat is clamped to 1/256 code per
+beat. F becomes valid at the first transfer and is invalidated (and cleared)
+when no lane has been healthy for 8,192 beats. A lane that starts tracking
+while F is valid clears its integrator and uses F at once.
+
+The common step, which moves ``ref_pi_code`` and every lane that is not
+tracking, is the master's total step when a master exists, and F when none
+does. The common phase therefore follows the live lanes without drift, and a
+dark spare keeps its place in the deskew window however long it waits.
+
+Coefficient banks
+-----------------
+
+Each lane has a shadow register set and two datapath banks, each holding the
+FFE taps, α, the four slicer levels and the sixteen expected levels
+E[4a + b] = L[a] + α·L[b] (α in units of 1/256, rounded to nearest,
+saturated to 9 bits). One datapath bank is active. A swap copies the shadow
+into the inactive bank and makes it active, in one cycle. Every beat carries
+the tag of the bank that was active when it entered the equalizer, and every
+unit uses that bank's values for that beat, so no beat is ever processed with
+a mix of banks. Swaps are spaced at least the equalizer-to-detector latency
+apart, so the previous bank is kept until its last beat has left.
+
+The main tap (tap NUM_PRE) is fixed at 1.0 (64) and the first pre-cursor tap
+(tap NUM_PRE - 1) is held at its programmed value outside LMS. With
+``LANE_CTRL.LMS_EN`` or ``LEVEL_EN`` set and ``BANK_CTRL.SW_OWN`` clear, the
+lane adapts the shadow by sign-sign LMS and swaps it in every
+``SWAP_INTERVAL`` beats.
+
+Software loads a bank by setting ``SW_OWN``, which stops LMS writing the
+shadow and holds off LMS swaps, writing the shadow registers, and writing
+``BANK_CTRL.COMMIT``. The swap happens at the first beat that the spacing
+allows, ``BANK_CTRL.SWAP_PENDING`` reads 1 until then, and software then
+clears ``SW_OWN``. A software write to a shadow register in the same cycle as
+an LMS update of that register wins.
+
+Simultaneous events
+-------------------
+
+================================================ ==============================================
+Events in one cycle                              Outcome
+================================================ ==============================================
+APB shadow write and LMS update, same register   The APB write wins
+COMMIT and LMS swap request                      One swap, taking the shadow as written
+Software map commit and repair completion        The repair completes first, then the commit is
+                                                 checked against the updated map
+Software map commit and repair request           The commit is checked with the spare reserved
+Remap response and new lane failure              The response is handled, the failure waits
+Lane soft reset and marker read of the group     The lane drops from alignment, counted
+Counter increment and counter clear              The clear wins
+IRQ status set and W1C write of the same bit     The bit stays set
+================================================ ==============================================
+
+Register map
+------------
+
+Registers are 32 bits wide at word-aligned byte addresses. The global page
+starts at 0x0000 and the page of physical lane p at 0x1000 + 0x200·p. A read
+of an unmapped address and a write to a read-only register complete with
+``pslverr`` high and change nothing. Writes honour ``pstrb`` byte by byte.
+Every transfer has exactly one wait state: ``pready`` is low in the first
+access cycle and high in the second. Bits not listed read as zero and ignore
+writes. W1C bits are cleared by writing 1. WO bits read as zero.
+
+Global page
+~~~~~~~~~~~
+
+====== =============== ==== =========== =============================================
+Offset Name            Type Reset       Fields
+====== =============== ==== =========== =============================================
+0x000  ID              RO   0x414A5258  Block identifier
+0x004  BUILD           RO   build       [3:0] NUM_LANES, [15:8] P, [20:16] NUM_TAPS,
+                                        [27:24] NUM_PRE
+0x008  CTRL            RW   0x0         [0] BOND_EN, [1] REPAIR_EN, [2] FREQ_SHARE_EN
+0x00C  MAP_SHADOW      RW   identity    [4l+3:4l] physical lane of logical lane l,
+                                        0xF for none
+0x010  LANES_SHADOW    RW   NUM_LANES   [3:0] active lane count
+0x014  COMMIT          WO   0x0         [0] write 1 to commit map and lane count
+0x018  MAP_ACTIVE      RO   identity    Active map, same layout as MAP_SHADOW
+0x01C  LANES_ACTIVE    RO   NUM_LANES   [3:0] active count, [8] commit pending,
+                                        [18:16] RESULT of the last commit
+0x020  IRQ_STATUS      W1C  0x0         One bit per interrupt cause, see below
+0x024  IRQ_ENABLE      RW   0x0         Same layout
+0x028  GROUP_STATUS    RO   0x0         [0] group up, [23:12] read phase φR,
+                                        [31:24] expected sequence count
+0x02C  FREQ_STATUS     RO   0x0         [21:0] F (signed, 16 fractional bits)
+0x030  FREQ_CTRL       RW   0x0000080F  [3:0] PREF_MASTER (0xF none),
+                                        [11:8] TRANSFER_SHIFT
+0x034  MASTER_STATUS   RO   0x0         [3:0] master lane, [4] master valid,
+                                        [5] F valid
+0x038  REPAIR_STATUS   RO   0x0         [0] outstanding, [1] pending,
+                                        [6:4] logical, [11:8] failed,
+                                        [15:12] spare
+0x03C  REPAIR_TIMEOUT  RW   0x4000      [15:0] beats
+0x040  HEALTH_MSE      RW   0x0400      [15:0] MSE threshold
+0x044  HEALTH_CFG      RW   0x00000408  [3:0] MSE window log2 (beats),
+                                        [11:8] BURST_THRESH,
+                                        [19:16] bad-marker threshold
+0x050  EYE_CTRL        RW   0x0         [0] START (self-clearing), [7:4] lane
+0x054  EYE_WINDOW      RW   0x0100      [15:0] beats to collect
+0x058  EYE_STATUS      RO   0x0         [0] busy, [1] done
+0x100  EYE_BIN[i]      RO   0x0         64 bins at 0x100 + 4i, [15:0] count
+====== =============== ==== =========== =============================================
+
+The identity map sends logical lane l to physical lane l for every l below
+NUM_LANES and holds 0xF in the other fields (0x76543210 in the shipped build),
+so physical lane NUM_LANES starts as the spare. The RESULT codes are 0 accepted, 1 not one-to-one, 2 missing lane, 3 reserved
+lane, 4 duplicate marker ID, 5 bad lane count.
+
+Interrupt causes, by bit of ``IRQ_STATUS`` and ``IRQ_ENABLE``: 0 commit done,
+1 commit error, 2 repair done, 3 repair refused, 4 repair timeout, 5 repair
+without a spare, 6 lane failed, 7 skew error, 8 alignment drop, 9 duplicate
+lane ID, 10 lock loss, 11 eye scan done, 12 group down, 13 response
+dropped, 14 master change. ``irq`` is high while any bit is set in both
+registers.
+
+Lane page
+~~~~~~~~~
+
+====== =============== ==== =========== =============================================
+Offset Name            Type Reset       Fields
+====== =============== ==== =========== =============================================
+0x000  LANE_CTRL       RW   0x0000003E  [0] SOFT_RESET, [1] AGC_EN, [2] CDR_EN,
+                                        [3] LMS_EN, [4] LEVEL_EN, [5] TRAIN_EN
+0x004  LANE_STATUS     RO   0x0         [0] signal detect, [1] CDR lock,
+                                        [2] marker lock, [3] aligned, [4] failed,
+                                        [5] master, [6] good, [7] skew error,
+                                        [8] reserved, [11:9] training state,
+                                        [15:12] marker ID
+0x008  FE_OFFSET       RW   0x0         [7:0] signed offset, ADC units
+0x00C  FE_TRIM         RW   0x80        [7:0] gain trim, 128 = 1.0
+0x010  AGC_CFG         RW   0x0000041E  [7:0] mean-absolute target,
+                                        [11:8] loop shift
+0x014  AGC_GAIN        RO   0x80        [9:0] AGC gain, 128 = 1.0
+0x018  CDR_CFG         RW   0x00100A04  [3:0] Kp shift, [11:8] Ki shift,
+                                        [23:16] lock threshold
+0x01C  CDR_STATUS      RO   0x0         [5:0] code, [31:8] integrator [23:0]
+0x024  BANK_CTRL       RW   0x0         [0] SW_OWN, [1] COMMIT (WO, self-clearing),
+                                        [8] active bank (RO), [9] SWAP_PENDING (RO)
+0x028  SHADOW_ALPHA    RW   0x9A        [7:0] α in 1/256
+0x02C  SHADOW_LEVELS   RW   0x3010F0D0  [8i+7:8i] signed level L[i]
+0x030  ACTIVE_ALPHA    RO   0x9A        As SHADOW_ALPHA, active bank
+0x034  ACTIVE_LEVELS   RO   0x3010F0D0  As SHADOW_LEVELS, active bank
+0x038  ADAPT_CFG       RW   0x01000008  [3:0] LMS shift, [31:16] SWAP_INTERVAL
+0x040  SHADOW_TAP[i]   RW   main 0x40   [7:0] signed tap i at 0x040 + 4i,
+                                        i < NUM_TAPS, 64 = 1.0
+0x080  ACTIVE_TAP[i]   RO   main 0x40   Tap i of the active bank at 0x080 + 4i
+0x0C0  CNT_BAD_MARKER  RO   0x0         [15:0] saturating count
+0x0C4  CNT_CRC_ERR     RO   0x0         [15:0]
+0x0C8  CNT_LOCK_LOSS   RO   0x0         [15:0]
+0x0CC  CNT_ALIGN_ERR   RO   0x0         [15:0]
+0x0D0  CNT_ERASED      RO   0x0         [15:0] erased beats of this lane
+0x0D4  CNT_REPAIRS     RO   0x0         [15:0]
+0x0D8  CNT_CTRL        WO   0x0         [0] clear this lane's counters
+0x0E0  MSE             RO   0x0         [15:0] mean squared slicer error
+0x0E4  DESKEW          RO   0x0         [7:0] delay Dp in beats
+0x0E8  HUNT            RO   0x0         [3:0] expected ID, [4] valid
+====== =============== ==== =========== =============================================
+
+SHADOW_TAP registers at or above NUM_TAPS are unmapped. Writes to the main
+tap are ignored and it reads 64. The reset values of the taps are 1.0 on the
+main tap and zero elsewhere.

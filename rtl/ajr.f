@@ -1,0 +1,2 @@
+rtl/ajr_pkg.sv
+rtl/ajr_top.sv
