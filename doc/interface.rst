@@ -427,7 +427,7 @@ Offset Name            Type Reset       Fields
                                         [15:12] spare
 0x03C  REPAIR_TIMEOUT  RW   0x4000      [15:0] beats
 0x040  HEALTH_MSE      RW   0x0400      [15:0] MSE threshold
-0x044  HEALTH_CFG      RW   0x00000408  [3:0] MSE window log2 (beats),
+0x044  HEALTH_CFG      RW   0x00040408  [3:0] MSE window log2 (beats),
                                         [11:8] BURST_THRESH,
                                         [19:16] bad-marker threshold
 0x050  EYE_CTRL        RW   0x0         [0] START (self-clearing), [7:4] lane
