@@ -1,0 +1,162 @@
+Design review
+=============
+
+Before any RTL was written the plan was reviewed by working concrete cases
+through it: operations that meet on the same state, full windows, errors and
+resets in mid-operation, and the budgets recomputed. A second reading of the
+plan against the requirements added the cases marked S1 to S5. Each row gives
+the failing case, its severity, the fix in the design, and the test or run
+that covers it. "Open" in the last column means the covering test does not
+exist yet or does not pass, and the README's known-issues list says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 35 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A swap lands while beats equalized with bank A are still in the
+       slicer and the MLSE, which then detect them with bank B's α and
+       levels. Moving α from 0.5 to 0.6 costs about a tenfold error rate,
+       unflagged, for up to 18 beats per swap.
+     - High
+     - Every beat carries its bank tag from the FFE product stage to the
+       last branch metric, units read the bank of the tag, and swaps are
+       spaced by the equalizer-to-detector latency.
+     - Open
+   * - R2
+     - Software loads α, then the taps, then the levels, and an LMS swap in
+       between makes the new α live with the old taps.
+     - High
+     - Software takes the shadow (``SW_OWN``), which holds off LMS writes
+       and swaps until its commit.
+     - Open
+   * - R3
+     - A timing loop of 7 to 9 beats cannot reach 0.02 UI RMS under
+       0.2 UIpp of 2 MHz jitter (0.027 UI at 7 beats).
+     - High
+     - A 5-beat round trip: front end in the input stage, a two-stage timing
+       branch fed straight from the front end, and a last stage that only
+       sums, clamps and accumulates.
+     - Open
+   * - R4
+     - With a free-running clock at +200 ppm each lane receives 160.032
+       symbols per beat, which the plan's PHY model hid.
+     - High
+     - ``clk`` is the recovered word clock, frequency-locked to the partner
+       through the common phase, and the PHY's retiming is bounded, as the
+       interface specification states.
+     - Open
+   * - R5
+     - A spare held dark keeps its phase while the live lanes rotate, so it
+       drifts out of the deskew window after about 320,000 beats.
+     - High
+     - Every lane's accumulator advances in every beat and state, and a lane
+       that is not tracking advances by the common step.
+     - Open
+   * - R6
+     - A spare locked to another ID takes over 16,000 beats to drop lock and
+       relock with the repaired lane's ID.
+     - High
+     - On accept the spare's hunt restarts with the expected ID, and a
+       good-CRC marker with another ID drops lock at once.
+     - Open
+   * - R7
+     - Two repairs target the same free spare and a slow link manager
+       accepts both, so one logical lane's words leave as another's.
+     - High
+     - The spare is reserved from request to completion, refusal or
+       timeout, responses echo the request and stale ones are dropped, one
+       repair is outstanding at a time, and commits that map a reserved lane
+       are rejected.
+     - Open
+   * - R8
+     - A cycle slip or a loss of signal is detected only after the bad beats
+       have left the buffer.
+     - High
+     - A fast quality detector lowers the lane's good state at once and
+       DMIN covers the worst detection latency, so the read-time check
+       erases every beat written after the event.
+     - Open
+   * - R9
+     - Two add-compare-select steps per stage may not fit 3.01 ns.
+     - High
+     - Pairwise compares, and the steps per stage are a build field (two by
+       default, one if the slow-corner synthesis needs it).
+     - Open
+   * - R10
+     - Moving the master's integrator into F without touching the other
+       lanes makes them see a frequency ramp.
+     - Medium
+     - The amount moved into F is subtracted in the same beat from every
+       tracking lane's integrator.
+     - Open
+   * - R11
+     - At exactly 64 beats of skew a lane whose marker is not at offset 0
+       lands 65 beats from another and is a skew error for good.
+     - Medium
+     - Window half-width W = 64 + 8 beats, φR = a + W + DMIN, and a buffer
+       of at least 2W + DMIN + 1 beats (256 are built).
+     - Open
+   * - R12
+     - With only the main tap fixed, a sampling shift of 0.1 UI is absorbed
+       by the taps next to it and phase and taps wander together.
+     - Medium
+     - The first pre-cursor tap is also held at a programmed value outside
+       LMS.
+     - Open
+   * - R13
+     - Asserting the global reset moves a PI code from 40 to 0 at once.
+     - Low
+     - No hardware fix, because nothing can slew while the block is held in
+       reset. The 4-code rule holds in every beat outside ``rst_n`` and the
+       PHY is reset with the block.
+     - Open
+   * - S1
+     - F settles short of the true frequency by less than one transfer step
+       and the remainder stays in the master's integrator, so ``clk`` and
+       every idle lane, which advance by F alone, slide against the live
+       lanes without limit.
+     - High
+     - The common step, which moves ``ref_pi_code`` and every lane that is
+       not tracking, is the master's total step, so the common phase follows
+       the live lanes without drift.
+     - Open
+   * - S2
+     - After a partner restart every lane relocks at a new marker phase but
+       the group, whose φR never moves, reports every lane as a skew error
+       for good. F also stays valid across the restart.
+     - High
+     - The group is taken down when no mapped lane has been aligned for two
+       marker periods and re-forms at the next marker, and F is invalidated
+       after 8,192 beats without a healthy lane.
+     - Open
+   * - S3
+     - A lane that fails while no spare is eligible is never repaired, and
+       after a brief loss of light on every lane the failed lanes stay
+       mapped and erased although all are good again.
+     - High
+     - A failed mapped lane keeps a pending repair that starts when a spare
+       becomes eligible, and is cancelled when the lane itself recovers with
+       its own ID.
+     - Open
+   * - S4
+     - A dead input that alternates between the inner levels gives small
+       slicer errors and a zero phase detector, so the fast detector sees a
+       healthy lane and garbage leaves unflagged.
+     - High
+     - The fast detector also fires after three beats without an
+       outer-level decision at any timing position.
+     - Open
+   * - S5
+     - Software commits a map that places a duplicate-ID spare on another
+       logical lane, which erases that lane although its own physical lane
+       is healthy.
+     - Medium
+     - A commit is rejected when two physical lanes of the new map are
+       marker-locked with the same ID.
+     - Open

@@ -1,0 +1,316 @@
+// One physical lane: front end, equalizer, timing branch, adaptation, detector, clock
+// recovery, marker lock and health monitor. The lane delivers aligned symbol beats with their
+// tags to the deskew buffer and its phase to the shared frequency unit. The good state that
+// tags each beat combines clock lock, marker lock, the health monitor and the fast quality
+// detector, so a lane event erases every beat written after it.
+module ajr_lane #(
+    parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ADC and phase interpolator
+    input  logic                                 adc_valid,
+    input  logic [CFG.P-1:0][ajr_pkg::ADC_W-1:0] adc_data,
+    output logic [          ajr_pkg::PI_W-1:0]   pi_code,
+
+    // Configuration
+    input ajr_pkg::ajr_lane_cfg_t                 lane_cfg,
+    input logic                   [ajr_pkg::MSE_W-1:0] mse_thresh,
+    input logic                   [              3:0] mse_window_log2,
+    input logic                   [              7:0] burst_thresh,
+    input logic                   [              3:0] bad_marker_thresh,
+
+    // Frequency sharing
+    input  logic signed [ajr_pkg::STEP_W-1:0]  freq,
+    input  logic                               freq_valid,
+    input  logic signed [ajr_pkg::STEP_W-1:0]  common_step,
+    input  logic signed [ajr_pkg::STEP_W-1:0]  transfer,
+    output logic signed [ajr_pkg::STEP_W-1:0]  step,
+    output logic signed [ajr_pkg::INTEG_W-1:0] integrator,
+    output logic                               tracking,
+    output logic                               healthy,
+
+    // Hunt control from the lane manager
+    input logic                            hunt_restart,
+    input logic [ajr_pkg::LANE_ID_W-1:0] hunt_id,
+    input logic                            hunt_id_valid,
+
+    // Aligned beats to the deskew buffer
+    output logic                                 beat_valid,
+    output logic [CFG.P-1:0][ajr_pkg::SYM_W-1:0] beat_data,
+    output logic                                 beat_marker,
+    output logic [        ajr_pkg::SEQ_W-1:0]    beat_seq,
+    output logic                                 beat_good,
+
+    // Lane state
+    output logic                              good_now,
+    output logic                              marker_lock,
+    output logic [ajr_pkg::LANE_ID_W-1:0]    marker_id,
+    output logic                              cdr_lock,
+    output logic                              failed,
+    output logic                              failed_event,
+    output logic                              lock_loss_event,
+    output logic                              pd_valid,
+    output ajr_pkg::ajr_pd_pos_t [CFG.K-1:0] pd,
+    output ajr_pkg::ajr_lane_stat_t           lane_stat,
+    output ajr_pkg::ajr_lane_event_t          lane_event
+);
+
+  import ajr_pkg::*;
+
+  logic soft_reset;
+
+  assign soft_reset = lane_cfg.soft_reset;
+
+  // Adaptation and training
+  ajr_bank_t [1:0] banks;
+  ajr_bank_t shadow;
+  logic active_sel;
+  logic swap_pending;
+  ajr_train_e train_state;
+  logic agc_run;
+  logic cdr_run;
+  logic agc_settled;
+  logic pd_tag;
+
+  // Front end
+  logic fe_valid;
+  logic [CFG.P-1:0][FE_W-1:0] fe_data;
+  logic [GAIN_W-1:0] agc_gain;
+
+  ajr_frontend #(
+      .CFG(CFG)
+  ) u_frontend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .adc_valid(adc_valid),
+      .adc_data(adc_data),
+      .fe_offset(lane_cfg.fe_offset),
+      .fe_gain_trim(lane_cfg.fe_gain_trim),
+      .agc_run(agc_run),
+      .agc_target(lane_cfg.agc_target),
+      .agc_shift(lane_cfg.agc_shift),
+      .fe_valid(fe_valid),
+      .fe_data(fe_data),
+      .agc_gain(agc_gain),
+      .agc_settled(agc_settled)
+  );
+
+  // Equalizer
+  logic eq_valid;
+  logic [CFG.P-1:0][EQ_W-1:0] eq_data;
+  logic eq_tag;
+
+  ajr_ffe #(
+      .CFG(CFG)
+  ) u_ffe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .in_valid(fe_valid),
+      .in_data(fe_data),
+      .active_sel(active_sel),
+      .banks(banks),
+      .out_valid(eq_valid),
+      .out_data(eq_data),
+      .out_tag(eq_tag)
+  );
+
+  // Timing branch
+  ajr_slicer #(
+      .CFG(CFG)
+  ) u_slicer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .in_valid(fe_valid),
+      .in_data(fe_data),
+      .active_sel(active_sel),
+      .banks(banks),
+      .pd_valid(pd_valid),
+      .pd_tag(pd_tag),
+      .pd(pd)
+  );
+
+  ajr_adapt #(
+      .CFG(CFG)
+  ) u_adapt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .lms_en(lane_cfg.lms_en),
+      .level_adapt_en(lane_cfg.level_adapt_en),
+      .lms_shift(lane_cfg.lms_shift),
+      .swap_interval(lane_cfg.swap_interval),
+      .train_en(lane_cfg.train_en),
+      .agc_en(lane_cfg.agc_en),
+      .cdr_en(lane_cfg.cdr_en),
+      .bank_sw_own(lane_cfg.bank_sw_own),
+      .bank_commit(lane_cfg.bank_commit),
+      .bank_wr(lane_cfg.bank_wr),
+      .pd_valid(pd_valid),
+      .pd_tag(pd_tag),
+      .pd(pd),
+      .agc_settled(agc_settled),
+      .cdr_lock(cdr_lock),
+      .banks(banks),
+      .active_sel(active_sel),
+      .swap_pending(swap_pending),
+      .shadow(shadow),
+      .train_state(train_state),
+      .agc_run(agc_run),
+      .cdr_run(cdr_run)
+  );
+
+  // Sequence detector
+  logic det_valid;
+  logic [CFG.P-1:0][SYM_W-1:0] det_data;
+
+  ajr_mlse #(
+      .CFG(CFG)
+  ) u_mlse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .in_valid(eq_valid),
+      .in_data(eq_data),
+      .in_tag(eq_tag),
+      .banks(banks),
+      .out_valid(det_valid),
+      .out_data(det_data)
+  );
+
+  // Clock recovery
+  ajr_cdr #(
+      .CFG(CFG)
+  ) u_cdr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .cdr_run(cdr_run),
+      .signal_detect(adc_valid),
+      .kp_shift(lane_cfg.cdr_kp_shift),
+      .ki_shift(lane_cfg.cdr_ki_shift),
+      .lock_thresh(lane_cfg.cdr_lock_thresh),
+      .pd_valid(pd_valid),
+      .pd(pd),
+      .freq(freq),
+      .freq_valid(freq_valid),
+      .common_step(common_step),
+      .transfer(transfer),
+      .pi_code(pi_code),
+      .step(step),
+      .integrator(integrator),
+      .tracking(tracking),
+      .cdr_lock(cdr_lock)
+  );
+
+  // Health monitor
+  logic quality_ok;
+  logic [MSE_W-1:0] mse;
+  logic bad_marker;
+
+  ajr_health #(
+      .CFG(CFG)
+  ) u_health (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .pd_valid(pd_valid),
+      .pd(pd),
+      .signal_detect(adc_valid),
+      .cdr_lock(cdr_lock),
+      .marker_lock(marker_lock),
+      .bad_marker(bad_marker),
+      .mse_thresh(mse_thresh),
+      .mse_window_log2(mse_window_log2),
+      .burst_thresh(burst_thresh),
+      .bad_marker_thresh(bad_marker_thresh),
+      .mse(mse),
+      .quality_ok(quality_ok),
+      .failed(failed),
+      .failed_event(failed_event)
+  );
+
+  // Marker lock and alignment
+  logic force_unlock;
+  logic good_marker;
+  logic crc_error;
+  logic id_mismatch;
+
+  assign force_unlock = soft_reset || !adc_valid || !quality_ok;
+
+  ajr_marker #(
+      .CFG(CFG)
+  ) u_marker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .in_valid(det_valid),
+      .in_data(det_data),
+      .force_unlock(force_unlock),
+      .hunt_restart(hunt_restart),
+      .hunt_id(hunt_id),
+      .hunt_id_valid(hunt_id_valid),
+      .out_valid(beat_valid),
+      .out_data(beat_data),
+      .out_marker(beat_marker),
+      .out_seq(beat_seq),
+      .locked(marker_lock),
+      .marker_id(marker_id),
+      .good_marker(good_marker),
+      .bad_marker(bad_marker),
+      .crc_error(crc_error),
+      .lock_loss(lock_loss_event),
+      .id_mismatch(id_mismatch)
+  );
+
+  // Lane good state
+  assign healthy = cdr_lock && !failed && !soft_reset && adc_valid;
+  assign good_now = healthy && marker_lock && quality_ok;
+  assign beat_good = good_now;
+
+  // Status and counted events
+  always_comb begin
+    lane_stat = '0;
+    lane_stat.signal_detect = adc_valid;
+    lane_stat.cdr_lock = cdr_lock;
+    lane_stat.marker_lock = marker_lock;
+    lane_stat.marker_id = marker_id;
+    lane_stat.failed = failed;
+    lane_stat.good = good_now;
+    lane_stat.train_state = train_state;
+    lane_stat.agc_gain = agc_gain;
+    lane_stat.pi_code = pi_code;
+    lane_stat.integrator = integrator;
+    lane_stat.active_sel = active_sel;
+    lane_stat.swap_pending = swap_pending;
+    lane_stat.shadow = shadow;
+    lane_stat.active = banks[active_sel];
+    lane_stat.mse = mse;
+  end
+
+  always_comb begin
+    lane_event = '0;
+    lane_event.bad_marker = bad_marker || id_mismatch;
+    lane_event.crc_error = crc_error;
+    lane_event.lock_loss = lock_loss_event;
+  end
+
+`ifndef SYNTHESIS
+  // Good beats only from a locked, healthy lane
+  property p_good_needs_lock;
+    @(posedge clk) disable iff (!rst_n) beat_good |-> marker_lock && cdr_lock && !failed;
+  endproperty
+  assert property (p_good_needs_lock);
+
+  // Good marker and bad marker never in one beat
+  property p_marker_verdict_exclusive;
+    @(posedge clk) disable iff (!rst_n) !(good_marker && bad_marker);
+  endproperty
+  assert property (p_marker_verdict_exclusive);
+`endif
+
+endmodule
