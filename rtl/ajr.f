@@ -1,2 +1,5 @@
 rtl/ajr_pkg.sv
+rtl/macro/fakeram7_128x64.sv
+rtl/ajr_ram_1rw.sv
+rtl/ajr_reset_sync.sv
 rtl/ajr_top.sv
