@@ -1,0 +1,1 @@
+dv/top/builds/ajr_top_p32_l1.sv

@@ -1,0 +1,707 @@
+// Top-level tests of ajr_top, selected by +test=NAME
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+#include <map>
+#include <string>
+
+#include "ajr_checks.h"
+#include "bench.h"
+
+namespace ajr {
+
+struct TestArgs {
+  std::string name;
+  uint64_t seed = 1;
+  int64_t beats = 0;
+  double snr_db = 26.0;
+  double ppm = 0.0;
+  int events = 0;
+  std::string variant;
+};
+
+inline std::string plusarg(int argc, char** argv, const char* key, const char* fallback) {
+  std::string prefix = std::string("+") + key + "=";
+  for (int i = 1; i < argc; ++i)
+    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
+  return fallback;
+}
+
+// Register access
+struct RegSpec {
+  uint16_t offset;
+  char type;  // R read-only, W read-write, O write-only, C write-one-to-clear
+  uint32_t reset;
+  uint32_t mask;  // bits that read back what was written
+};
+
+inline std::vector<RegSpec> global_registers(const BuildConfig& cfg) {
+  uint32_t identity = 0;
+  for (int l = 7; l >= 0; --l) identity = (identity << 4) | uint32_t(l < cfg.lanes ? l : 0xF);
+  uint32_t build = uint32_t(cfg.lanes) | uint32_t(cfg.p) << 8 | uint32_t(cfg.taps) << 16 | uint32_t(cfg.pre) << 24;
+  return {
+      {reg::ID, 'R', 0x414A5258, 0},
+      {reg::BUILD, 'R', build, 0},
+      {reg::CTRL, 'W', 0x0, 0x7},
+      {reg::MAP_SHADOW, 'W', identity, 0xFFFFFFFF},
+      {reg::LANES_SHADOW, 'W', uint32_t(cfg.lanes), 0xF},
+      {reg::COMMIT, 'O', 0x0, 0},
+      {reg::MAP_ACTIVE, 'R', identity, 0},
+      {reg::LANES_ACTIVE, 'R', uint32_t(cfg.lanes), 0},
+      {reg::IRQ_STATUS, 'C', 0x0, 0},
+      {reg::IRQ_ENABLE, 'W', 0x0, 0x7FFF},
+      {reg::GROUP_STATUS, 'R', 0x0, 0},
+      {reg::FREQ_STATUS, 'R', 0x0, 0},
+      {reg::FREQ_CTRL, 'W', 0x80F, 0xF0F},
+      {reg::MASTER_STATUS, 'R', 0x0, 0},
+      {reg::REPAIR_STATUS, 'R', 0x0, 0},
+      {reg::REPAIR_TIMEOUT, 'W', 0x4000, 0xFFFF},
+      {reg::HEALTH_MSE, 'W', 0x400, 0xFFFF},
+      {reg::HEALTH_CFG, 'W', 0x408, 0x000F0F0F},
+      {reg::EYE_CTRL, 'W', 0x0, 0xF0},
+      {reg::EYE_WINDOW, 'W', 0x100, 0xFFFF},
+      {reg::EYE_STATUS, 'R', 0x0, 0},
+  };
+}
+
+inline std::vector<RegSpec> lane_registers(const BuildConfig& cfg) {
+  std::vector<RegSpec> list = {
+      {reg::LANE_CTRL, 'W', 0x3E, 0x3F},
+      {reg::FE_OFFSET, 'W', 0x0, 0xFF},
+      {reg::FE_TRIM, 'W', 0x80, 0xFF},
+      {reg::AGC_CFG, 'W', 0x41E, 0xFFF},
+      {reg::AGC_GAIN, 'R', 0x80, 0},
+      {reg::CDR_CFG, 'W', 0x00100A04, 0x00FF0F0F},
+      {reg::CDR_STATUS, 'R', 0x0, 0},
+      {reg::BANK_CTRL, 'W', 0x0, 0x1},
+      {reg::SHADOW_ALPHA, 'W', 0x9A, 0xFF},
+      {reg::SHADOW_LEVELS, 'W', 0x3010F0D0, 0xFFFFFFFF},
+      {reg::ACTIVE_ALPHA, 'R', 0x9A, 0},
+      {reg::ACTIVE_LEVELS, 'R', 0x3010F0D0, 0},
+      {reg::ADAPT_CFG, 'W', 0x01000008, 0xFFFF000F},
+      {reg::CNT_BAD_MARKER, 'R', 0, 0},
+      {reg::CNT_CRC_ERR, 'R', 0, 0},
+      {reg::CNT_LOCK_LOSS, 'R', 0, 0},
+      {reg::CNT_ALIGN_ERR, 'R', 0, 0},
+      {reg::CNT_ERASED, 'R', 0, 0},
+      {reg::CNT_REPAIRS, 'R', 0, 0},
+      {reg::CNT_CTRL, 'O', 0, 0},
+      {reg::DESKEW, 'R', 0, 0},
+      {reg::HUNT, 'R', 0, 0},
+  };
+  for (int i = 0; i < cfg.taps; ++i) {
+    uint32_t reset = i == cfg.pre ? 0x40 : 0x0;
+    list.push_back({uint16_t(reg::SHADOW_TAP + 4 * i), 'W', reset, i == cfg.pre ? 0u : 0xFFu});
+    list.push_back({uint16_t(reg::ACTIVE_TAP + 4 * i), 'R', reset, 0});
+  }
+  return list;
+}
+
+template <class Dut>
+void test_registers(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  // Signal detect low keeps every lane idle, so status reads stay at reset
+  for (int p = 0; p < cfg.phys(); ++p) bench.force_signal_detect(p, 0);
+  bench.reset();
+  bench.run(4);
+
+  // Reset values
+  for (const RegSpec& r : global_registers(cfg)) {
+    auto got = bench.apb(false, r.offset);
+    if (got.error) bench.fail("read of 0x%04X returned PSLVERR", r.offset);
+    if (got.data != r.reset) bench.fail("0x%04X reads 0x%08X after reset, expected 0x%08X", r.offset, got.data, r.reset);
+  }
+  for (int i = 0; i < 64; ++i) {
+    uint16_t a = uint16_t(reg::EYE_BIN + 4 * i);
+    auto got = bench.apb(false, a);
+    if (got.error || got.data != 0) bench.fail("EYE_BIN[%d] reads 0x%08X err %d after reset", i, got.data, got.error);
+  }
+  for (int p = 0; p < cfg.phys(); ++p)
+    for (const RegSpec& r : lane_registers(cfg)) {
+      uint16_t a = reg::lane(p, r.offset);
+      auto got = bench.apb(false, a);
+      if (got.error) bench.fail("read of 0x%04X returned PSLVERR", a);
+      if (got.data != r.reset) bench.fail("0x%04X reads 0x%08X after reset, expected 0x%08X", a, got.data, r.reset);
+    }
+  for (int p = 0; p < cfg.phys(); ++p) {
+    uint32_t status = bench.read(reg::lane(p, reg::LANE_STATUS));
+    uint32_t live = reg::ST_CDR | reg::ST_MARKER | reg::ST_ALIGNED | reg::ST_MASTER | reg::ST_GOOD;
+    if (status & live) bench.fail("lane %d LANE_STATUS 0x%08X shows a live lane without signal", p, status);
+  }
+
+  // Unmapped addresses: error on read and on write, nothing changes
+  std::vector<uint16_t> unmapped = {0x048, 0x04C, 0x05C, 0x060, 0x0FC, 0x200, 0x800, 0xFFC};
+  for (int p = 0; p < cfg.phys(); ++p) {
+    for (uint16_t o : {0x020, 0x03C, 0x0DC, 0x0EC, 0x100, 0x1FC}) unmapped.push_back(reg::lane(p, uint16_t(o)));
+    for (int i = cfg.taps; i < 16; ++i) unmapped.push_back(reg::lane(p, uint16_t(reg::SHADOW_TAP + 4 * i)));
+  }
+  unmapped.push_back(reg::lane(cfg.phys(), reg::LANE_CTRL));
+  unmapped.push_back(reg::lane(cfg.phys(), reg::LANE_STATUS));
+  for (uint16_t a : unmapped) {
+    if (!bench.apb(false, a).error) bench.fail("read of unmapped 0x%04X completed without PSLVERR", a);
+    if (!bench.apb(true, a, 0xFFFFFFFF).error) bench.fail("write to unmapped 0x%04X completed without PSLVERR", a);
+  }
+
+  // Read-only registers refuse writes and keep their value
+  auto check_ro = [&](uint16_t a, uint32_t expect) {
+    if (!bench.apb(true, a, ~expect).error) bench.fail("write to read-only 0x%04X completed without PSLVERR", a);
+    uint32_t v = bench.read(a);
+    if (v != expect) bench.fail("read-only 0x%04X changed to 0x%08X by a write", a, v);
+  };
+  for (const RegSpec& r : global_registers(cfg))
+    if (r.type == 'R') check_ro(r.offset, r.reset);
+  for (const RegSpec& r : lane_registers(cfg))
+    if (r.type == 'R') check_ro(reg::lane(0, r.offset), r.reset);
+
+  // Read-write registers: written bits read back, other bits read zero
+  for (const RegSpec& r : global_registers(cfg)) {
+    if (r.type != 'W' || r.offset == reg::CTRL) continue;
+    for (uint32_t pattern : {0xFFFFFFFFu, 0x5A5A5A5Au, 0x0u}) {
+      bench.write(r.offset, pattern);
+      uint32_t v = bench.read(r.offset);
+      if (v != (pattern & r.mask)) bench.fail("0x%04X wrote 0x%08X read 0x%08X", r.offset, pattern, v);
+    }
+    bench.write(r.offset, r.reset);
+  }
+  for (const RegSpec& r : lane_registers(cfg)) {
+    if (r.type != 'W') continue;
+    uint16_t a = reg::lane(cfg.phys() - 1, r.offset);
+    for (uint32_t pattern : {0xFFFFFFFFu, 0xA5A5A5A5u, 0x0u}) {
+      uint32_t wrote = r.offset == reg::LANE_CTRL ? (pattern & ~1u) : pattern;
+      if (r.offset == reg::BANK_CTRL) wrote = pattern & 1u;
+      bench.write(a, wrote);
+      uint32_t v = bench.read(a);
+      uint32_t expect = r.mask ? (wrote & r.mask) : r.reset;
+      if (v != expect) bench.fail("0x%04X wrote 0x%08X read 0x%08X, expected 0x%08X", a, wrote, v, expect);
+    }
+    bench.write(a, r.reset);
+  }
+
+  // Byte strobes
+  uint32_t before = bench.read(reg::MAP_SHADOW);
+  bench.write(reg::MAP_SHADOW, 0xAABBCCDD, 0x5);
+  uint32_t after = bench.read(reg::MAP_SHADOW);
+  uint32_t expect = (before & 0xFF00FF00) | (0xAABBCCDD & 0x00FF00FF);
+  if (after != expect) bench.fail("MAP_SHADOW with strobes 0101 read 0x%08X, expected 0x%08X", after, expect);
+  bench.write(reg::MAP_SHADOW, 0x12345678, 0x0);
+  if (bench.read(reg::MAP_SHADOW) != expect) bench.fail("a write with no strobes changed MAP_SHADOW");
+  bench.write(reg::MAP_SHADOW, before);
+
+  // Write-only registers read zero
+  if (bench.read(reg::COMMIT) != 0) bench.fail("COMMIT does not read zero");
+  if (bench.read(reg::lane(0, reg::CNT_CTRL)) != 0) bench.fail("CNT_CTRL does not read zero");
+
+  // W1C and irq: an accepted commit of the identity map sets bit 0
+  bench.write(reg::IRQ_ENABLE, 0x1);
+  bench.write(reg::COMMIT, 1);
+  bench.run(8);
+  uint32_t status = bench.read(reg::IRQ_STATUS);
+  if (!(status & 1)) bench.fail("IRQ_STATUS 0x%08X: commit done not set after an accepted commit", status);
+  if (!bench.dut().irq) bench.fail("irq low with commit done set and enabled");
+  bench.write(reg::IRQ_STATUS, 0x0);
+  if (!(bench.read(reg::IRQ_STATUS) & 1)) bench.fail("writing 0 cleared a W1C bit");
+  bench.write(reg::IRQ_STATUS, 0x2);
+  if (!(bench.read(reg::IRQ_STATUS) & 1)) bench.fail("writing 1 to another bit cleared commit done");
+  bench.write(reg::IRQ_ENABLE, 0x0);
+  bench.run(2);
+  if (bench.dut().irq) bench.fail("irq high with every cause disabled");
+  bench.write(reg::IRQ_ENABLE, 0x1);
+  bench.write(reg::IRQ_STATUS, 0x1);
+  if (bench.read(reg::IRQ_STATUS) & 1) bench.fail("writing 1 did not clear commit done");
+  bench.run(2);
+  if (bench.dut().irq) bench.fail("irq high after its cause was cleared");
+
+  // A commit error sets bit 1 and RESULT
+  bench.write(reg::LANES_SHADOW, 0);
+  bench.write(reg::COMMIT, 1);
+  bench.run(8);
+  uint32_t result = bench.read(reg::LANES_ACTIVE);
+  if (((result >> 16) & 7) != 5 || (result & 0xF) != uint32_t(cfg.lanes))
+    bench.fail("lane count 0: LANES_ACTIVE 0x%08X, expected RESULT 5 and count %d", result, cfg.lanes);
+  if (!(bench.read(reg::IRQ_STATUS) & 2)) bench.fail("commit error not reported in IRQ_STATUS");
+  bench.write(reg::IRQ_STATUS, 0x7FFF);
+  bench.write(reg::LANES_SHADOW, uint32_t(cfg.lanes));
+
+  // The main tap ignores writes
+  bench.write(reg::lane(0, uint16_t(reg::SHADOW_TAP + 4 * cfg.pre)), 0x11);
+  if (bench.read(reg::lane(0, uint16_t(reg::SHADOW_TAP + 4 * cfg.pre))) != 0x40) bench.fail("main tap took a write");
+}
+
+// Reset with an APB read in the first cycle after rst_n rises
+template <class Dut>
+void reset_with_access(Bench<Dut>& bench) {
+  bench.assert_reset();
+  bench.run(3);
+  bench.release_reset();
+  auto r = bench.apb(false, reg::ID, 0, 0xF, false);
+  if (r.error || r.data != 0x414A5258)
+    bench.fail("APB read started in the first cycle after reset: data 0x%08X error %d", r.data, r.error);
+  if (r.wait_states > 4) bench.fail("APB read after reset waited %d cycles", r.wait_states);
+}
+
+// Reset, bring-up and the wait for every active lane to run clean
+template <class Dut>
+bool link_up(Bench<Dut>& bench, int64_t max_beats, int64_t streak = 1000) {
+  reset_with_access(bench);
+  bench.bring_up();
+  int64_t start = bench.cycle();
+  bool ok = bench.wait_all_clean(streak, max_beats);
+  if (!ok) {
+    for (int p = 0; p < bench.cfg().phys(); ++p) {
+      LaneStatus s = bench.status(p);
+      bench.note("lane %d: signal %d cdr %d marker %d id %d aligned %d failed %d master %d", p, s.signal_detect,
+                 s.cdr_lock, s.marker_lock, s.marker_id, s.aligned, s.failed, s.master);
+    }
+    bench.fail("bonded output not clean on every lane within %lld beats", (long long)max_beats);
+  } else {
+    bench.note("every lane clean for %lld beats, %lld beats after bring-up", (long long)streak,
+               (long long)(bench.cycle() - start));
+  }
+  return ok;
+}
+
+template <class Dut>
+void test_traffic(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  if (args.variant == "skew") {
+    for (int p = 0; p < cfg.phys(); ++p)
+      bench.channel().set_skew(p, int(bench.rng()() % (cfg.skew_beats * cfg.p)), double(bench.rng()() % 100) / 100.0);
+  }
+  if (!link_up(bench, 60000)) return;
+  bench.run(args.beats ? args.beats : 6000);
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (bench.clean_streak(l) < 1000) bench.fail("lane %d erased or wrong near the end of the run", l);
+}
+
+template <class Dut>
+void test_skew_64(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  // Lane 0 early, the last logical lane exactly 64 beats later, the marker
+  // landing at symbol offset 0 or P - 1 of the word
+  int shift = args.variant == "late_offset" ? cfg.p - 1 : 0;
+  for (int p = 0; p < cfg.phys(); ++p) bench.channel().set_skew(p, shift, 0.3);
+  bench.channel().set_skew(cfg.lanes - 1, shift + cfg.skew_beats * cfg.p, 0.3);
+  if (!link_up(bench, 60000)) return;
+  bench.run(args.beats ? args.beats : 5000);
+}
+
+template <class Dut>
+void test_reset_traffic(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  bench.run(1500);
+
+  // Lane soft reset of a mapped lane, then an APB access right after it ends
+  int lane = cfg.lanes > 1 ? 1 : 0;
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3F);
+  bench.set_must_erase(lane, true);
+  bench.run(300);
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (l != lane && bench.clean_streak(l) < 300) bench.fail("lane %d disturbed by another lane's soft reset", l);
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3E);
+  bench.set_must_erase(lane, false);
+  uint32_t id = bench.read(reg::ID);
+  if (id != 0x414A5258) bench.fail("ID read right after the soft reset ended: 0x%08X", id);
+  if (!bench.wait_all_clean(1000, 40000)) bench.fail("lane %d did not return after its soft reset", lane);
+
+  // Global reset in mid-traffic
+  reset_with_access(bench);
+  bench.bring_up();
+  if (!bench.wait_all_clean(1000, 60000)) bench.fail("bonded output did not return after a global reset");
+}
+
+template <class Dut>
+void test_commit_reject(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  uint32_t active = bench.read(reg::MAP_ACTIVE);
+  struct Case {
+    const char* what;
+    uint32_t map;
+    uint32_t count;
+    uint32_t result;
+  };
+  uint32_t dup = (active & ~0xF0u) | ((active & 0xF) << 4);          // lanes 0 and 1 on one lane
+  uint32_t missing = (active & ~0xFu) | uint32_t(cfg.phys());        // a lane that does not exist
+  std::vector<Case> cases = {
+      {"two logical lanes on one physical lane", dup, uint32_t(cfg.lanes), 1},
+      {"a physical lane that does not exist", missing, uint32_t(cfg.lanes), 2},
+      {"lane count zero", active, 0, 5},
+      {"lane count above NUM_LANES", active, uint32_t(cfg.lanes + 1), 5},
+  };
+  if (cfg.lanes < 2) cases.erase(cases.begin());
+  for (const Case& c : cases) {
+    bench.write(reg::IRQ_STATUS, 0x7FFF);
+    bench.write(reg::MAP_SHADOW, c.map);
+    bench.write(reg::LANES_SHADOW, c.count);
+    bench.write(reg::COMMIT, 1);
+    bench.run(8);
+    uint32_t lanes = bench.read(reg::LANES_ACTIVE);
+    uint32_t map = bench.read(reg::MAP_ACTIVE);
+    uint32_t irq = bench.read(reg::IRQ_STATUS);
+    if (((lanes >> 16) & 7) != c.result) bench.fail("%s: RESULT %u, expected %u", c.what, (lanes >> 16) & 7, c.result);
+    if (map != active || (lanes & 0xF) != uint32_t(cfg.lanes)) bench.fail("%s: active map or count changed", c.what);
+    if (!(irq & 2) || (irq & 1)) bench.fail("%s: IRQ_STATUS 0x%08X", c.what, irq);
+    bench.run(200);
+  }
+  bench.write(reg::MAP_SHADOW, active);
+  bench.write(reg::LANES_SHADOW, uint32_t(cfg.lanes));
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (bench.clean_beats(l) == 0 || bench.clean_streak(l) < 800) bench.fail("lane %d disturbed by a rejected commit", l);
+}
+
+// The partner sends logical lane l on the spare too, and software moves l
+template <class Dut>
+void test_planned_switch(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  int logical = cfg.lanes - 1, spare = cfg.lanes;
+  bench.partner().send(spare, logical, bench.cycle() + 8);
+  bool ready = bench.wait_until(
+      [&] {
+        LaneStatus s = bench.status(spare);
+        return s.aligned && s.marker_id == logical;
+      },
+      30000);
+  if (!ready) {
+    bench.fail("spare never aligned with the duplicated ID %d", logical);
+    return;
+  }
+  if (bench.status(logical).failed) bench.fail("the duplicate ID failed the mapped lane");
+  int64_t erased_before = bench.erased_beats(logical);
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  map = (map & ~(0xFu << (4 * logical))) | uint32_t(spare) << (4 * logical);
+  bench.write(reg::MAP_SHADOW, map);
+  bench.write(reg::COMMIT, 1);
+  bench.run(8);
+  uint32_t result = bench.read(reg::LANES_ACTIVE);
+  if ((result >> 16) & 7) bench.fail("planned switch rejected with RESULT %u", (result >> 16) & 7);
+  if (bench.read(reg::MAP_ACTIVE) != map) bench.fail("MAP_ACTIVE does not show the switch");
+  bench.run(3000);
+  if (bench.erased_beats(logical) != erased_before)
+    bench.fail("planned switch erased %lld beats of lane %d", (long long)(bench.erased_beats(logical) - erased_before),
+               logical);
+}
+
+// Loss of signal on one lane with signal detect kept high for a while
+template <class Dut>
+void test_loss_of_signal(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  int lane = 0;
+  LaneFault& fault = bench.channel().fault(lane);
+  fault.loss_from = bench.cycle() + 50;
+  fault.detect_delay = 200;
+  bench.run(3000);
+  for (int l = 1; l < cfg.lanes; ++l)
+    if (bench.clean_streak(l) < 2500) bench.fail("lane %d disturbed by lane 0's loss of signal", l);
+  if (bench.clean_streak(lane) > 0) bench.fail("lane 0 delivers clean beats without a signal");
+}
+
+// One-UI phase jump, ramped through the PI over `ramp` beats or as a step
+template <class Dut>
+void test_phase_jump(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  int lane = 0;
+  LaneFault& fault = bench.channel().fault(lane);
+  fault.jump_beat = bench.cycle() + 50;
+  fault.jump_ui = 1.0;
+  fault.jump_ramp_beats = args.variant == "step" ? 0 : 8;
+  bench.run(cfg.marker_period * 3);
+  for (int l = 1; l < cfg.lanes; ++l)
+    if (bench.clean_streak(l) < cfg.marker_period * 2) bench.fail("lane %d disturbed by lane 0's phase jump", l);
+}
+
+// Every lane but one loses its signal
+template <class Dut>
+void test_one_lane_left(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  int keep = cfg.lanes - 1;
+  for (int p = 0; p < cfg.phys(); ++p) {
+    if (p == keep) continue;
+    bench.channel().fault(p).loss_from = bench.cycle() + 50 + 100 * p;
+    bench.channel().fault(p).detect_delay = 100;
+  }
+  bench.run(3 * cfg.marker_period);
+  if (bench.clean_streak(keep) < 2 * cfg.marker_period)
+    bench.fail("the last healthy lane %d stopped delivering clean beats", keep);
+}
+
+// Frequency step while the CDR master loses its signal
+template <class Dut>
+void test_master_fail_step(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  uint32_t master = bench.read(reg::MASTER_STATUS);
+  if (!(master & 0x10)) {
+    bench.fail("no CDR master elected with the link up (MASTER_STATUS 0x%08X)", master);
+    return;
+  }
+  int lane = int(master & 0xF);
+  int64_t now = bench.cycle();
+  bench.channel().set_frequency(100.0, now + 20);
+  bench.channel().fault(lane).loss_from = now + 60;
+  bench.channel().fault(lane).detect_delay = 50;
+  bench.run(200);
+  uint32_t next = bench.read(reg::MASTER_STATUS);
+  if (!(next & 0x10) || int(next & 0xF) == lane) bench.fail("master not handed over (MASTER_STATUS 0x%08X)", next);
+  bench.run(3 * cfg.marker_period);
+  int survivor = -1;
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (l != lane) survivor = l;
+  if (survivor >= 0 && bench.clean_streak(survivor) < 2 * cfg.marker_period)
+    bench.fail("lane %d lost clean output through the step and the handoff", survivor);
+}
+
+// Bank swaps committed around the marker so that one lands on its beat
+template <class Dut>
+void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  uint32_t align_before = bench.read(reg::lane(0, reg::CNT_ALIGN_ERR));
+  // Software owns the bank, and alternates alpha by one step per commit
+  for (int p = 0; p < cfg.phys(); ++p) bench.write(reg::lane(p, reg::BANK_CTRL), 1);
+  int64_t marker = bench.partner().marker_at_or_before(bench.cycle()) + cfg.marker_period;
+  while (bench.cycle() < marker - 120) bench.step();
+  int swaps = 0;
+  while (bench.cycle() < marker + 120) {
+    uint32_t alpha = (swaps & 1) ? 0x9A : 0x99;
+    bench.write(reg::lane(0, reg::SHADOW_ALPHA), alpha);
+    bench.write(reg::lane(0, reg::BANK_CTRL), 3);
+    bench.wait_until([&] { return !(bench.read(reg::lane(0, reg::BANK_CTRL)) & (1u << 9)); }, 200);
+    ++swaps;
+  }
+  for (int p = 0; p < cfg.phys(); ++p) bench.write(reg::lane(p, reg::BANK_CTRL), 0);
+  bench.run(2 * cfg.marker_period);
+  bench.note("%d bank swaps across the marker", swaps);
+  if (bench.read(reg::lane(0, reg::CNT_ALIGN_ERR)) != align_before) bench.fail("lane 0 dropped from alignment");
+  if (bench.clean_streak(0) < cfg.marker_period) bench.fail("lane 0 erased after the swaps");
+}
+
+// Lane repair through the link manager
+template <class Dut>
+void test_repair(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  LinkManager& lm = bench.link_manager();
+  lm.set_policy(LinkManager::Policy::accept, 40);
+  if (args.variant == "stale") lm.send_stale_next(true);
+  if (args.variant == "slow_ready") lm.set_ready_probability(0.05);
+  bench.write(reg::CTRL, 0x7);
+  bench.write(reg::IRQ_ENABLE, 0x7FFF);
+
+  int events = args.events ? args.events : 1;
+  int64_t worst = 0;
+  for (int e = 0; e < events; ++e) {
+    // Fail a mapped lane chosen at random
+    uint32_t map = bench.read(reg::MAP_ACTIVE);
+    int logical = int(bench.rng()() % cfg.lanes);
+    int phys = int((map >> (4 * logical)) & 0xF);
+    LaneFault& fault = bench.channel().fault(phys);
+    fault = LaneFault{};
+    fault.loss_from = bench.cycle() + 20;
+    fault.detect_delay = int(bench.rng()() % 300);
+    int64_t failed_at = bench.cycle() + 20;
+    bench.run(40);
+    // Restored means every lane clean again
+    bool ok = bench.wait_all_clean(200, 30000);
+    int64_t took = bench.cycle() - failed_at;
+    worst = std::max(worst, took);
+    if (!ok) {
+      bench.fail("event %d: logical %d on physical %d not restored", e, logical, phys);
+      return;
+    }
+    bench.note("event %d: logical %d moved off physical %d, restored after %lld beats", e, logical, phys,
+               (long long)took);
+    // The lost lane comes back, clean, as the next spare
+    fault.loss_to = bench.cycle();
+    bench.partner().send(phys, -1, bench.cycle() + 8);
+    bench.run(2000 + bench.rng()() % 3000);
+  }
+  if (args.variant == "stale" && !(bench.read(reg::IRQ_STATUS) & (1u << 13)))
+    bench.fail("stale response not reported by IRQ_RSP_DROPPED");
+  std::printf("repair time: worst %lld beats from the loss of signal to full output (target 10000 after spare lock)\n",
+              (long long)worst);
+  if (worst > 10000) bench.fail("repair took %lld beats", (long long)worst);
+}
+
+// Symbol error rate against the floating-point model
+template <class Dut>
+void test_ser(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  ChannelConfig channel;
+  std::vector<std::pair<double, double>> model;
+  for (double snr = 18.0; snr <= 21.01; snr += 0.5) {
+    channel.snr_db = snr;
+    FloatLinkResult r = float_link_ser(channel, cfg.p, 12000 * 160 / cfg.p, 3000, args.seed);
+    model.push_back({snr, r.ser});
+    std::printf("model SER at %.2f dB: %.3g (%lld symbols)\n", snr, r.ser, (long long)r.symbols);
+  }
+  double model_snr = interpolate_snr(model, 1e-4);
+  if (std::isnan(model_snr)) {
+    bench.fail("model SER curve does not cross 1e-4");
+    return;
+  }
+  double rtl_snr = model_snr + 0.3;
+  std::printf("model SNR at SER 1e-4: %.2f dB, RTL measured at %.2f dB\n", model_snr, rtl_snr);
+  bench.channel().set_snr(rtl_snr + 6.0);
+  bench.set_strict(false);
+  if (!link_up(bench, 60000, 500)) return;
+  bench.channel().set_snr(rtl_snr);
+  bench.run(2000);
+  int64_t errors0 = bench.symbol_errors(), symbols0 = bench.symbols_checked();
+  bench.run(args.beats ? args.beats : 20000);
+  double ser = double(bench.symbol_errors() - errors0) / double(std::max<int64_t>(1, bench.symbols_checked() - symbols0));
+  std::printf("RTL SER at %.2f dB (model SNR for 1e-4 plus 0.3 dB): %.3g over %lld symbols, target at most 1e-4\n",
+              rtl_snr, ser, (long long)(bench.symbols_checked() - symbols0));
+  if (ser > 1e-4) bench.fail("RTL SER %.3g above 1e-4 at 0.3 dB above the model's SNR", ser);
+}
+
+// Jitter tracking: +200 ppm, 0.2 UIpp at 2 MHz, no slip, RMS phase error
+template <class Dut>
+void test_jitter(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  double ppm = args.ppm != 0.0 ? args.ppm : 200.0;
+  bench.channel().set_frequency(ppm, 0);
+  bench.channel().set_jitter(0.2, 2e6);
+  if (!link_up(bench, 80000)) return;
+  int64_t symbols = args.beats ? args.beats * cfg.p : 10000000;
+  int64_t beats = symbols / cfg.p;
+  // Phase error: the lane's sampling position against the nearest symbol
+  // centre of the converged mean, over the run
+  std::vector<double> sum(cfg.phys(), 0.0), sum2(cfg.phys(), 0.0);
+  for (int64_t b = 0; b < beats; ++b) {
+    bench.step();
+    for (int p = 0; p < cfg.lanes; ++p) {
+      double ref = double(bench.cycle()) * cfg.p + double(bench.pi_phase(p)) / 64.0;
+      double u = bench.channel().partner_position(ref) + 0.1 * std::sin(2 * 3.141592653589793 * 2e6 * ref / 53.125e9);
+      double frac = u - std::floor(u);
+      sum[p] += frac;
+      sum2[p] += frac * frac;
+    }
+  }
+  double worst = 0.0;
+  for (int p = 0; p < cfg.lanes; ++p) {
+    double mean = sum[p] / beats;
+    double rms = std::sqrt(std::max(0.0, sum2[p] / beats - mean * mean));
+    worst = std::max(worst, rms);
+  }
+  int64_t errors = bench.errors();
+  std::printf("jitter tracking at %+.0f ppm, 0.2 UIpp at 2 MHz: worst RMS phase error %.4f UI over %lld symbols per lane (target 0.02), %lld check failures\n",
+              ppm, worst, (long long)symbols, (long long)errors);
+  if (worst >= 0.02) bench.fail("RMS phase error %.4f UI", worst);
+}
+
+// Cold lock and seeded lock times
+template <class Dut>
+void test_lock_time(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  bench.channel().set_frequency(200.0, 0);
+  reset_with_access(bench);
+  bench.bring_up();
+  int64_t start = bench.cycle();
+  bool cold = bench.wait_until(
+      [&] {
+        for (int p = 0; p < cfg.lanes; ++p)
+          if (!bench.status(p).cdr_lock) return false;
+        return true;
+      },
+      60000);
+  int64_t cold_beats = bench.cycle() - start;
+  std::printf("cold lock: %lld beats to CDR lock on every lane (target 30000)\n", (long long)cold_beats);
+  if (!cold || cold_beats > 30000) bench.fail("cold lock took %lld beats", (long long)cold_beats);
+  bench.run(5000);
+  if (!(bench.read(reg::MASTER_STATUS) & 0x20)) bench.fail("F not valid after cold lock");
+
+  // Seeded: soft reset one lane while F is valid
+  int lane = 0;
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3F);
+  bench.set_must_erase(0, true);
+  bench.run(100);
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3E);
+  bench.set_must_erase(0, false);
+  start = bench.cycle();
+  bool seeded = bench.wait_until([&] { return bench.status(lane).cdr_lock; }, 20000);
+  int64_t seeded_beats = bench.cycle() - start;
+  std::printf("seeded lock: %lld beats to CDR lock (target 3000)\n", (long long)seeded_beats);
+  if (!seeded || seeded_beats > 3000) bench.fail("seeded lock took %lld beats", (long long)seeded_beats);
+}
+
+// Model self-check: marker format, MLSE against theory, floating-point link
+template <class Dut>
+void test_model(Bench<Dut>& bench, const TestArgs& args) {
+  std::string log;
+  if (!check_marker_format(log)) bench.fail("marker format self-check");
+  std::printf("%s", log.c_str());
+  double snr = snr_for_ser_theory(0.6, 1e-4);
+  double ser = mlse_ser(0.6, snr, 2000000, args.seed);
+  double snr_at = snr_for_ser_theory(0.6, ser);
+  std::printf("MLSE 1+0.6D: theory SER 1e-4 at %.3f dB, simulated SER there %.3g, theory reaches it at %.3f dB, "
+              "difference %.3f dB (tolerance 0.2)\n",
+              snr, ser, snr_at, snr_at - snr);
+  if (std::fabs(snr_at - snr) > 0.2) bench.fail("MLSE and theory differ by %.3f dB", snr_at - snr);
+  ChannelConfig channel;
+  channel.snr_db = 26.0;
+  FloatLinkResult r = float_link_ser(channel, 160, 4000, 2000, args.seed);
+  std::printf("floating-point link at 26 dB: SER %.3g over %lld symbols\n", r.ser, (long long)r.symbols);
+  if (r.errors != 0 || r.symbols == 0) bench.fail("floating-point link has errors at 26 dB");
+}
+
+template <class Dut>
+int run_test(const BuildConfig& cfg, int argc, char** argv) {
+  TestArgs args;
+  args.name = plusarg(argc, argv, "test", "");
+  args.seed = std::stoull(plusarg(argc, argv, "seed", "1"));
+  args.beats = std::stoll(plusarg(argc, argv, "beats", "0"));
+  args.snr_db = std::stod(plusarg(argc, argv, "snr", "26"));
+  args.ppm = std::stod(plusarg(argc, argv, "ppm", "0"));
+  args.events = std::stoi(plusarg(argc, argv, "events", "0"));
+  args.variant = plusarg(argc, argv, "variant", "");
+
+  BenchOptions options;
+  options.seed = args.seed;
+  options.snr_db = args.snr_db;
+  options.ppm = args.ppm;
+  options.watchdog = std::stoll(plusarg(argc, argv, "watchdog", "200000"));
+
+  using TestFn = void (*)(Bench<Dut>&, const TestArgs&);
+  std::map<std::string, TestFn> tests = {
+      {"model", test_model<Dut>},
+      {"registers", test_registers<Dut>},
+      {"traffic", test_traffic<Dut>},
+      {"skew_64", test_skew_64<Dut>},
+      {"reset_traffic", test_reset_traffic<Dut>},
+      {"commit_reject", test_commit_reject<Dut>},
+      {"planned_switch", test_planned_switch<Dut>},
+      {"loss_of_signal", test_loss_of_signal<Dut>},
+      {"phase_jump", test_phase_jump<Dut>},
+      {"one_lane_left", test_one_lane_left<Dut>},
+      {"master_fail_step", test_master_fail_step<Dut>},
+      {"marker_on_swap", test_marker_on_swap<Dut>},
+      {"repair", test_repair<Dut>},
+      {"ser", test_ser<Dut>},
+      {"jitter", test_jitter<Dut>},
+      {"lock_time", test_lock_time<Dut>},
+  };
+  auto it = tests.find(args.name);
+  if (it == tests.end()) {
+    std::printf("unknown test '%s'\nTEST FAILED\n", args.name.c_str());
+    return 1;
+  }
+  Bench<Dut> bench(cfg, options, argc, argv);
+  std::printf("test %s%s%s, seed %llu, build %d lanes, P %d, %d taps\n", args.name.c_str(),
+              args.variant.empty() ? "" : " variant ", args.variant.c_str(), (unsigned long long)args.seed,
+              cfg.lanes, cfg.p, cfg.taps);
+  try {
+    it->second(bench, args);
+  } catch (const std::exception& e) {
+    bench.fail("stopped: %s", e.what());
+  }
+  return bench.finish(args.name.c_str());
+}
+
+}  // namespace ajr
