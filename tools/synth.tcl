@@ -1,0 +1,65 @@
+# Synthesis and timing with gatesyn:
+#   gatesyn tools/synth.tcl top=T files=LIST.f sdc=FILE out=DIR libs="..." dont_use="..." threads=N
+
+array set opt {threads 1 dont_use {}}
+foreach word $argv {
+  set split [string first = $word]
+  if {$split < 1} {
+    error "synth.tcl: expected key=value, got '$word'"
+  }
+  set opt([string range $word 0 [expr {$split - 1}]]) [string range $word [expr {$split + 1}] end]
+}
+foreach key {top files sdc out libs} {
+  if {![info exists opt($key)] || $opt($key) eq ""} {
+    error "synth.tcl: $key= is missing"
+  }
+}
+
+# File list, nested lists included
+proc read_list {path} {
+  set sources {}
+  set channel [open $path]
+  set words [regsub -all -line {(//|#).*$} [read $channel] {}]
+  close $channel
+  set rest [split [string trim $words] " \t\n"]
+  while {[llength $rest]} {
+    set rest [lassign $rest word]
+    if {$word eq ""} {
+      continue
+    }
+    if {$word eq "-f"} {
+      set rest [lassign $rest nested]
+      lappend sources {*}[read_list $nested]
+    } else {
+      lappend sources $word
+    }
+  }
+  return $sources
+}
+
+file mkdir $opt(out)
+set_thread_count $opt(threads)
+
+# Libraries in order: the first sets the units, macros come last
+foreach lib $opt(libs) {
+  read_liberty $lib
+}
+if {[llength $opt(dont_use)]} {
+  set_dont_use -quiet $opt(dont_use)
+}
+set_design_rules -same_polarity
+
+read_rtl -top $opt(top) {*}[read_list $opt(files)]
+read_sdc $opt(sdc)
+
+synthesize
+
+report_results > $opt(out)/results.txt
+report_checks -path_count 20 > $opt(out)/timing.txt
+report_checks -path_count 200 -format end > $opt(out)/endpoints.txt
+report_estimate -path_count 4 > $opt(out)/estimate.txt
+report_cell_usage > $opt(out)/cells.txt
+report_memories > $opt(out)/memories.txt
+report_wns > $opt(out)/wns.txt
+report_tns > $opt(out)/tns.txt
+write_netlist $opt(out)/$opt(top).v
