@@ -3,3 +3,10 @@
 // Assertions name rst_n in their disable iff, which Verilator counts as a
 // synchronous use of the asynchronous reset. No logic samples rst_n.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
+
+// The package holds the constants of every unit, and a build or a unit test
+// that leaves units out does not read all of them.
+lint_off -rule UNUSEDPARAM -file "*ajr_pkg.sv"
+
+// Package functions take the whole configuration and read a few fields.
+lint_off -rule UNUSEDSIGNAL -file "*ajr_pkg.sv" -match "*function variable*'cfg'*"

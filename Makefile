@@ -1,0 +1,166 @@
+# Aljanah-RX build, lint and test targets. Tool commands come from tools/tools.mk.
+
+include tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD := build
+NPROC := $(shell nproc)
+
+VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+
+DESIGN_LIST := rtl/ajr.f
+DESIGN_TOP := ajr_top
+MACRO_MODELS := $(wildcard rtl/macro/*.sv)
+
+# Builds that are linted and elaborated, as TOP:FILE-LIST
+BUILDS := ajr_top:rtl/ajr.f ajr_top_p32_l2:dv/builds/ajr_top_p32_l2.f
+
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+
+# ASAP7 slow corner with the macros last, since the first library sets the units
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SLOW_LIBS := \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_128x64.lib
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SDC := syn/ajr_top.sdc
+SYNTH_THREADS ?= $(NPROC)
+
+COVERAGE_TARGET := 90
+
+.PHONY: help lint test test-long elab synth coverage formal mutants model pnr \
+  clean check-tools format-check
+
+help:
+	@echo "targets: lint test test-long elab synth coverage formal mutants model pnr clean"
+	@echo "         check-tools format-check (tools are listed in tools/README.rst)"
+
+check-tools:
+	@missing=0; \
+	for tool in $(TEAM_TOOLS) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) g++ make timeout; do \
+	  if command -v $$tool >/dev/null; then echo "found $$tool"; \
+	  else echo "MISSING: $$tool is not on PATH"; missing=1; fi; \
+	done; exit $$missing
+
+lint:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "== lint $$top (Verilator)"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $$top $(VERILATOR_WAIVERS) -f $$list || status=1; \
+	  echo "== lint $$top (slang)"; \
+	  $(SLANG) --quiet -Werror --top $$top -f $(SLANG_WAIVERS) -f $$list || status=1; \
+	done; \
+	if ((status)); then echo "lint: FAILED"; else echo "lint: clean"; fi; exit $$status
+
+test:
+	dv/run_tests.sh ci
+
+test-long:
+	dv/run_tests.sh long
+
+# Synthesis reads the macros from their liberty files, so the simulation
+# models leave the file list.
+$(BUILD)/design.f: $(DESIGN_LIST)
+	@mkdir -p $(@D)
+	grep -v '^rtl/macro/' $< > $@
+
+$(BUILD)/elab/%.f: $(BUILD)/design.f
+	@mkdir -p $(@D)
+	sed 's#^-f rtl/ajr\.f$$#-f $(BUILD)/design.f#' dv/builds/$*.f > $@
+
+elab: $(BUILD)/design.f $(BUILD)/elab/ajr_top_p32_l2.f
+	@status=0; \
+	$(ELAB) $(DESIGN_TOP) $(BUILD)/design.f $(BUILD)/elab/$(DESIGN_TOP).log $(MACRO_MODELS) || status=1; \
+	$(ELAB) ajr_top_p32_l2 $(BUILD)/elab/ajr_top_p32_l2.f $(BUILD)/elab/ajr_top_p32_l2.log $(MACRO_MODELS) || status=1; \
+	if ((status)); then echo "elab: FAILED"; else echo "elab: clean"; fi; exit $$status
+
+synth: $(BUILD)/design.f
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH) $(SYNTH_SCRIPT) top=$(DESIGN_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
+	  out=$(BUILD)/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  dont_use="$(DONT_USE)" 2>&1 | tee $(BUILD)/synth/synth.log
+	@cat $(BUILD)/synth/results.txt
+
+# Line and branch coverage of the ci suite, built with Verilator. The macro
+# models are simulation-only and are left out of the figure.
+coverage:
+	@rm -rf $(BUILD)/cov $(BUILD)/coverage
+	@mkdir -p $(BUILD)/coverage
+	@status=0; \
+	COVERAGE=1 COV_VERILATE="$(VERILATOR)" dv/run_tests.sh ci || status=1; \
+	shopt -s nullglob; data=($(BUILD)/cov/*/coverage.dat); \
+	if ((!$${#data[@]})); then echo "coverage: no coverage data"; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(BUILD)/coverage/merged.dat "$${data[@]}" || exit 1; \
+	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat || exit 1; \
+	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat >/dev/null || exit 1; \
+	awk -v target=$(COVERAGE_TARGET) "$$COVERAGE_AWK" $(BUILD)/coverage/merged.info \
+	  | tee $(BUILD)/coverage/summary.txt || status=1; \
+	exit $$status
+
+# Lines are DA records, branches the BRDA records of if, case and ?: arms
+define COVERAGE_AWK
+/^SF:/ { file = substr($$0, 4); keep = (file ~ /^rtl\// && file !~ /^rtl\/macro\//) }
+keep && /^DA:/ {
+  split(substr($$0, 4), field, ",")
+  key = file ":" field[1]
+  if (!(key in line_hits)) line_hits[key] = 0
+  if (field[2] > 0) line_hits[key] = 1
+}
+keep && /^BRDA:/ {
+  split(substr($$0, 6), field, ",")
+  if (field[3] == "block") next
+  branches++
+  if (field[4] != "-" && field[4] > 0) branches_hit++
+}
+END {
+  for (key in line_hits) { lines++; lines_hit += line_hits[key] }
+  if (!lines) { print "coverage: no RTL lines measured"; exit 1 }
+  line_pct = 100 * lines_hit / lines
+  branch_pct = branches ? 100 * branches_hit / branches : 0
+  printf "line coverage   %6.2f%% (%d of %d)\n", line_pct, lines_hit, lines
+  printf "branch coverage %6.2f%% (%d of %d)\n", branch_pct, branches_hit, branches
+  if (line_pct < target || branch_pct < target) {
+    printf "coverage: below the %d%% target\n", target
+    exit 1
+  }
+}
+endef
+export COVERAGE_AWK
+
+formal:
+	@if [ -x dv/formal/run.sh ]; then dv/formal/run.sh; \
+	else echo "formal: not built yet (dv/formal/run.sh is missing)"; exit 1; fi
+
+mutants:
+	@if [ -x dv/mutants/run.sh ]; then dv/mutants/run.sh; \
+	else echo "mutants: not built yet (dv/mutants/run.sh is missing)"; exit 1; fi
+
+model:
+	@if [ -x model/run.sh ]; then model/run.sh; \
+	else echo "model: not built yet (model/run.sh is missing)"; exit 1; fi
+
+pnr:
+	@echo "pnr: not built yet (no layout configuration in syn/)"; exit 1
+
+format-check:
+	@status=0; \
+	for file in rtl/*.sv rtl/macro/*.sv dv/builds/*.sv; do \
+	  $(VERIBLE_FORMAT) --verify "$$file" >/dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
+
+clean:
+	rm -rf $(BUILD)

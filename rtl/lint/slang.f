@@ -1,0 +1,1 @@
+// slang waivers, one option a line with its reason above it
