@@ -144,6 +144,8 @@ class Channel {
   double pulse(double t) const;  // composite pulse, main cursor at t = 0
   double partner_position(double ref_time) const;
   double phase_offset(int phys, int64_t beat) const;
+  // Partner symbol position that sample k of a word is taken at
+  double sampling_position(int phys, int64_t beat, double phi_codes, int k) const;
 
  private:
   struct FreqSegment {

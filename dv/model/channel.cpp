@@ -90,6 +90,14 @@ double Channel::phase_offset(int phys, int64_t beat) const {
   return f.jump_ui * std::min(1.0, progress);
 }
 
+double Channel::sampling_position(int phys, int64_t beat, double phi_codes, int k) const {
+  double ref = double(beat) * build_.p + k + phi_codes / 64.0;
+  double u = partner_position(ref) - skew_[phys] - fraction_[phys] + phase_offset(phys, beat);
+  if (jitter_amplitude_ > 0.0)
+    u += 0.5 * jitter_amplitude_ * std::sin(2.0 * kPi * jitter_frequency_ * ref / cfg_.symbol_rate);
+  return u;
+}
+
 bool Channel::signal_detect(int phys, int64_t beat) const {
   const LaneFault& f = faults_[phys];
   if (f.loss_from < 0 || beat < f.loss_from + f.detect_delay) return true;

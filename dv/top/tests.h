@@ -529,6 +529,164 @@ void test_repair(Bench<Dut>& bench, const TestArgs& args) {
   if (worst > 10000) bench.fail("repair took %lld beats", (long long)worst);
 }
 
+// Repair cases: refused, timed out, a second failure, a commit onto the spare
+template <class Dut>
+void test_repair_cases(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  LinkManager& lm = bench.link_manager();
+  const std::string& v = args.variant;
+  if (v == "refused") lm.set_policy(LinkManager::Policy::refuse, 30);
+  if (v == "timeout") lm.set_policy(LinkManager::Policy::silent, 0);
+  if (v == "second_failure" || v == "reserved_commit") lm.set_policy(LinkManager::Policy::accept, 3000);
+  if (v == "timeout") bench.write(reg::REPAIR_TIMEOUT, 2000);
+  bench.write(reg::CTRL, 0x7);
+  bench.write(reg::IRQ_STATUS, 0x7FFF);
+
+  int spare = cfg.lanes;
+  bench.channel().fault(0).loss_from = bench.cycle() + 20;
+  bench.channel().fault(0).detect_delay = 100;
+  bool requested = bench.wait_until([&] { return !lm.requests().empty(); }, 20000);
+  if (!requested) {
+    bench.fail("no remap request after lane 0 lost its signal");
+    return;
+  }
+  const RemapRequest& req = lm.requests().front();
+  if (req.logical != 0 || req.failed != 0 || req.spare != spare)
+    bench.fail("request (%d, %d, %d), expected (0, 0, %d)", req.logical, req.failed, req.spare, spare);
+
+  if (v == "refused" || v == "timeout") {
+    uint32_t bit = v == "refused" ? (1u << 3) : (1u << 4);
+    bool seen = bench.wait_until([&] { return (bench.read(reg::IRQ_STATUS) & bit) != 0; }, 6000);
+    if (!seen) bench.fail("%s repair not reported in IRQ_STATUS", v.c_str());
+    bench.run(20);
+    if (bench.read(reg::lane(spare, reg::LANE_STATUS)) & reg::ST_RESERVED) bench.fail("spare still reserved");
+    if (bench.read(reg::REPAIR_STATUS) & 1) bench.fail("repair still outstanding");
+    bench.run(2000);
+    if (bench.clean_streak(0) != 0) bench.fail("failed lane 0 delivers clean beats");
+    for (int l = 1; l < cfg.lanes; ++l)
+      if (bench.clean_streak(l) < 2000) bench.fail("lane %d disturbed", l);
+    return;
+  }
+
+  if (v == "reserved_commit") {
+    bench.run(50);
+    uint32_t map = bench.read(reg::MAP_ACTIVE);
+    uint32_t bad = (map & ~0xF0u) | uint32_t(spare) << 4;
+    bench.write(reg::MAP_SHADOW, bad);
+    bench.write(reg::COMMIT, 1);
+    bench.run(8);
+    uint32_t lanes = bench.read(reg::LANES_ACTIVE);
+    if (((lanes >> 16) & 7) != 3) bench.fail("commit onto the reserved spare: RESULT %u, expected 3", (lanes >> 16) & 7);
+    if (bench.read(reg::MAP_ACTIVE) != map) bench.fail("active map changed by a rejected commit");
+    bench.write(reg::MAP_SHADOW, map);
+    if (!bench.wait_all_clean(200, 20000)) bench.fail("repair did not complete after the rejected commit");
+    return;
+  }
+
+  // Second failure while the first repair is outstanding: no spare is left
+  if (cfg.lanes < 2) return;
+  bench.channel().fault(1).loss_from = bench.cycle() + 100;
+  bench.channel().fault(1).detect_delay = 50;
+  bench.run(1500);
+  uint32_t repair = bench.read(reg::REPAIR_STATUS);
+  if (!(repair & 1)) bench.fail("first repair no longer outstanding (REPAIR_STATUS 0x%08X)", repair);
+  if (lm.requests().size() != 1) bench.fail("a second request went out while one was outstanding");
+  bool first_done = bench.wait_until([&] { return bench.clean_streak(0) >= 200; }, 20000);
+  if (!first_done) bench.fail("first repair did not complete");
+  // Lane 0 recovers, becomes the spare, and the pending repair takes it
+  bench.channel().fault(0).loss_to = bench.cycle();
+  bench.partner().send(0, -1, bench.cycle() + 8);
+  if (!bench.wait_all_clean(200, 40000)) bench.fail("second repair did not complete once lane 0 recovered");
+  if (lm.requests().size() != 2) bench.fail("%zu requests, expected 2", lm.requests().size());
+}
+
+// Active lane count changed under traffic
+template <class Dut>
+void test_lane_count(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  int count = cfg.lanes - 1;
+  int64_t erased_before = bench.erased_beats(0);
+  bench.write(reg::LANES_SHADOW, uint32_t(count));
+  bench.write(reg::COMMIT, 1);
+  bench.run(4);
+  bench.set_active_count(count);
+  bench.run(2000);
+  if ((bench.read(reg::LANES_ACTIVE) & 0xF) != uint32_t(count)) bench.fail("lane count not committed");
+  bench.write(reg::LANES_SHADOW, uint32_t(cfg.lanes));
+  bench.write(reg::COMMIT, 1);
+  bench.run(4);
+  bench.set_active_count(cfg.lanes);
+  if (!bench.wait_all_clean(500, 20000)) bench.fail("lane %d did not rejoin", count);
+  if (count > 0 && bench.erased_beats(0) != erased_before) bench.fail("lane 0 erased by a lane count change");
+}
+
+// The spare carries a duplicate of a mapped lane's ID
+template <class Dut>
+void test_duplicate_id(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  int spare = cfg.lanes;
+  bench.write(reg::IRQ_STATUS, 0x7FFF);
+  bench.partner().send(spare, 0, bench.cycle() + 8);
+  bool locked = bench.wait_until([&] { return bench.status(spare).marker_lock && bench.status(spare).marker_id == 0; }, 20000);
+  if (!locked) {
+    bench.fail("spare never locked to the duplicated ID 0");
+    return;
+  }
+  bench.run(100);
+  if (!(bench.read(reg::IRQ_STATUS) & (1u << 9))) bench.fail("duplicate lane ID not reported");
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  if (cfg.lanes >= 2) {
+    uint32_t bad = (map & ~0xF0u) | uint32_t(spare) << 4;  // lane 1 onto the ID-0 spare
+    bench.write(reg::MAP_SHADOW, bad);
+    bench.write(reg::COMMIT, 1);
+    bench.run(8);
+    uint32_t lanes = bench.read(reg::LANES_ACTIVE);
+    if (((lanes >> 16) & 7) != 4) bench.fail("commit with two ID-0 lanes: RESULT %u, expected 4", (lanes >> 16) & 7);
+    bench.write(reg::MAP_SHADOW, map);
+  }
+  if (bench.read(reg::MAP_ACTIVE) != map) bench.fail("active map changed");
+  bench.run(2000);
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (bench.clean_streak(l) < 2000) bench.fail("lane %d disturbed by the duplicate ID", l);
+}
+
+// The partner restarts its marker sequence: the group goes down and re-forms
+template <class Dut>
+void test_partner_restart(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  int64_t now = bench.cycle();
+  bench.allow_group_down(true);
+  bench.partner().restart(now + 500, now + 500 + cfg.marker_period / 3, 0x55);
+  if (!bench.wait_until([&] { return !bench.group_seen(); }, 3 * cfg.marker_period))
+    bench.note("group stayed up across the restart");
+  if (!bench.wait_all_clean(500, 60000)) bench.fail("group did not re-form after the partner restarted");
+}
+
+// A spare held dark at a frequency offset keeps its place in the window
+template <class Dut>
+void test_dark_spare(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  double ppm = args.ppm != 0.0 ? args.ppm : 200.0;
+  bench.channel().set_frequency(ppm, 0);
+  int spare = cfg.lanes;
+  bench.channel().fault(spare).loss_from = 0;
+  if (!link_up(bench, 80000)) return;
+  bench.run(args.beats ? args.beats : 330000);
+  bench.channel().fault(spare).loss_to = bench.cycle();
+  bench.run(5000);
+  bench.link_manager().set_policy(LinkManager::Policy::accept, 40);
+  bench.write(reg::CTRL, 0x7);
+  bench.channel().fault(0).loss_from = bench.cycle() + 20;
+  int64_t start = bench.cycle() + 20;
+  if (!bench.wait_all_clean(200, 20000)) bench.fail("repair onto the long-dark spare did not complete");
+  std::printf("repair onto a spare dark for %lld beats at %+.0f ppm: %lld beats (target 10000 after spare lock)\n",
+              (long long)(args.beats ? args.beats : 330000), ppm, (long long)(bench.cycle() - start));
+}
+
 // Symbol error rate against the floating-point model
 template <class Dut>
 void test_ser(Bench<Dut>& bench, const TestArgs& args) {
@@ -571,25 +729,39 @@ void test_jitter(Bench<Dut>& bench, const TestArgs& args) {
   if (!link_up(bench, 80000)) return;
   int64_t symbols = args.beats ? args.beats * cfg.p : 10000000;
   int64_t beats = symbols / cfg.p;
-  // Phase error: the lane's sampling position against the nearest symbol
-  // centre of the converged mean, over the run
-  std::vector<double> sum(cfg.phys(), 0.0), sum2(cfg.phys(), 0.0);
+  // Phase error: the sampling position against the symbol grid, taken about
+  // the lane's own mean offset (a circular mean over the first 2,000 beats)
+  const double two_pi = 2 * 3.141592653589793;
+  std::vector<double> centre(cfg.lanes, 0.0), sum(cfg.lanes, 0.0), sum2(cfg.lanes, 0.0);
+  std::vector<double> c(cfg.lanes, 0.0), sn(cfg.lanes, 0.0);
+  std::vector<int64_t> count(cfg.lanes, 0);
+  int64_t slips = 0;
   for (int64_t b = 0; b < beats; ++b) {
     bench.step();
     for (int p = 0; p < cfg.lanes; ++p) {
-      double ref = double(bench.cycle()) * cfg.p + double(bench.pi_phase(p)) / 64.0;
-      double u = bench.channel().partner_position(ref) + 0.1 * std::sin(2 * 3.141592653589793 * 2e6 * ref / 53.125e9);
-      double frac = u - std::floor(u);
-      sum[p] += frac;
-      sum2[p] += frac * frac;
+      double u = bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+      if (b < 2000) {
+        c[p] += std::cos(two_pi * u);
+        sn[p] += std::sin(two_pi * u);
+        if (b == 1999) centre[p] = std::atan2(sn[p], c[p]) / two_pi;
+        continue;
+      }
+      double e = u - centre[p];
+      e -= std::round(e);
+      if (std::fabs(e) > 0.45) ++slips;
+      sum[p] += e;
+      sum2[p] += e * e;
+      ++count[p];
     }
   }
   double worst = 0.0;
   for (int p = 0; p < cfg.lanes; ++p) {
-    double mean = sum[p] / beats;
-    double rms = std::sqrt(std::max(0.0, sum2[p] / beats - mean * mean));
+    if (!count[p]) continue;
+    double mean = sum[p] / double(count[p]);
+    double rms = std::sqrt(std::max(0.0, sum2[p] / double(count[p]) - mean * mean));
     worst = std::max(worst, rms);
   }
+  if (slips) bench.fail("%lld beats with a phase error beyond 0.45 UI", (long long)slips);
   int64_t errors = bench.errors();
   std::printf("jitter tracking at %+.0f ppm, 0.2 UIpp at 2 MHz: worst RMS phase error %.4f UI over %lld symbols per lane (target 0.02), %lld check failures\n",
               ppm, worst, (long long)symbols, (long long)errors);
@@ -683,6 +855,11 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"master_fail_step", test_master_fail_step<Dut>},
       {"marker_on_swap", test_marker_on_swap<Dut>},
       {"repair", test_repair<Dut>},
+      {"repair_cases", test_repair_cases<Dut>},
+      {"lane_count", test_lane_count<Dut>},
+      {"duplicate_id", test_duplicate_id<Dut>},
+      {"partner_restart", test_partner_restart<Dut>},
+      {"dark_spare", test_dark_spare<Dut>},
       {"ser", test_ser<Dut>},
       {"jitter", test_jitter<Dut>},
       {"lock_time", test_lock_time<Dut>},
