@@ -1,0 +1,243 @@
+// Deskew buffer and alignment state of one physical lane.
+// Beats go into a single-port RAM two to a word: the even beat waits in a
+// holding register and the pair is written with the odd beat, while reads
+// take the even cycles. The lane reads at the common write count minus its
+// own delay, and a second holding register keeps the upper beat of a word
+// for one more cycle when the delay is odd. A lane joins when it writes a
+// good marker while the group is up, and stays aligned as long as every
+// group marker read finds its marker with the expected count.
+module ajr_deskew_lane #(
+    parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
+    localparam int unsigned COUNT_W = $clog2(CFG.MARKER_PERIOD),
+    localparam int unsigned DELAY_W = $clog2(CFG.DESKEW_DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Common timing
+    input logic [       COUNT_W-1:0] write_count,
+    input logic                      join_open,
+    input logic [       COUNT_W-1:0] join_phase,
+    input logic                      group_clear,
+    input logic                      marker_check,
+    input logic [ajr_pkg::SEQ_W-1:0] expected_seq,
+
+    // Write side
+    input logic                                          wr_valid,
+    input logic [         CFG.P-1:0][ajr_pkg::SYM_W-1:0] wr_data,
+    input logic                                          wr_marker,
+    input logic [ajr_pkg::SEQ_W-1:0]                     wr_seq,
+    input logic                                          wr_good,
+    input logic                                          lane_reset,
+
+    // Read side
+    output logic [         CFG.P-1:0][ajr_pkg::SYM_W-1:0] rd_data,
+    output logic                                          rd_marker,
+    output logic [ajr_pkg::SEQ_W-1:0]                     rd_seq,
+    output logic                                          rd_good,
+
+    // State and events
+    output logic               marker_write,
+    output logic               aligned,
+    output logic               skew_error,
+    output logic [DELAY_W-1:0] delay,
+    output logic               align_drop,
+    output logic               skew_event
+);
+
+  import ajr_pkg::*;
+
+  localparam int unsigned P = CFG.P;
+  localparam int unsigned BEAT_W = P * SYM_W;
+  localparam int unsigned ENTRY_W = BEAT_W + 2 + SEQ_W;
+  localparam int unsigned WORD_W = 2 * ENTRY_W;
+  localparam int unsigned WORDS = CFG.DESKEW_DEPTH / 2;
+  localparam int unsigned WORD_ADDR_W = $clog2(WORDS);
+
+  // The read pipeline adds two beats to every lane's delay: the address
+  // register ahead of the RAM and the output register behind it.
+  localparam logic [DELAY_W-1:0] READ_AHEAD = DELAY_W'(2);
+
+  typedef struct packed {
+    logic [BEAT_W-1:0] data;
+    logic              marker;
+    logic              good;
+    logic [SEQ_W-1:0]  seq;
+  } entry_t;
+
+  typedef enum logic [1:0] {
+    ST_IDLE    = 2'd0,
+    ST_PENDING = 2'd1,
+    ST_ALIGNED = 2'd2
+  } state_e;
+
+  state_e state;
+
+  entry_t write_entry;
+  entry_t write_hold;
+  logic write_slot;
+  logic ram_en;
+  logic ram_we;
+  logic [WORD_ADDR_W-1:0] ram_addr;
+  logic [WORD_ADDR_W-1:0] read_word;
+  // The beat within the word is picked by the parity select, so bit 0 of
+  // the beat address goes unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DELAY_W-1:0] read_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WORD_W-1:0] ram_wdata;
+  logic [WORD_W-1:0] ram_rdata;
+  entry_t read_low;
+  entry_t read_high;
+  entry_t read_hold;
+  entry_t read_entry;
+  logic reading;
+
+  logic [COUNT_W-1:0] join_delay;
+  logic join_in_range;
+  logic marker_ok;
+
+  // Write side
+  assign marker_write = wr_valid && wr_marker && wr_good && !lane_reset;
+
+  always_comb begin
+    write_entry.data = wr_data;
+    write_entry.marker = wr_valid && wr_marker && !lane_reset;
+    write_entry.good = wr_valid && wr_good && !lane_reset;
+    write_entry.seq = wr_seq;
+  end
+
+  assign write_slot = write_count[0];
+
+  always_ff @(posedge clk) begin
+    if (!write_slot) begin
+      write_hold <= write_entry;
+    end
+  end
+
+  // RAM port, writes in odd beats and reads in even ones
+  assign reading = (state != ST_IDLE) && !write_slot;
+  assign ram_we = write_slot;
+  assign ram_en = write_slot || reading;
+  assign ram_addr = write_slot ? write_count[DELAY_W-1:1] : read_word;
+  assign ram_wdata = {write_entry, write_hold};
+
+  ajr_ram_1rw #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORDS)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Read address, one beat ahead of the read
+  assign read_beat = write_count[DELAY_W-1:0] + READ_AHEAD - delay;
+
+  always_ff @(posedge clk) begin
+    read_word <= read_beat[DELAY_W-1:1];
+  end
+
+  assign read_low  = ram_rdata[ENTRY_W-1:0];
+  assign read_high = ram_rdata[WORD_W-1:ENTRY_W];
+
+  always_ff @(posedge clk) begin
+    if (!write_slot) begin
+      read_hold <= read_high;
+    end
+  end
+
+  // Beat for the output register, chosen by delay and beat parity
+  always_comb begin
+    if (delay[0]) begin
+      read_entry = write_slot ? read_hold : read_low;
+    end else begin
+      read_entry = write_slot ? read_low : read_high;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_marker <= 1'b0;
+      rd_good   <= 1'b0;
+    end else begin
+      rd_marker <= (state != ST_IDLE) && read_entry.marker;
+      rd_good   <= (state != ST_IDLE) && read_entry.good;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_data <= read_entry.data;
+    rd_seq  <= read_entry.seq;
+  end
+
+  // Joining and the group marker check
+  assign join_delay = join_phase - write_count;
+  assign join_in_range = (join_delay >= COUNT_W'(CFG.DMIN)) &&
+      (join_delay <= COUNT_W'(CFG.DESKEW_DEPTH - 1));
+  assign marker_ok = rd_marker && (rd_seq == expected_seq);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      delay <= '0;
+      skew_error <= 1'b0;
+      align_drop <= 1'b0;
+      skew_event <= 1'b0;
+    end else begin
+      align_drop <= 1'b0;
+      skew_event <= 1'b0;
+      if (group_clear) begin
+        state <= ST_IDLE;
+        skew_error <= 1'b0;
+      end else if (lane_reset) begin
+        state <= ST_IDLE;
+        skew_error <= 1'b0;
+        align_drop <= marker_check && (state != ST_IDLE);
+      end else if (marker_check && (state != ST_IDLE)) begin
+        if (marker_ok) begin
+          state <= ST_ALIGNED;
+        end else begin
+          state <= ST_IDLE;
+          align_drop <= 1'b1;
+        end
+      end else if ((state == ST_IDLE) && join_open && marker_write) begin
+        if (join_in_range) begin
+          state <= ST_PENDING;
+          delay <= DELAY_W'(join_delay);
+          skew_error <= 1'b0;
+        end else begin
+          skew_error <= 1'b1;
+          skew_event <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign aligned = (state == ST_ALIGNED);
+
+`ifndef SYNTHESIS
+  port_never_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_we && reading));
+
+  delay_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state != ST_IDLE) |-> (delay >= DELAY_W'(CFG.DMIN)));
+
+  delay_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((state != ST_IDLE) && !group_clear && !lane_reset) |=> $stable(
+      delay
+  ));
+
+  aligned_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state != ST_ALIGNED) ##1 (state == ST_ALIGNED) |-> $past(
+      marker_check && marker_ok
+  ));
+`endif
+
+endmodule
