@@ -1,0 +1,319 @@
+// Lane clock recovery: Mueller-Muller phase detector, second-order loop filter, the one clamp
+// on the phase step, the phase accumulator and the lock detector.
+// The detector sum, the proportional term, the clamp and the accumulation share one stage, and
+// F + Ip is registered a beat ahead so it is only an addend there. The integrator and the lock
+// filter work on the registered detector sum one beat later, off the loop's critical path.
+// The accumulator is reset only by rst_n and moves every beat: by the lane's own step while it
+// tracks and by the common step otherwise.
+module ajr_cdr #(
+    parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
+) (
+    input logic clk,
+    // The assertions use rst_n in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic soft_reset,
+
+    input logic       cdr_run,
+    input logic       signal_detect,
+    input logic [3:0] kp_shift,
+    input logic [3:0] ki_shift,
+    input logic [7:0] lock_thresh,
+
+    input logic                                       pd_valid,
+    input ajr_pkg::ajr_pd_pos_t [          CFG.K-1:0] pd,
+    input logic signed          [ajr_pkg::STEP_W-1:0] freq,
+    input logic                                       freq_valid,
+    input logic signed          [ajr_pkg::STEP_W-1:0] common_step,
+    input logic signed          [ajr_pkg::STEP_W-1:0] transfer,
+
+    output logic        [   ajr_pkg::PI_W-1:0] pi_code,
+    output logic signed [ ajr_pkg::STEP_W-1:0] step,
+    output logic signed [ajr_pkg::INTEG_W-1:0] integrator,
+    output logic                               tracking,
+    output logic                               cdr_lock
+);
+
+  import ajr_pkg::*;
+
+  localparam int unsigned K = CFG.K;
+
+  // Detector widths
+  localparam int unsigned TERM_W = ERR_W + 3;
+  localparam int unsigned POS_W = TERM_W + 1;
+  localparam int unsigned PD_W = POS_W + $clog2(K);
+
+  // Loop filter scaling: the proportional term is PD * 2^(KP_BASE - kp_shift) step LSB and
+  // the integral term PD * 2^(KI_BASE - ki_shift)
+  localparam int unsigned KP_BASE = 12;
+  localparam int unsigned KI_BASE = 14;
+  localparam int unsigned KP_W = PD_W + KP_BASE + 1;
+  localparam int unsigned KI_W = PD_W + KI_BASE + 1;
+  localparam int unsigned BASE_W = INTEG_W + 1;
+  localparam int unsigned TOTAL_W = ((KP_W > BASE_W) ? KP_W : BASE_W) + 1;
+  localparam int unsigned INTEG_SUM_W = ((KI_W > INTEG_W) ? KI_W : INTEG_W) + 2;
+
+  localparam int unsigned STEP_LIMIT_CODES = 4;
+  localparam logic signed [TOTAL_W-1:0] TOTAL_MAX = TOTAL_W'(STEP_LIMIT_CODES << STEP_FRAC);
+  localparam logic signed [TOTAL_W-1:0] TOTAL_MIN = -TOTAL_MAX;
+  localparam logic signed [STEP_W-1:0] STEP_MAX = STEP_W'(STEP_LIMIT_CODES << STEP_FRAC);
+  localparam logic signed [STEP_W-1:0] STEP_MIN = -STEP_MAX;
+  localparam logic signed [INTEG_W-1:0] INTEG_MAX = {1'b0, {(INTEG_W - 1) {1'b1}}};
+  localparam logic signed [INTEG_W-1:0] INTEG_MIN = {1'b1, {(INTEG_W - 1) {1'b0}}};
+
+  // Accumulator: integer code and fraction, wrapping modulo 64 codes
+  localparam int unsigned ACC_W = PI_W + STEP_FRAC;
+
+  // Lock detector: the detector sum is averaged over about 2^LOCK_FILTER_SHIFT beats and
+  // compared with lock_thresh * 2^LOCK_SCALE. Lock needs LOCK_DWELL beats in a row under the
+  // threshold, and it is lost after UNLOCK_DWELL beats in a row over twice the threshold.
+  localparam int unsigned LOCK_FILTER_SHIFT = 6;
+  localparam int unsigned LOCK_SCALE = 1;
+  localparam int unsigned LOCK_DWELL = 256;
+  localparam int unsigned UNLOCK_DWELL = 16;
+  localparam int unsigned AVG_W = PD_W + LOCK_FILTER_SHIFT + 1;
+  localparam int unsigned MAG_W = AVG_W - LOCK_FILTER_SHIFT;
+  localparam int unsigned THRESH_W = 8 + LOCK_SCALE + 2;
+  localparam int unsigned DWELL_W = $clog2(LOCK_DWELL + 1);
+  localparam int unsigned UNLOCK_W = $clog2(UNLOCK_DWELL + 1);
+
+  // Level value of a decision: -3, -1, +1, +3
+  function automatic logic signed [TERM_W-1:0] level_term(input logic [1:0] level,
+                                                          input logic signed [ERR_W-1:0] err);
+    logic signed [TERM_W-1:0] wide;
+    logic signed [TERM_W-1:0] triple;
+    wide   = TERM_W'(err);
+    triple = wide + (wide <<< 1);
+    case (level)
+      2'd0: level_term = -triple;
+      2'd1: level_term = -wide;
+      2'd2: level_term = wide;
+      default: level_term = triple;
+    endcase
+  endfunction
+
+  // Phase detector
+  logic signed [PD_W-1:0] pd_sum;
+
+  always_comb begin
+    pd_sum = '0;
+    if (pd_valid) begin
+      for (int k = 0; k < K; k++) begin
+        pd_sum = pd_sum + PD_W'(level_term(pd[k].level_prev, pd[k].err)) -
+            PD_W'(level_term(pd[k].level, pd[k].err_prev));
+      end
+    end
+  end
+
+  // Tracking state
+  logic track_now;
+  logic track_start;
+
+  assign track_now   = cdr_run && signal_detect && !soft_reset;
+  assign track_start = track_now && !tracking;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking <= 1'b0;
+    end else begin
+      tracking <= track_now;
+    end
+  end
+
+  // Total step
+  logic signed [BASE_W-1:0] base;
+  logic signed [KP_W-1:0] kp_term;
+  logic signed [TOTAL_W-1:0] total;
+  logic signed [STEP_W-1:0] step_next;
+
+  assign kp_term = (KP_W'(pd_sum) <<< KP_BASE) >>> kp_shift;
+  assign total   = tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : TOTAL_W'(common_step);
+
+  always_comb begin
+    if (total > TOTAL_MAX) begin
+      step_next = STEP_MAX;
+    end else if (total < TOTAL_MIN) begin
+      step_next = STEP_MIN;
+    end else begin
+      step_next = STEP_W'(total);
+    end
+  end
+
+  // Phase accumulator
+  logic [ACC_W-1:0] phase;
+  logic [ACC_W-1:0] phase_next;
+
+  assign phase_next = phase + ACC_W'(step_next);
+  assign pi_code = phase[ACC_W-1:STEP_FRAC];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+      step  <= '0;
+    end else begin
+      phase <= phase_next;
+      step  <= step_next;
+    end
+  end
+
+  // Registered detector for the integrator and the lock filter
+  logic signed [PD_W-1:0] pd_hold;
+  logic pd_hold_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_hold_valid <= 1'b0;
+      pd_hold <= '0;
+    end else begin
+      pd_hold_valid <= pd_valid && tracking && track_now;
+      pd_hold <= pd_sum;
+    end
+  end
+
+  // Integrator
+  logic signed [KI_W-1:0] ki_term;
+  logic signed [INTEG_SUM_W-1:0] integ_sum;
+  logic signed [INTEG_W-1:0] integ_next;
+
+  assign ki_term = (KI_W'(pd_hold) <<< KI_BASE) >>> ki_shift;
+
+  always_comb begin
+    integ_sum = INTEG_SUM_W'(integrator);
+    if (pd_hold_valid) begin
+      integ_sum = integ_sum + INTEG_SUM_W'(ki_term);
+    end
+    if (tracking) begin
+      integ_sum = integ_sum - INTEG_SUM_W'(transfer);
+    end
+    if (integ_sum > INTEG_SUM_W'(INTEG_MAX)) begin
+      integ_next = INTEG_MAX;
+    end else if (integ_sum < INTEG_SUM_W'(INTEG_MIN)) begin
+      integ_next = INTEG_MIN;
+    end else begin
+      integ_next = INTEG_W'(integ_sum);
+    end
+  end
+
+  // A lane that starts while F is valid drops its own estimate and runs on F at once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integrator <= '0;
+    end else if (soft_reset) begin
+      integrator <= '0;
+    end else if (track_start && freq_valid) begin
+      integrator <= '0;
+    end else begin
+      integrator <= integ_next;
+    end
+  end
+
+  // F + Ip, a beat ahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base <= '0;
+    end else if (soft_reset || (track_start && freq_valid)) begin
+      base <= BASE_W'(freq);
+    end else begin
+      base <= BASE_W'(freq) + BASE_W'(integ_next);
+    end
+  end
+
+  // Lock filter
+  logic signed [AVG_W-1:0] pd_average;
+  logic signed [AVG_W-1:0] average_next;
+  logic [MAG_W-1:0] magnitude;
+  logic [THRESH_W-1:0] thresh_low;
+  logic [THRESH_W-1:0] thresh_high;
+  logic below;
+  logic above;
+  logic [DWELL_W-1:0] dwell;
+  logic [UNLOCK_W-1:0] unlock_dwell;
+
+  assign average_next = pd_average + ((AVG_W'(pd_hold) <<< LOCK_FILTER_SHIFT) - pd_average) >>>
+      LOCK_FILTER_SHIFT;
+  assign magnitude = MAG_W'(((pd_average < 0) ? -pd_average : pd_average) >>> LOCK_FILTER_SHIFT);
+  assign thresh_low = THRESH_W'(lock_thresh) << LOCK_SCALE;
+  assign thresh_high = THRESH_W'(lock_thresh) << (LOCK_SCALE + 1);
+  assign below = 32'(magnitude) < 32'(thresh_low);
+  assign above = 32'(magnitude) > 32'(thresh_high);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_average <= '0;
+      dwell <= '0;
+      unlock_dwell <= '0;
+      cdr_lock <= 1'b0;
+    end else if (!track_now || !tracking) begin
+      pd_average <= '0;
+      dwell <= '0;
+      unlock_dwell <= '0;
+      cdr_lock <= 1'b0;
+    end else if (pd_hold_valid) begin
+      pd_average <= average_next;
+      if (!cdr_lock) begin
+        unlock_dwell <= '0;
+        if (!below) begin
+          dwell <= '0;
+        end else if (32'(dwell) == LOCK_DWELL - 1) begin
+          cdr_lock <= 1'b1;
+          dwell <= '0;
+        end else begin
+          dwell <= dwell + 1'b1;
+        end
+      end else begin
+        dwell <= '0;
+        if (!above) begin
+          unlock_dwell <= '0;
+        end else if (32'(unlock_dwell) == UNLOCK_DWELL - 1) begin
+          cdr_lock <= 1'b0;
+          unlock_dwell <= '0;
+        end else begin
+          unlock_dwell <= unlock_dwell + 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  logic past_valid;
+
+  function automatic logic code_move_ok(input logic [PI_W-1:0] current,
+                                        input logic [PI_W-1:0] previous);
+    logic signed [PI_W-1:0] move;
+    move = PI_W'(current - previous);
+    return move >= -4 && move <= 4;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
+  a_code_move :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> code_move_ok(
+      pi_code, $past(pi_code)
+  ));
+
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n) step >= STEP_MIN && step <= STEP_MAX);
+
+  a_idle_common :
+  assert property (@(posedge clk) disable iff (!rst_n) !tracking && common_step >= STEP_MIN &&
+                   common_step <= STEP_MAX |=> step == $past(
+      common_step
+  ));
+
+  a_lock_needs_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) cdr_lock |-> tracking);
+
+  a_seeded_start :
+  assert property (@(posedge clk) disable iff (!rst_n) track_start && freq_valid && !soft_reset
+                   |=> integrator == '0);
+`endif
+
+endmodule
