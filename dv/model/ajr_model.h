@@ -222,8 +222,8 @@ struct FloatRxConfig {
   double alpha = 0.6;
   double agc_target = 0.0;  // mean |x| for a unit level spacing of 1
   double lms_step = 2e-4;
-  double kp = 0.02;
-  double ki = 2e-5;
+  double kp = 0.05;
+  double ki = 4e-4;
   int loop_delay = 5;
   double max_step = 4.0;
   bool adapt = true;

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -137,6 +138,7 @@ class Bench {
   int64_t symbol_errors() const { return symbol_errors_; }
   int64_t symbols_checked() const { return symbols_checked_; }
   int64_t marker_reads() const { return marker_reads_; }
+  void cover(const std::string& point) { ++cover_[point]; }
   void set_must_erase(int logical, bool erase) { must_erase_[logical] = erase; }
   void set_active_count(int count) { active_count_ = count; }
   void set_strict(bool strict) { options_.strict = strict; }
@@ -317,6 +319,7 @@ class Bench {
     std::printf("%s: %lld beats, %lld payload symbols checked, %lld symbol errors, %d check failures\n",
                 name, (long long)cycle_, (long long)symbols_checked_, (long long)symbol_errors_,
                 errors_);
+    for (const auto& point : cover_) std::printf("cover %s: %lld\n", point.first.c_str(), (long long)point.second);
     if (errors_ == 0) {
       std::printf("TEST PASSED\n");
       return 0;
@@ -378,6 +381,7 @@ class Bench {
     for (int p = 0; p < phys; ++p) {
       int step = phi_[p].update(int(get_bits(dut_->pi_code, p * 6, 6)));
       if (std::abs(step) > 4) fail("pi_code[%d] moved %d codes in one beat", p, step);
+      if (std::abs(step) == 4) cover("pi step of 4 codes");
       int64_t drift = phi_[p].phase() - ref_phi_.phase();
       if (std::llabs(drift) > 2048 && !drift_reported_) {
         fail("lane %d is %lld codes from the common phase, beyond the PHY's 32 UI", p, (long long)drift);
@@ -394,7 +398,10 @@ class Bench {
 
     // Link-manager port
     if (!dut_->lm_rsp_ready) fail("lm_rsp_ready low outside reset");
-    if (dut_->lm_rsp_valid && dut_->lm_rsp_ready) link_manager_.taken();
+    if (dut_->lm_rsp_valid && dut_->lm_rsp_ready) {
+      link_manager_.taken();
+      cover(pending_rsp_.accept ? "remap response accept" : "remap response refuse");
+    }
     uint64_t req = get_bits(dut_->lm_req, 0, 11);
     if (req_held_ && (!dut_->lm_req_valid || req != held_req_))
       fail("lm_req changed or dropped before it was accepted");
@@ -403,6 +410,7 @@ class Bench {
     if (dut_->lm_req_valid && dut_->lm_req_ready) {
       RemapRequest r{int(req >> 8 & 7), int(req >> 4 & 0xF), int(req & 0xF)};
       note("remap request logical %d failed %d spare %d", r.logical, r.failed, r.spare);
+      cover("remap request");
       link_manager_.request(r, cycle_);
     }
     RemapRequest move;
@@ -429,6 +437,7 @@ class Bench {
         if (low_run_ == 1) {
           // The group's marker beat: the partner sent a marker at next_beat
           ++marker_reads_;
+          cover("group marker beat");
           if (!partner_->is_marker(next_beat_))
             fail("TVALID low where the partner sent payload beat %lld", (long long)next_beat_);
           ++next_beat_;
@@ -464,6 +473,7 @@ class Bench {
           }
         streak_[l] = 0;
         ++erased_[l];
+        cover("erased beat");
         continue;
       }
       if (l >= active_count_) fail("lane %d not erased although it is outside the active count", l);
@@ -524,6 +534,7 @@ class Bench {
   std::vector<bool> must_erase_;
   std::vector<int64_t> streak_, clean_, erased_;
   int64_t symbol_errors_ = 0, symbols_checked_ = 0;
+  std::map<std::string, int64_t> cover_;
 };
 
 }  // namespace ajr

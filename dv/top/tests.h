@@ -341,6 +341,7 @@ void test_commit_reject(Bench<Dut>& bench, const TestArgs&) {
     uint32_t lanes = bench.read(reg::LANES_ACTIVE);
     uint32_t map = bench.read(reg::MAP_ACTIVE);
     uint32_t irq = bench.read(reg::IRQ_STATUS);
+    bench.cover(std::string("commit result ") + std::to_string((lanes >> 16) & 7));
     if (((lanes >> 16) & 7) != c.result) bench.fail("%s: RESULT %u, expected %u", c.what, (lanes >> 16) & 7, c.result);
     if (map != active || (lanes & 0xF) != uint32_t(cfg.lanes)) bench.fail("%s: active map or count changed", c.what);
     if (!(irq & 2) || (irq & 1)) bench.fail("%s: IRQ_STATUS 0x%08X", c.what, irq);
