@@ -1,0 +1,3 @@
+rtl/ajr_pkg.sv
+rtl/ajr_health.sv
+dv/health/tb_health.sv

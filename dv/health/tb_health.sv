@@ -1,0 +1,521 @@
+// Health monitor testbench: directed causes and random traffic against a cycle model
+module tb_health #(
+    parameter int unsigned SEED = 1,
+    parameter int unsigned RANDOM_BEATS = 400000
+);
+
+  import ajr_pkg::*;
+
+  localparam ajr_cfg_t CFG = AJR_CFG_DEFAULT;
+  localparam int unsigned K = CFG.K;
+  localparam int unsigned K_LOG2 = $clog2(K);
+  localparam int HALF = 16;
+  localparam longint unsigned WATCHDOG = 600000;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic                    soft_reset = 1'b0;
+  logic                    pd_valid = 1'b0;
+  ajr_pd_pos_t [    K-1:0] pd = '0;
+  logic                    signal_detect = 1'b0;
+  logic                    cdr_lock = 1'b0;
+  logic                    marker_lock = 1'b0;
+  logic                    good_marker = 1'b0;
+  logic                    bad_marker = 1'b0;
+  logic                    mapped = 1'b1;
+  logic        [MSE_W-1:0] mse_thresh = 16'd64;
+  logic        [      3:0] mse_window_log2 = 4'd4;
+  logic        [      7:0] burst_thresh = 8'd4;
+  logic        [      3:0] bad_marker_thresh = 4'd3;
+  logic        [MSE_W-1:0] mse;
+  logic                    quality_ok;
+  logic                    failed;
+  logic                    failed_event;
+
+  ajr_health #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .pd_valid(pd_valid),
+      .pd(pd),
+      .signal_detect(signal_detect),
+      .cdr_lock(cdr_lock),
+      .marker_lock(marker_lock),
+      .good_marker(good_marker),
+      .bad_marker(bad_marker),
+      .mapped(mapped),
+      .mse_thresh(mse_thresh),
+      .mse_window_log2(mse_window_log2),
+      .burst_thresh(burst_thresh),
+      .bad_marker_thresh(bad_marker_thresh),
+      .mse(mse),
+      .quality_ok(quality_ok),
+      .failed(failed),
+      .failed_event(failed_event)
+  );
+
+  always #5 clk = ~clk;
+
+  int unsigned rng = SEED * 32'h9E37_79B9 + 32'h1234_5678;
+  function automatic int unsigned rand32();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+  function automatic int rand_range(int low, int high);
+    return low + int'(rand32() % int'(high - low + 1));
+  endfunction
+
+  int errors = 0;
+  longint unsigned cycle = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // Cycle model of the monitor
+  //
+  // Cycle n is the clock edge that samples the inputs; the model's outputs
+  // are what the monitor shows right after that edge.
+
+  typedef enum int {
+    M_ACQUIRE,
+    M_UP,
+    M_FAILED
+  } model_state_e;
+
+  longint unsigned since_reset;
+  longint unsigned beat_sums[$];
+  int model_burst_run;
+  int model_dead_run;
+  bit model_quality;
+  int unsigned model_mse;
+  bit model_mse_high;
+  model_state_e model_state;
+  bit model_event;
+  bit model_window_clean;
+  bit model_window_healthy;
+  int model_bad_run;
+
+  function automatic void model_reset();
+    since_reset = 0;
+    beat_sums.delete();
+    model_burst_run = 0;
+    model_dead_run = 0;
+    model_quality = 1;
+    model_mse = 0;
+    model_mse_high = 0;
+    model_state = M_ACQUIRE;
+    model_event = 0;
+    model_window_clean = 0;
+    model_window_healthy = 0;
+    model_bad_run = 0;
+  endfunction
+
+  function automatic void model_step();
+    int large_count;
+    bit outer;
+    bit burst;
+    bit dead;
+    longint unsigned beat;
+    longint unsigned window;
+    bit window_end;
+    bit window_done;
+    bit healthy;
+    bit cause;
+    bit declare;
+    bit bad_hit;
+    int unsigned length;
+
+    length = 1 << mse_window_log2;
+    large_count = 0;
+    outer = 0;
+    beat = 0;
+    for (int k = 0; k < int'(K); k++) begin
+      int e;
+      e = int'(pd[k].err);
+      if (e > HALF || e < -HALF) large_count++;
+      if (pd[k].level == 2'd0 || pd[k].level == 2'd3) outer = 1;
+      beat += longint'(e * e);
+    end
+    burst = pd_valid && burst_thresh != 0 && large_count >= int'(burst_thresh);
+    dead = pd_valid && !outer;
+    model_burst_run = burst ? model_burst_run + 1 : 0;
+    model_dead_run = dead ? model_dead_run + 1 : 0;
+    model_quality = !(model_burst_run >= 4 || model_dead_run >= 3);
+
+    // The MSE pipeline runs two beats behind the input
+    beat_sums.push_back(pd_valid ? beat : 0);
+    window_end = ((since_reset + 1) % length) == 0;
+    window_done = since_reset > 0 && (since_reset % length) == 0;
+
+    // Failure rules, using the MSE that was published in the previous cycle
+    model_mse_high = window_done && model_mse > mse_thresh;
+    bad_hit = bad_marker && bad_marker_thresh != 0 && (model_bad_run + 1) >= int'(bad_marker_thresh);
+    cause = model_mse_high || !signal_detect || !cdr_lock || bad_hit;
+    declare = model_state == M_UP && cause;
+    healthy = pd_valid && signal_detect && cdr_lock && (marker_lock || !mapped);
+
+    model_event = 0;
+    if (declare) begin
+      model_state = M_FAILED;
+      model_event = 1;
+    end else if (model_state != M_UP && window_done && model_window_clean && !model_mse_high) begin
+      model_state = M_UP;
+    end
+
+    if (window_end) begin
+      model_window_clean   = model_window_healthy && healthy && !declare;
+      model_window_healthy = 1;
+    end else if (!healthy || declare) begin
+      model_window_healthy = 0;
+    end
+
+    if (good_marker) model_bad_run = 0;
+    else if (bad_marker && model_bad_run < 15) model_bad_run++;
+
+    if (window_end) begin
+      window = 0;
+      for (int i = 0; i < int'(length); i++) begin
+        int index;
+        index = int'(since_reset) - 2 - i;
+        if (index >= 0) window += beat_sums[index];
+      end
+      model_mse = int'(window >> (K_LOG2 + mse_window_log2));
+    end
+    since_reset++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Compare right after every edge once the model runs
+  bit model_on = 0;
+
+  always @(posedge clk) begin
+    if (model_on) begin
+      if (!rst_n || soft_reset) begin
+        model_reset();
+      end else begin
+        model_step();
+      end
+      #1;
+      if (quality_ok !== model_quality)
+        fail($sformatf("quality_ok %b, model %b", quality_ok, model_quality));
+      if (mse !== MSE_W'(model_mse)) fail($sformatf("mse %0d, model %0d", mse, model_mse));
+      if (failed !== (model_state == M_FAILED))
+        fail($sformatf("failed %b, model state %s", failed, model_state.name()));
+      if (failed_event !== model_event)
+        fail($sformatf("failed_event %b, model %b", failed_event, model_event));
+    end
+  end
+
+  // Stimulus helpers, applied away from the edge
+
+  task automatic tick(int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic void quiet_beat(int spread);
+    for (int k = 0; k < int'(K); k++) begin
+      pd[k].err   = ERR_W'(rand_range(-spread, spread));
+      pd[k].level = 2'(rand_range(0, 3));
+    end
+    pd[0].level = 2'd3;
+  endfunction
+
+  function automatic void burst_beat(int count);
+    quiet_beat(8);
+    for (int k = 0; k < count; k++) pd[k].err = (k % 2) ? ERR_W'(17) : -ERR_W'(40);
+  endfunction
+
+  function automatic void dead_beat();
+    for (int k = 0; k < int'(K); k++) begin
+      pd[k].err   = ERR_W'(rand_range(-4, 4));
+      pd[k].level = 2'(rand_range(1, 2));
+    end
+  endfunction
+
+  task automatic healthy_inputs();
+    pd_valid = 1;
+    signal_detect = 1;
+    cdr_lock = 1;
+    marker_lock = 1;
+    good_marker = 0;
+    bad_marker = 0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 0;
+    tick(3);
+    rst_n = 1;
+  endtask
+
+  // Run quiet traffic until the lane is up
+  task automatic bring_up();
+    int guard;
+    healthy_inputs();
+    guard = 0;
+    while (!(dut.state == 2'd1) && guard < 4 * (1 << mse_window_log2) + 20) begin
+      quiet_beat(6);
+      tick();
+      guard++;
+    end
+    if (dut.state != 2'd1) fail("lane never came up on quiet traffic");
+  endtask
+
+  task automatic expect_failed_within(int limit, string cause_name);
+    int waited;
+    waited = 0;
+    while (!failed && waited < limit) begin
+      quiet_beat(6);
+      tick();
+      waited++;
+    end
+    if (!failed) fail($sformatf("%s did not fail the lane within %0d beats", cause_name, limit));
+    else $display("  %s: failed after %0d beats", cause_name, waited);
+  endtask
+
+  // Directed cases
+
+  task automatic case_mse_reference();
+    $display("case: MSE against the reference over several windows");
+    for (int w = 0; w <= 6; w += 2) begin
+      mse_window_log2 = 4'(w);
+      soft_reset = 1;
+      tick();
+      soft_reset = 0;
+      healthy_inputs();
+      for (int b = 0; b < (8 << w) + 10; b++) begin
+        quiet_beat(rand_range(0, 127));
+        pd_valid = (rand32() % 8) != 0;
+        tick();
+      end
+    end
+    mse_window_log2 = 4'd4;
+  endtask
+
+  task automatic case_causes();
+    $display("case: every failure cause");
+    mse_thresh = 16'd64;
+    bad_marker_thresh = 4'd3;
+
+    bring_up();
+    for (int b = 0; b < 40; b++) begin
+      quiet_beat(60);
+      tick();
+    end
+    expect_failed_within(40, "MSE over threshold");
+    bring_up();
+
+    cdr_lock = 0;
+    tick();
+    cdr_lock = 1;
+    expect_failed_within(2, "CDR lock loss");
+    bring_up();
+
+    signal_detect = 0;
+    tick();
+    signal_detect = 1;
+    expect_failed_within(2, "signal detect low");
+    bring_up();
+
+    for (int m = 0; m < 3; m++) begin
+      bad_marker = 1;
+      quiet_beat(6);
+      tick();
+      bad_marker = 0;
+      if (m < 2 && failed) fail("failed before the bad-marker run reached its threshold");
+      tick(5);
+    end
+    if (!failed) fail("bad-marker run did not fail the lane");
+    good_marker = 1;
+    tick();
+    good_marker = 0;
+    bring_up();
+
+    // A good marker breaks the run
+    bad_marker = 1;
+    tick();
+    bad_marker = 0;
+    tick(3);
+    good_marker = 1;
+    tick();
+    good_marker = 0;
+    for (int m = 0; m < 2; m++) begin
+      bad_marker = 1;
+      tick();
+      bad_marker = 0;
+      tick(3);
+    end
+    if (failed) fail("bad markers split by a good marker failed the lane");
+
+    // A run longer than the counter still fails the lane
+    bad_marker_thresh = 4'd0;
+    for (int m = 0; m < 17; m++) begin
+      bad_marker = 1;
+      tick();
+      bad_marker = 0;
+      tick(2);
+    end
+    if (failed) fail("bad markers failed the lane with the check disabled");
+    bad_marker_thresh = 4'd3;
+    bad_marker = 1;
+    tick();
+    bad_marker = 0;
+    if (!failed) fail("a saturated bad-marker run did not fail the lane");
+    good_marker = 1;
+    tick();
+    good_marker = 0;
+    bring_up();
+
+    // An unmapped lane needs no marker lock to recover, a mapped one does
+    signal_detect = 0;
+    tick();
+    signal_detect = 1;
+    marker_lock = 0;
+    mapped = 1;
+    for (int b = 0; b < 3 * 16 + 8; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (!failed) fail("mapped lane without marker lock recovered");
+    mapped = 0;
+    for (int b = 0; b < 3 * 16 + 8; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (failed) fail("unmapped lane did not recover without marker lock");
+    mapped = 1;
+    marker_lock = 1;
+  endtask
+
+  task automatic case_fast_detector();
+    int latency;
+    $display("case: fast detector latency");
+    burst_thresh = 8'd4;
+    healthy_inputs();
+    for (int b = 0; b < 10; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+
+    // Three burst beats and |err| of exactly half a spacing never fire
+    for (int b = 0; b < 3; b++) begin
+      burst_beat(6);
+      tick();
+    end
+    quiet_beat(6);
+    for (int k = 0; k < int'(K); k++) pd[k].err = (k % 2) ? ERR_W'(16) : -ERR_W'(16);
+    tick();
+    if (!quality_ok) fail("quality_ok dropped without four burst beats");
+
+    // Four burst beats: low right after the fourth
+    latency = -1;
+    for (int b = 0; b < 8; b++) begin
+      if (b < 4) burst_beat(4);
+      else quiet_beat(6);
+      tick();
+      if (!quality_ok && latency < 0) latency = b + 1;
+    end
+    $display("  burst: quality_ok low %0d beats after the first burst beat was presented", latency);
+    if (latency != 4) fail($sformatf("burst latency %0d beats, expected 4", latency));
+
+    // Dead input: low right after the third inner-only beat
+    latency = -1;
+    for (int b = 0; b < 6; b++) begin
+      if (b < 3) dead_beat();
+      else quiet_beat(6);
+      tick();
+      if (!quality_ok && latency < 0) latency = b + 1;
+    end
+    $display("  dead input: quality_ok low %0d beats after the first inner-only beat", latency);
+    if (latency != 3) fail($sformatf("dead-input latency %0d beats, expected 3", latency));
+
+    // A zero threshold turns the burst check off
+    burst_thresh = 8'd0;
+    for (int b = 0; b < 6; b++) begin
+      burst_beat(16);
+      tick();
+    end
+    if (!quality_ok) fail("burst check fired with a zero threshold");
+    burst_thresh = 8'd4;
+  endtask
+
+  task automatic case_random();
+    $display("case: random traffic, %0d beats", RANDOM_BEATS);
+    for (int b = 0; b < int'(RANDOM_BEATS); b++) begin
+      int kind;
+      kind = rand_range(0, 99);
+      healthy_inputs();
+      if (kind < 70) quiet_beat(rand_range(0, 12));
+      else if (kind < 80) burst_beat(rand_range(0, 16));
+      else if (kind < 88) dead_beat();
+      else quiet_beat(rand_range(0, 127));
+      pd_valid = rand_range(0, 99) < 97;
+      signal_detect = rand_range(0, 999) < 997;
+      cdr_lock = rand_range(0, 999) < 996;
+      marker_lock = rand_range(0, 99) < 97;
+      mapped = rand_range(0, 99) < 80;
+      good_marker = rand_range(0, 99) < 3;
+      bad_marker = !good_marker && rand_range(0, 99) < 4;
+      if (rand_range(0, 4999) == 0) begin
+        mse_window_log2 = 4'(rand_range(0, 7));
+        soft_reset = 1;
+      end else begin
+        soft_reset = rand_range(0, 9999) == 0;
+      end
+      burst_thresh = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 17)) : burst_thresh;
+      bad_marker_thresh = (rand_range(0, 999) == 0) ? 4'(rand_range(0, 6)) : bad_marker_thresh;
+      mse_thresh = (rand_range(0, 999) == 0) ? 16'(rand_range(0, 2000)) : mse_thresh;
+      if (rand_range(0, 9999) == 0) begin
+        // Asynchronous reset in mid-traffic
+        #2 rst_n = 0;
+        #1;
+        if (failed !== 1'b0 || quality_ok !== 1'b1 || mse !== '0 || failed_event !== 1'b0)
+          fail("outputs not at their reset values during reset");
+        tick(2);
+        rst_n = 1;
+      end
+      tick();
+    end
+  endtask
+
+  bit passed = 0;
+
+  final begin
+    if (!passed) $display("TEST FAILED");
+  end
+
+  initial begin
+    model_reset();
+    do_reset();
+    model_on = 1;
+    tick(2);
+    case_mse_reference();
+    case_causes();
+    case_fast_detector();
+    case_random();
+    tick(5);
+    if (errors == 0) begin
+      passed = 1;
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

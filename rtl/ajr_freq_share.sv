@@ -1,0 +1,235 @@
+// Common frequency estimate and master election.
+// An elected master lane moves a clamped share of its integrator into F every
+// beat, and we hand the same amount to every tracking lane to subtract, so no
+// lane's total frequency moves. When the master's health drops the transfer
+// stops in that beat and only resumes from the new master after a settle
+// delay, so F never jumps. The common step (the master's step, or F without a
+// master) also drives the reference phase accumulator.
+module ajr_freq_share #(
+    parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
+    localparam int unsigned NUM_PHYS = ajr_pkg::ajr_num_phys(CFG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       enable,
+    input logic [ajr_pkg::PHYS_W-1:0] pref_master,
+    input logic [                3:0] transfer_shift,
+
+    input logic        [NUM_PHYS-1:0]                       healthy,
+    input logic        [NUM_PHYS-1:0]                       tracking,
+    input logic signed [NUM_PHYS-1:0][ajr_pkg::INTEG_W-1:0] integrator,
+    input logic signed [NUM_PHYS-1:0][ ajr_pkg::STEP_W-1:0] step,
+
+    output logic signed [ajr_pkg::STEP_W-1:0] freq,
+    output logic                              freq_valid,
+    output logic signed [ajr_pkg::STEP_W-1:0] transfer,
+    output logic signed [ajr_pkg::STEP_W-1:0] common_step,
+    output logic        [ajr_pkg::PHYS_W-1:0] master,
+    output logic                              master_valid,
+    output logic                              master_change,
+    output logic        [  ajr_pkg::PI_W-1:0] ref_pi_code
+);
+
+  import ajr_pkg::*;
+
+  localparam int unsigned SETTLE_BEATS = 64;
+  localparam int unsigned IDLE_BEATS = 8192;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_BEATS);
+  localparam int unsigned IDLE_W = $clog2(IDLE_BEATS);
+
+  // 1/256 code per beat, and 4 codes
+  localparam logic signed [STEP_W-1:0] TRANSFER_LIMIT = STEP_W'(1 << (STEP_FRAC - 8));
+  localparam logic signed [STEP_W-1:0] STEP_LIMIT = STEP_W'(4 << STEP_FRAC);
+
+  // F may take one more transfer of either sign before the one being formed
+  // lands, so a transfer towards the limit is held within two of it
+  localparam logic signed [STEP_W-1:0] FREQ_GUARD = STEP_LIMIT - 2 * TRANSFER_LIMIT;
+
+  // Election
+
+  logic [NUM_PHYS-1:0] candidate;
+  logic                keep;
+  logic                pref_ok;
+  logic                lowest_valid;
+  logic [  PHYS_W-1:0] lowest;
+  logic                next_valid;
+  logic [  PHYS_W-1:0] next_master;
+  logic                changed;
+
+  assign candidate = healthy & tracking;
+  assign keep = master_valid && candidate[master];
+  assign pref_ok = (32'(pref_master) < NUM_PHYS) && candidate[pref_master];
+
+  always_comb begin
+    lowest_valid = 1'b0;
+    lowest = '0;
+    for (int p = NUM_PHYS - 1; p >= 0; p--) begin
+      if (candidate[p]) begin
+        lowest_valid = 1'b1;
+        lowest = PHYS_W'(p);
+      end
+    end
+  end
+
+  always_comb begin
+    if (keep) begin
+      next_valid  = 1'b1;
+      next_master = master;
+    end else if (pref_ok) begin
+      next_valid  = 1'b1;
+      next_master = pref_master;
+    end else begin
+      next_valid  = lowest_valid;
+      next_master = lowest_valid ? lowest : '0;
+    end
+  end
+
+  assign changed = (next_valid != master_valid) || (next_master != master);
+
+  logic [SETTLE_W-1:0] settle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      master        <= '0;
+      master_valid  <= 1'b0;
+      master_change <= 1'b0;
+      settle        <= '0;
+    end else begin
+      master        <= next_master;
+      master_valid  <= next_valid;
+      master_change <= changed;
+      if (changed) begin
+        settle <= SETTLE_W'(SETTLE_BEATS - 1);
+      end else if (settle != '0) begin
+        settle <= settle - SETTLE_W'(1);
+      end
+    end
+  end
+
+  // Transfer formed from the master's integrator a beat ahead
+
+  logic signed [INTEG_W-1:0] master_integ;
+  logic signed [INTEG_W-1:0] share;
+  logic signed [ STEP_W-1:0] share_clamped;
+  logic signed [ STEP_W-1:0] delta;
+  logic                      gate;
+
+  assign master_integ = integrator[master];
+  assign share = master_integ >>> transfer_shift;
+
+  always_comb begin
+    if (share > INTEG_W'(TRANSFER_LIMIT)) begin
+      share_clamped = TRANSFER_LIMIT;
+    end else if (share < -INTEG_W'(TRANSFER_LIMIT)) begin
+      share_clamped = -TRANSFER_LIMIT;
+    end else begin
+      share_clamped = STEP_W'(share);
+    end
+    if ((share_clamped > 0 && freq > FREQ_GUARD) || (share_clamped < 0 && freq < -FREQ_GUARD)) begin
+      share_clamped = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta <= '0;
+    end else begin
+      delta <= share_clamped;
+    end
+  end
+
+  // The master's health gates the transfer in the same beat
+  assign gate = enable && keep && (settle == '0);
+  assign transfer = gate ? delta : '0;
+
+  // Common frequency
+
+  logic [IDLE_W:0] idle_count;
+  logic            all_dark;
+  logic            expire;
+
+  assign all_dark = !(|healthy);
+  assign expire   = all_dark && (idle_count == (IDLE_W + 1)'(IDLE_BEATS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if (!all_dark) begin
+      idle_count <= '0;
+    end else if (idle_count != (IDLE_W + 1)'(IDLE_BEATS)) begin
+      idle_count <= idle_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq       <= '0;
+      freq_valid <= 1'b0;
+    end else if (expire) begin
+      freq       <= '0;
+      freq_valid <= 1'b0;
+    end else if (gate) begin
+      freq       <= freq + transfer;
+      freq_valid <= 1'b1;
+    end
+  end
+
+  // Common step and reference phase
+
+  logic signed [STEP_W-1:0] step_source;
+  logic signed [STEP_W-1:0] step_next;
+  logic        [STEP_W-1:0] ref_phase;
+
+  assign step_source = keep ? step[master] : freq;
+
+  always_comb begin
+    if (step_source > STEP_LIMIT) begin
+      step_next = STEP_LIMIT;
+    end else if (step_source < -STEP_LIMIT) begin
+      step_next = -STEP_LIMIT;
+    end else begin
+      step_next = step_source;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      common_step <= '0;
+      ref_phase   <= '0;
+    end else begin
+      common_step <= step_next;
+      ref_phase   <= ref_phase + common_step;
+    end
+  end
+
+  assign ref_pi_code = ref_phase[STEP_W-1-:PI_W];
+
+`ifndef SYNTHESIS
+  a_freq_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) freq <= STEP_LIMIT && freq >= -STEP_LIMIT);
+
+  a_freq_moves_within_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_valid |-> (freq - $past(
+      freq
+  )) <= TRANSFER_LIMIT && (freq - $past(
+      freq
+  )) >= -TRANSFER_LIMIT);
+
+  a_no_transfer_without_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      transfer != '0 |-> master_valid && candidate[master] && settle == '0);
+
+  a_ref_code_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 1'b1 |-> PI_W'(ref_pi_code - $past(
+      ref_pi_code
+  )) <= PI_W'(4) || PI_W'(ref_pi_code - $past(
+      ref_pi_code
+  )) >= PI_W'(64 - 4));
+
+  a_common_step_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      common_step <= STEP_LIMIT && common_step >= -STEP_LIMIT);
+`endif
+
+endmodule
