@@ -126,8 +126,8 @@ Top                       Build
 ``ajr_top``               Shipped: 8 + 1 lanes, P = 160, 12 taps
 ``ajr_top_p32_l1``        One lane and a spare, P = 32, 8 taps
                           (``dv/top/builds``)
-``ajr_top_p32_l2``        Two lanes and a spare, P = 32, 8 taps (bench main
-                          written, no test uses it yet)
+``ajr_top_p32_l2``        Two lanes and a spare, P = 32, 8 taps, the build
+                          of most ci tests
 ========================= ===================================================
 
 Builds with other lane counts, with P = 64 and with 16 taps are not yet
@@ -183,8 +183,27 @@ top_skew_64_late               with the marker at symbol offset 0 or P - 1
 top_repair,              ci    A mapped lane loses its signal, the lane manager
 top_repair_stale               repairs it through the link manager (with a
                                stale response first in the second test)
+top_repair_refused,      ci    The link manager refuses, or never answers with
+top_repair_timeout             REPAIR_TIMEOUT at 2,000: interrupt, spare no
+                               longer reserved, failed lane stays erased
+top_repair_second_failure ci   A second lane fails while the first repair waits
+                               on a slow link manager: no second request, and
+                               the second repair starts once the first failed
+                               lane recovers as the spare
+top_repair_reserved_commit ci  A software commit onto the reserved spare gets
+                               RESULT 3, and the repair still completes
+top_lane_count           ci    Lane count lowered and raised under traffic:
+                               the leaving lane is erased at once, the other
+                               is never erased
+top_duplicate_id         ci    The spare carries lane 0's ID: interrupt, a
+                               commit with two ID-0 lanes gets RESULT 4, and
+                               traffic is untouched
+top_partner_restart      ci    The partner restarts its markers at a new
+                               phase: the group goes down and forms anew
 top_repair_200           long  200 randomized repair events, zero unflagged
                                errors, worst repair time
+top_dark_spare,          long  The spare has no signal for 330,000 beats at
+top_dark_spare_minus           +200 and -200 ppm, then takes a repair
 top_ser                  long  Model SER curve, then the RTL at the model's SNR
                                for 1e-4 plus 0.3 dB must reach SER ≤ 1e-4
 top_jitter               long  +200 ppm and 0.2 UIpp at 2 MHz for 10^7 symbols
@@ -217,24 +236,34 @@ better than the bound.
 Cover points
 ------------
 
-The bench does not collect functional coverage yet. The points it must
-collect are: a marker beat read with each lane aligned and not aligned, a
+The bench counts a few cover points and prints them at the end of each
+run (group marker beats, PI steps of exactly 4 codes, erased beats, remap
+requests and responses, commit results). They are counted but not yet
+required. The points still to add are: a marker beat read with each lane aligned and not aligned, a
 commit rejected for each RESULT code, a remap response accepted, refused,
 stale and timed out, a master handoff, a bank swap on a marker beat, a lane
 at the window edges (delay DMIN and DESKEW_DEPTH - 1), and a PI step of ±4.
 
+Current state
+-------------
+
+Every top-level test except ``top_model`` is marked as a known issue,
+because ``ajr_top`` does not connect its units yet and holds its outputs
+idle. They were built and run against that top, and each one fails for that
+reason, at the first check that needs a live output. ``top_model`` passes.
+No test has yet been run against a connected top level, so none of the
+bench's checks has been seen to pass on the design.
+
+The floating-point receiver's loop tracks 0 and +200 ppm from a zero
+integrator, but not -200 ppm, so the model is used only at 0 ppm (the SER
+reference).
+
 Not yet checked
 ---------------
 
-* The repair timeout, a refused repair, a second failure during an
-  outstanding repair, and a software commit that maps a reserved lane.
-* Changing the active lane count under traffic.
-* Duplicate-ID rejection of a commit (RESULT 4) and the duplicate-ID
-  interrupt.
 * Counters, the eye histogram and the MSE register against the model.
 * Bank loads by APB while LMS swaps run, and the bank contents against the
   model.
 * A spare held dark for more than 320,000 beats at ±200 ppm before a repair.
 * The round-trip delay of the timing loop.
-* Partner restart and group re-forming.
 * Builds with 3 to 8 lanes at P = 32 and 64, and 16 taps.
