@@ -87,7 +87,14 @@ build_and_run() {
   local f
   for f in ${cfg[FILES]}; do files+=(-f "$f"); done
   read -r -a defines <<<"${cfg[DEFINES]:-}"
-  read -r -a params <<<"${cfg[PARAMS]:-}"
+  for f in ${cfg[PARAMS]:-}; do
+    # A bare NAME=VALUE is a parameter of the top
+    if [[ $f =~ ^[A-Za-z_][A-Za-z0-9_]*=.+$ ]]; then
+      params+=("-G$f")
+    else
+      params+=("$f")
+    fi
+  done
   read -r -a includes <<<"${cfg[INCLUDES]:-}"
   read -r -a args <<<"${cfg[ARGS]:-}"
   read -r -a harness <<<"${cfg[HARNESS]:-}"
