@@ -1,0 +1,3 @@
+rtl/ajr_pkg.sv
+rtl/ajr_ffe.sv
+dv/ffe/tb_ffe.sv

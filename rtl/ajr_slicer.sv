@@ -1,0 +1,275 @@
+// Timing branch: tentative decisions and errors at K positions per beat.
+// The first stage computes the equalized value at each position and at the
+// CHAIN - 1 symbols before it straight from the front-end samples, with the
+// taps of the bank active on entry, in one multiply-add tree per value. The
+// second stage decides the oldest symbol of each chain on its own, feeds each
+// decision forward to the next symbol's 1+aD slicer, and forms the errors
+// against the expected levels of the same bank.
+module ajr_slicer #(
+    parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
+) (
+    input logic clk,
+    // Assertions read rst_n in disable iff, which lint reports as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic soft_reset,
+
+    input logic                                              in_valid,
+    input logic               [CFG.P-1:0][ajr_pkg::FE_W-1:0] in_data,
+    input logic                                              active_sel,
+    input ajr_pkg::ajr_bank_t [      1:0]                    banks,
+
+    output logic                             pd_valid,
+    output logic                             pd_tag,
+    output ajr_pkg::ajr_pd_pos_t [CFG.K-1:0] pd
+);
+
+  import ajr_pkg::*;
+
+  localparam int unsigned P = CFG.P;
+  localparam int unsigned K = CFG.K;
+  localparam int unsigned SPACING = P / K;
+  localparam int unsigned NUM_TAPS = CFG.NUM_TAPS;
+  localparam int unsigned NUM_PRE = CFG.NUM_PRE;
+  localparam int unsigned CHAIN = 4;
+  localparam int unsigned HIST = NUM_TAPS + CHAIN - 1 - SPACING;
+  localparam int unsigned WINDOW = P + HIST;
+  localparam int unsigned PROD_W = FE_W + TAP_W;
+  localparam int unsigned SUM_W = PROD_W + $clog2(NUM_TAPS) + 1;
+  localparam int unsigned THRESH_W = EXP_W + 1;
+  localparam int unsigned DIFF_W = EXP_W + 1;
+
+  typedef logic [1:0] level_t;
+  typedef logic signed [EQ_W-1:0] value_t;
+  typedef logic signed [EXP_W-1:0] expected_t;
+  typedef logic signed [THRESH_W-1:0] thresh_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  // Sample window, history first
+  logic [  HIST-1:0][FE_W-1:0] history;
+  logic [WINDOW-1:0][FE_W-1:0] window;
+
+  assign window = {in_data, history};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= '0;
+    end else if (soft_reset) begin
+      history <= '0;
+    end else if (in_valid) begin
+      history <= in_data[P-1-:HIST];
+    end
+  end
+
+  // Equalized values and tap signs
+  value_t [K-1:0][CHAIN-1:0] values;
+  logic [K-1:0][MAX_TAPS-1:0] signs;
+
+  for (genvar i = 0; i < K; i++) begin : g_position
+    localparam int unsigned POS = (i + 1) * SPACING - 1;
+
+    for (genvar c = 0; c < CHAIN; c++) begin : g_chain
+      logic signed [SUM_W-1:0] sum;
+      logic signed [SUM_W-TAP_FRAC-1:0] rounded;
+
+      always_comb begin
+        sum = SUM_W'(1 << (TAP_FRAC - 1));
+        for (int j = 0; j < NUM_TAPS; j++) begin
+          if (j == NUM_PRE) begin
+            sum = sum + (SUM_W'($signed(window[POS-c+HIST-j])) <<< TAP_FRAC);
+          end else begin
+            sum = sum +
+                SUM_W'($signed(window[POS-c+HIST-j])) * SUM_W'($signed(banks[active_sel].taps[j]));
+          end
+        end
+      end
+
+      assign rounded = (SUM_W - TAP_FRAC)'(sum >>> TAP_FRAC);
+
+      always_ff @(posedge clk) begin
+        if (rounded > $signed((SUM_W - TAP_FRAC)'(2 ** (EQ_W - 1) - 1))) begin
+          values[i][c] <= {1'b0, {(EQ_W - 1) {1'b1}}};
+        end else if (rounded < -$signed((SUM_W - TAP_FRAC)'(2 ** (EQ_W - 1)))) begin
+          values[i][c] <= {1'b1, {(EQ_W - 1) {1'b0}}};
+        end else begin
+          values[i][c] <= rounded[EQ_W-1:0];
+        end
+      end
+    end
+
+    for (genvar j = 0; j < MAX_TAPS; j++) begin : g_sign
+      if (j < NUM_TAPS) begin : g_used
+        always_ff @(posedge clk) begin
+          signs[i][j] <= window[POS+HIST-j][FE_W-1];
+        end
+      end else begin : g_unused
+        assign signs[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // Decision thresholds of the entering bank, as sums of adjacent expected levels
+  thresh_t [NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
+
+  for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
+    for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
+      always_ff @(posedge clk) begin
+        thresholds[b][a] <= THRESH_W'($signed(banks[active_sel].expected[4*a+b])) +
+            THRESH_W'($signed(banks[active_sel].expected[4*(a+1)+b]));
+      end
+    end
+  end
+
+  logic value_valid;
+  logic value_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      value_valid <= 1'b0;
+      value_tag   <= 1'b0;
+    end else if (soft_reset) begin
+      value_valid <= 1'b0;
+      value_tag   <= active_sel;
+    end else begin
+      value_valid <= in_valid;
+      value_tag   <= active_sel;
+    end
+  end
+
+  // Decision stage, expected levels of the beat's own bank
+  expected_t [NUM_EXPECTED-1:0] expected;
+
+  assign expected = banks[value_tag].expected;
+
+  function automatic level_t slice(value_t value, thresh_t [NUM_LEVELS-2:0] levels_above);
+    level_t level;
+    level = '0;
+    for (int a = 0; a < NUM_LEVELS - 1; a++) begin
+      if ((THRESH_W'(value) <<< 1) > levels_above[a]) begin
+        level = level + 1'b1;
+      end
+    end
+    return level;
+  endfunction
+
+  function automatic diff_t difference(value_t value, expected_t level);
+    return DIFF_W'(value) - DIFF_W'(level);
+  endfunction
+
+  function automatic logic signed [ERR_W-1:0] saturate(diff_t value);
+    if (value > $signed(DIFF_W'(2 ** (ERR_W - 1) - 1))) begin
+      return {1'b0, {(ERR_W - 1) {1'b1}}};
+    end else if (value < -$signed(DIFF_W'(2 ** (ERR_W - 1)))) begin
+      return {1'b1, {(ERR_W - 1) {1'b0}}};
+    end else begin
+      return value[ERR_W-1:0];
+    end
+  endfunction
+
+  ajr_pd_pos_t [K-1:0] decided;
+
+  for (genvar i = 0; i < K; i++) begin : g_decide
+    level_t [CHAIN-1:0][NUM_LEVELS-1:0] candidate;
+    level_t [CHAIN-1:0] level;
+    diff_t [NUM_LEVELS-1:0] seed_error;
+    diff_t [NUM_LEVELS-1:0] seed_magnitude;
+
+    // Candidate decisions for every previous level
+    for (genvar c = 0; c < CHAIN; c++) begin : g_candidate
+      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
+        assign candidate[c][b] = slice(values[i][c], thresholds[b]);
+      end
+    end
+
+    // Oldest symbol takes the nearest of all sixteen expected levels
+    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_seed
+      assign seed_error[b] = difference(values[i][CHAIN-1], expected[4*candidate[CHAIN-1][b]+b]);
+      assign seed_magnitude[b] = seed_error[b] < 0 ? -seed_error[b] : seed_error[b];
+    end
+
+    level_t seed_level;
+    diff_t  seed_best;
+
+    always_comb begin
+      seed_level = candidate[CHAIN-1][0];
+      seed_best  = seed_magnitude[0];
+      for (int b = 1; b < NUM_LEVELS; b++) begin
+        if (seed_magnitude[b] < seed_best) begin
+          seed_level = candidate[CHAIN-1][b];
+          seed_best  = seed_magnitude[b];
+        end
+      end
+    end
+
+    // Decision feedback along the chain
+    assign level[CHAIN-1] = seed_level;
+
+    for (genvar c = 0; c < CHAIN - 1; c++) begin : g_feedback
+      assign level[c] = candidate[c][level[c+1]];
+    end
+
+    assign decided[i].level = level[0];
+    assign decided[i].level_prev = level[1];
+    assign decided[i].err = saturate(difference(values[i][0], expected[4*level[0]+level[1]]));
+    assign decided[i].err_prev = saturate(difference(values[i][1], expected[4*level[1]+level[2]]));
+    assign decided[i].value = values[i][0];
+    assign decided[i].x_sign = signs[i];
+  end
+
+  always_ff @(posedge clk) begin
+    pd <= decided;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_valid <= 1'b0;
+      pd_tag   <= 1'b0;
+    end else if (soft_reset) begin
+      pd_valid <= 1'b0;
+      pd_tag   <= value_tag;
+    end else begin
+      pd_valid <= value_valid;
+      pd_tag   <= value_tag;
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (P % K == 0 && SPACING <= NUM_TAPS + CHAIN - 2)
+    else $error("phase-detector spacing out of range");
+  end
+
+  property p_tag_travels;
+    @(posedge clk) disable iff (!rst_n)
+    in_valid && !soft_reset ##1 !soft_reset |=> pd_valid && pd_tag == $past(
+        active_sel, 2
+    );
+  endproperty
+  a_tag_travels :
+  assert property (p_tag_travels);
+
+  property p_valid_has_source;
+    @(posedge clk) disable iff (!rst_n) pd_valid |-> $past(
+        in_valid, 2
+    );
+  endproperty
+  a_valid_has_source :
+  assert property (p_valid_has_source);
+
+  property p_decision_bank;
+    @(posedge clk) disable iff (!rst_n) value_valid |-> value_tag == $past(
+        active_sel
+    );
+  endproperty
+  a_decision_bank :
+  assert property (p_decision_bank);
+
+  property p_soft_reset_clears;
+    @(posedge clk) disable iff (!rst_n) soft_reset |=> !value_valid ##1 !pd_valid;
+  endproperty
+  a_soft_reset_clears :
+  assert property (p_soft_reset_clears);
+`endif
+
+endmodule
