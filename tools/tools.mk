@@ -1,8 +1,8 @@
 # Tool commands of the flow. Everything outside tools/ reaches the tools
 # through these variables.
 
-# Tools that must be on PATH besides the open ones
-TEAM_TOOLS := poppy gatesyn laypnr eqcheck
+# Team tools that lint, test and elab need on PATH
+CI_TOOLS := poppy gatesyn
 
 # Simulation: self-running SystemVerilog testbenches compile and run in one
 # step, C++ harnesses go through the Verilator-compatible front end. @SEED@
@@ -17,7 +17,3 @@ ELAB ?= tools/elab.sh
 # Synthesis
 SYNTH ?= gatesyn
 SYNTH_SCRIPT ?= tools/synth.tcl
-
-# Layout and equivalence
-PNR ?= laypnr
-EQUIV ?= eqcheck
