@@ -107,13 +107,18 @@ coverage:
 	$(VERILATOR_COVERAGE) --write $(BUILD)/coverage/merged.dat "$${data[@]}" || exit 1; \
 	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat || exit 1; \
 	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat >/dev/null || exit 1; \
-	awk -v target=$(COVERAGE_TARGET) "$$COVERAGE_AWK" $(BUILD)/coverage/merged.info \
+	modules=$$(grep -v '^rtl/macro/' $(DESIGN_LIST) | xargs grep -l '^module' | tr '\n' ' '); \
+	awk -v target=$(COVERAGE_TARGET) -v expected="$$modules" "$$COVERAGE_AWK" $(BUILD)/coverage/merged.info \
 	  | tee $(BUILD)/coverage/summary.txt || status=1; \
 	exit $$status
 
 # Lines are DA records, branches the BRDA records of if, case and ?: arms
 define COVERAGE_AWK
-/^SF:/ { file = substr($$0, 4); keep = (file ~ /^rtl\// && file !~ /^rtl\/macro\//) }
+/^SF:/ {
+  file = substr($$0, 4)
+  keep = (file ~ /^rtl\// && file !~ /^rtl\/macro\//)
+  seen[file] = 1
+}
 keep && /^DA:/ {
   split(substr($$0, 4), field, ",")
   key = file ":" field[1]
@@ -127,12 +132,23 @@ keep && /^BRDA:/ {
   if (field[4] != "-" && field[4] > 0) branches_hit++
 }
 END {
+  count = split(expected, module_files, " ")
+  for (i = 1; i <= count; i++) {
+    if (!(module_files[i] in seen)) {
+      printf "coverage: no test covers %s\n", module_files[i]
+      missing++
+    }
+  }
   for (key in line_hits) { lines++; lines_hit += line_hits[key] }
   if (!lines) { print "coverage: no RTL lines measured"; exit 1 }
   line_pct = 100 * lines_hit / lines
   branch_pct = branches ? 100 * branches_hit / branches : 0
   printf "line coverage   %6.2f%% (%d of %d)\n", line_pct, lines_hit, lines
   printf "branch coverage %6.2f%% (%d of %d)\n", branch_pct, branches_hit, branches
+  if (missing) {
+    print "coverage: some RTL files have no coverage data"
+    exit 1
+  }
   if (line_pct < target || branch_pct < target) {
     printf "coverage: below the %d%% target\n", target
     exit 1
