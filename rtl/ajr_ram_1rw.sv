@@ -112,7 +112,8 @@ module ajr_ram_1rw #(
       read_q <= read;
     end
 
-    // Read data hold
+    // The macros give no defined read data after a write, so we keep the
+    // last read word here and show it whenever the last cycle was no read.
     always_ff @(posedge clk) begin
       if (read_q) begin
         hold_q <= fresh;
