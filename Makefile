@@ -16,6 +16,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 
 DESIGN_LIST := rtl/ajr.f
 DESIGN_TOP := ajr_top
+SYNTH_TOP ?= $(DESIGN_TOP)
 MACRO_MODELS := $(wildcard rtl/macro/*.sv)
 
 # Builds that are linted and elaborated, as TOP:FILE-LIST
@@ -90,7 +91,7 @@ elab: $(BUILD)/design.f $(BUILD)/elab/ajr_top_p32_l2.f
 synth: $(BUILD)/design.f
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/synth
-	$(SYNTH) $(SYNTH_SCRIPT) top=$(DESIGN_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
+	$(SYNTH) $(SYNTH_SCRIPT) top=$(SYNTH_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
 	  out=$(BUILD)/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/results.txt
