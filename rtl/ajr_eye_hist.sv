@@ -52,12 +52,17 @@ module ajr_eye_hist #(
   // Lane select stage
   logic [K-1:0][BIN_W-1:0] sample_bin;
   logic sample_valid;
+  logic sample_live;
 
+  // Beats of the window move down the pipeline whether or not the lane is valid, so
+  // that done comes a fixed time after the window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sample_valid <= 1'b0;
+      sample_live  <= 1'b0;
     end else begin
-      sample_valid <= collect && !start && lane_sel < PHYS_W'(NUM_PHYS) && pd_valid[lane_sel];
+      sample_valid <= collect && !start;
+      sample_live  <= lane_sel < PHYS_W'(NUM_PHYS) && pd_valid[lane_sel];
     end
   end
 
@@ -78,7 +83,7 @@ module ajr_eye_hist #(
     always_comb begin
       count = '0;
       for (int i = 0; i < K; i++) begin
-        count = count + HIT_W'(sample_bin[i] == BIN_W'(n));
+        count = count + HIT_W'(sample_live && sample_bin[i] == BIN_W'(n));
       end
     end
 

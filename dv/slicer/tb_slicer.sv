@@ -1,0 +1,393 @@
+// Timing-branch testbench: decisions, errors, values and tap signs against a reference
+module tb_slicer #(
+    parameter int unsigned P = 160,
+    parameter int unsigned NUM_TAPS = 12,
+    parameter int unsigned BEATS = 3000
+);
+
+  import ajr_pkg::*;
+
+  localparam ajr_cfg_t CFG = ajr_cfg_small(8, P, NUM_TAPS);
+  localparam int unsigned NUM_PRE = CFG.NUM_PRE;
+  localparam int unsigned K = CFG.K;
+  localparam int unsigned SPACING = P / K;
+  localparam int unsigned WATCHDOG = 4 * BEATS + 1000;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  logic soft_reset = 1'b0;
+  logic in_valid = 1'b0;
+  logic [P-1:0][FE_W-1:0] in_data = '0;
+  logic active_sel = 1'b0;
+  ajr_bank_t [1:0] banks = '0;
+  logic pd_valid;
+  logic pd_tag;
+  ajr_pd_pos_t [K-1:0] pd;
+
+  ajr_slicer #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .in_valid(in_valid),
+      .in_data(in_data),
+      .active_sel(active_sel),
+      .banks(banks),
+      .pd_valid(pd_valid),
+      .pd_tag(pd_tag),
+      .pd(pd)
+  );
+
+  always begin
+    clk = 1'b0;
+    #5;
+    clk = 1'b1;
+    #5;
+  end
+
+  // Stimulus random source
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(rand32() % int'(high - low + 1));
+  endfunction
+
+  function automatic int saturate(int value, int width);
+    int high = (1 << (width - 1)) - 1;
+    int low = -(1 << (width - 1));
+    return value > high ? high : (value < low ? low : value);
+  endfunction
+
+  // Reference model
+  typedef struct {
+    longint unsigned cycle;
+    logic tag;
+    ajr_pd_pos_t pos[K];
+    bit clean;
+    int sent[K];
+    int sent_prev[K];
+  } beat_t;
+
+  int stream[$];
+  int sent_stream[$];
+  beat_t expected[$];
+  longint unsigned cycle;
+  int unsigned errors = 0;
+  int unsigned checked_beats = 0;
+  int unsigned tag_changes = 0;
+  int unsigned clean_checked = 0;
+  int unsigned level_histogram[4];
+  logic last_checked_tag = 1'b0;
+
+  function automatic int sample_at(int index);
+    return (index >= 0 && index < stream.size()) ? stream[index] : 0;
+  endfunction
+
+  // Equalized symbol n: tap j multiplies x[n + NUM_PRE - j], main tap fixed at 1.0
+  function automatic int equalize(int n, logic [MAX_TAPS-1:0][TAP_W-1:0] taps);
+    int acc = 0;
+    for (int j = 0; j < NUM_TAPS; j++) begin
+      int tap = (j == NUM_PRE) ? 64 : int'($signed(taps[j]));
+      acc += tap * sample_at(n + NUM_PRE - j);
+    end
+    return saturate((acc + 32) >>> 6, EQ_W);
+  endfunction
+
+  function automatic int expected_level(ajr_bank_t bank, int a, int b);
+    return int'($signed(bank.expected[4*a+b]));
+  endfunction
+
+  // 1+aD slicer given the previous decision b: one step up per threshold passed
+  function automatic int decide(int y, int b, ajr_bank_t bank);
+    int level = 0;
+    for (int a = 0; a < 3; a++) begin
+      if (2 * y > expected_level(bank, a, b) + expected_level(bank, a + 1, b)) level++;
+    end
+    return level;
+  endfunction
+
+  function automatic int abs_value(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  task automatic reference_beat();
+    beat_t beat;
+    int base;
+    ajr_bank_t bank;
+    bank = banks[active_sel];
+    base = stream.size();
+    for (int k = 0; k < P; k++) stream.push_back(int'($signed(in_data[k])));
+    beat.cycle = cycle + 2;
+    beat.tag   = active_sel;
+    beat.clean = 1'b1;
+    for (int i = 0; i < K; i++) begin
+      int position = base + (i + 1) * int'(SPACING) - 1;
+      int n = position - int'(NUM_PRE);
+      int y0 = equalize(n, bank.taps);
+      int y1 = equalize(n - 1, bank.taps);
+      int y2 = equalize(n - 2, bank.taps);
+      int y3 = equalize(n - 3, bank.taps);
+      int best = -1;
+      int best_error = 0;
+      int l3, l2, l1, l0;
+      // Oldest symbol: nearest of the sixteen expected levels, first one on a tie
+      for (int b = 0; b < 4; b++) begin
+        int a = decide(y3, b, bank);
+        int e = abs_value(y3 - expected_level(bank, a, b));
+        if (best < 0 || e < best_error) begin
+          best = a;
+          best_error = e;
+        end
+      end
+      l3 = best;
+      l2 = decide(y2, l3, bank);
+      l1 = decide(y1, l2, bank);
+      l0 = decide(y0, l1, bank);
+      beat.pos[i].level = 2'(l0);
+      beat.pos[i].level_prev = 2'(l1);
+      beat.pos[i].err = ERR_W'(saturate(y0 - expected_level(bank, l0, l1), ERR_W));
+      beat.pos[i].err_prev = ERR_W'(saturate(y1 - expected_level(bank, l1, l2), ERR_W));
+      beat.pos[i].value = EQ_W'(y0);
+      beat.pos[i].x_sign = '0;
+      for (int j = 0; j < NUM_TAPS; j++) beat.pos[i].x_sign[j] = sample_at(position - j) < 0;
+      if (n - 3 < 0 || n >= sent_stream.size() || sent_stream[n] < 0 || sent_stream[n-1] < 0 ||
+          sent_stream[n-2] < 0 || sent_stream[n-3] < 0) begin
+        beat.clean = 1'b0;
+      end else begin
+        beat.sent[i] = sent_stream[n];
+        beat.sent_prev[i] = sent_stream[n-1];
+      end
+    end
+    expected.push_back(beat);
+  endtask
+
+  task automatic reference_reset();
+    stream.delete();
+    sent_stream.delete();
+    expected.delete();
+  endtask
+
+  task automatic check_outputs();
+    if (expected.size() != 0 && expected[0].cycle == cycle) begin
+      beat_t beat;
+      beat = expected.pop_front();
+      if (!pd_valid) begin
+        $display("ERROR cycle %0d: missing output beat", cycle);
+        errors++;
+      end else begin
+        if (pd_tag !== beat.tag) begin
+          $display("ERROR cycle %0d: tag %0b, expected %0b", cycle, pd_tag, beat.tag);
+          errors++;
+        end
+        for (int i = 0; i < K; i++) begin
+          if (pd[i] !== beat.pos[i]) begin
+            if (errors < 20) begin
+              $display("ERROR cycle %0d position %0d: got %0d/%0d err %0d/%0d value %0d sign %h",
+                       cycle, i, pd[i].level, pd[i].level_prev, $signed(pd[i].err),
+                       $signed(pd[i].err_prev), $signed(pd[i].value), pd[i].x_sign);
+              $display("    expected %0d/%0d err %0d/%0d value %0d sign %h", beat.pos[i].level,
+                       beat.pos[i].level_prev, $signed(beat.pos[i].err), $signed(
+                                                                             beat.pos[i].err_prev),
+                       $signed(beat.pos[i].value), beat.pos[i].x_sign);
+            end
+            errors++;
+          end
+          level_histogram[pd[i].level]++;
+          // A noiseless 1+aD signal with the default bank must be decided exactly
+          if (beat.clean) begin
+            if (int'(pd[i].level) != beat.sent[i] || int'(pd[i].level_prev) != beat.sent_prev[i]
+                || pd[i].err != 0 || pd[i].err_prev != 0) begin
+              if (errors < 20) begin
+                $display("ERROR cycle %0d position %0d: clean signal decided %0d/%0d, sent %0d/%0d",
+                         cycle, i, pd[i].level, pd[i].level_prev, beat.sent[i], beat.sent_prev[i]);
+              end
+              errors++;
+            end
+            clean_checked++;
+          end
+        end
+        if (checked_beats != 0 && pd_tag != last_checked_tag) tag_changes++;
+        last_checked_tag = pd_tag;
+        checked_beats++;
+      end
+    end else if (pd_valid) begin
+      $display("ERROR cycle %0d: unexpected output beat", cycle);
+      errors++;
+    end
+  endtask
+
+  // Banks as the sequencer forms them: E[4a + b] = L[a] + alpha L[b], rounded, saturated
+  function automatic ajr_bank_t make_bank(int tap_spread, int level_spread, bit default_bank);
+    ajr_bank_t bank;
+    int levels[4];
+    bank = '0;
+    if (default_bank) begin
+      bank.alpha = ALPHA_DEFAULT;
+      for (int a = 0; a < 4; a++) levels[a] = int'(LEVEL_DEFAULT[a]);
+    end else begin
+      bank.alpha = ALPHA_W'(rand_range(0, 255));
+      for (int a = 0; a < 4; a++) begin
+        levels[a] = int'(LEVEL_DEFAULT[a]) + rand_range(-level_spread, level_spread);
+      end
+      if (rand32() % 16 == 0) begin
+        // Disordered levels, which the threshold rule must still follow
+        int swap = levels[1];
+        levels[1] = levels[2];
+        levels[2] = swap;
+      end
+    end
+    for (int a = 0; a < 4; a++) bank.levels[a] = LEVEL_W'(levels[a]);
+    for (int a = 0; a < 4; a++) begin
+      for (int b = 0; b < 4; b++) begin
+        int product = int'(bank.alpha) * levels[b];
+        int scaled = (product + 128) >>> 8;
+        bank.expected[4*a+b] = EXP_W'(saturate(levels[a] + scaled, EXP_W));
+      end
+    end
+    for (int j = 0; j < MAX_TAPS; j++) begin
+      bank.taps[j] = TAP_W'(default_bank ? 0 : rand_range(-tap_spread, tap_spread));
+    end
+    bank.taps[NUM_PRE] = TAP_W'(rand_range(-128, 127));
+    return bank;
+  endfunction
+
+  // Transmit state of the clean 1+aD source
+  int previous_symbol = 0;
+  int mode;
+  int swap_gap;
+  int phase;
+  int pending_sent[P];
+  int clean_beats = 0;
+
+  function automatic int clean_sample(int symbol);
+    int levels[4];
+    for (int a = 0; a < 4; a++) levels[a] = int'(LEVEL_DEFAULT[a]);
+    return levels[symbol] + ((int'(ALPHA_DEFAULT) * levels[previous_symbol] + 128) >>> 8);
+  endfunction
+
+  initial begin
+    int seed;
+    cycle = 0;
+    if ($value$plusargs("seed=%d", seed)) rng_state = 32'h9E37_79B9 ^ seed;
+    void'(rand32());
+
+    banks[0] = make_bank(40, 8, 1'b0);
+    banks[1] = make_bank(40, 8, 1'b0);
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    swap_gap = 3;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      phase = beat * 5 / BEATS;
+      mode  = (beat / 89) % 3;
+
+      #1;
+      in_valid = (rand32() % 12) != 0;
+
+      if (phase == 4) begin
+        // Noiseless 1+aD signal through the default bank, loaded behind an idle beat
+        // so that no beat in flight sees its bank change
+        clean_beats++;
+        if (clean_beats == 1) in_valid = 1'b0;
+        if (clean_beats == 2) begin
+          banks[0] = make_bank(0, 0, 1'b1);
+          banks[1] = make_bank(0, 0, 1'b1);
+        end
+        if (clean_beats > 1) in_valid = 1'b1;
+        active_sel = (rand32() & 1) != 0;
+        for (int k = 0; k < P; k++) begin
+          int symbol = rand_range(0, 3);
+          in_data[k] = FE_W'(clean_sample(symbol));
+          pending_sent[k] = symbol;
+          previous_symbol = symbol;
+        end
+      end else begin
+        for (int k = 0; k < P; k++) begin
+          case (mode)
+            0: in_data[k] = FE_W'(rand_range(-128, 127));
+            1: in_data[k] = FE_W'((rand_range(0, 3) * 2 - 3) * 16 + rand_range(-10, 10));
+            default: in_data[k] = FE_W'(rand_range(-80, 80));
+          endcase
+          pending_sent[k] = -1;
+        end
+        if (phase == 0 || phase == 2) begin
+          active_sel = (rand32() & 1) != 0;
+        end else if (--swap_gap <= 0) begin
+          banks[!active_sel] = make_bank((rand32() % 2 == 0) ? 127 : 30, 16, 1'b0);
+          active_sel = !active_sel;
+          swap_gap = rand_range(2, 6);
+        end
+      end
+
+      soft_reset = (phase != 4) && (rand32() % 211) == 0;
+      if (beat == BEATS / 2 + 7) begin
+        #2 rst_n = 1'b0;
+        reference_reset();
+        @(posedge clk);
+        @(posedge clk);
+        #3 rst_n = 1'b1;
+      end
+      @(posedge clk);
+    end
+    #1 in_valid = 1'b0;
+    soft_reset = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+
+    if (checked_beats < BEATS / 2) begin
+      $display("ERROR: only %0d beats checked", checked_beats);
+      errors++;
+    end
+    if (tag_changes < BEATS / 10) begin
+      $display("ERROR: only %0d tag changes seen", tag_changes);
+      errors++;
+    end
+    if (clean_checked < K * BEATS / 10) begin
+      $display("ERROR: only %0d clean positions checked", clean_checked);
+      errors++;
+    end
+    for (int a = 0; a < 4; a++) begin
+      if (level_histogram[a] == 0) begin
+        $display("ERROR: level %0d never decided", a);
+        errors++;
+      end
+    end
+    $display("P=%0d taps=%0d K=%0d: %0d beats, %0d tag changes, %0d clean positions", P, NUM_TAPS,
+             K, checked_beats, tag_changes, clean_checked);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      check_outputs();
+      if (soft_reset) begin
+        reference_reset();
+      end else if (in_valid) begin
+        for (int k = 0; k < P; k++) sent_stream.push_back(pending_sent[k]);
+        reference_beat();
+      end
+    end
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED (watchdog)");
+    $fatal(1);
+  end
+
+endmodule
