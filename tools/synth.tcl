@@ -1,7 +1,8 @@
 # Synthesis and timing with gatesyn:
-#   gatesyn tools/synth.tcl top=T files=LIST.f sdc=FILE out=DIR libs="..." dont_use="..." threads=N
+#   gatesyn tools/synth.tcl top=T files=LIST.f sdc=FILE out=DIR libs="..." dont_use="..." threads=N keep="..."
+# Modules named by keep= are built once, with the ports of the text, and reused.
 
-array set opt {threads 1 dont_use {}}
+array set opt {threads 1 dont_use {} keep {}}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -48,6 +49,9 @@ if {[llength $opt(dont_use)]} {
   set_dont_use -quiet $opt(dont_use)
 }
 set_design_rules -same_polarity
+if {[llength $opt(keep)]} {
+  set_keep_hierarchy -ports {*}$opt(keep)
+}
 
 read_rtl -top $opt(top) {*}[read_list $opt(files)]
 read_sdc $opt(sdc)
