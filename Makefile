@@ -39,6 +39,10 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC := syn/ajr_top.sdc
 SYNTH_THREADS ?= $(NPROC)
 
+# Each physical lane is built once and reused, which keeps the full-size run
+# within the memory of one machine.
+SYNTH_KEEP ?= ajr_lane
+
 COVERAGE_TARGET := 90
 
 .PHONY: help lint test test-long elab synth coverage formal mutants model pnr \
@@ -93,7 +97,7 @@ synth: $(BUILD)/design.f
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(SYNTH_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
 	  out=$(BUILD)/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
-	  dont_use="$(DONT_USE)" 2>&1 | tee $(BUILD)/synth/synth.log
+	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/results.txt
 
 # Line and branch coverage of the ci suite, built with Verilator. The macro
