@@ -2,9 +2,9 @@
 // The first stage computes the equalized value at each position and at the
 // CHAIN - 1 symbols before it straight from the front-end samples, with the
 // taps of the bank active on entry, in one multiply-add tree per value. The
-// second stage decides the oldest symbol of each chain on its own, feeds each
-// decision forward to the next symbol's 1+aD slicer, and forms the errors
-// against the expected levels of the same bank.
+// second stage runs four decision-feedback paths along each chain, one for
+// each level assumed before its oldest symbol, and keeps the path with the
+// smallest summed error. Errors are against the expected levels of the same bank.
 module ajr_slicer #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -39,12 +39,18 @@ module ajr_slicer #(
   localparam int unsigned SUM_W = PROD_W + $clog2(NUM_TAPS) + 1;
   localparam int unsigned THRESH_W = EXP_W + 1;
   localparam int unsigned DIFF_W = EXP_W + 1;
+  localparam int unsigned COST_W = 5;
+  localparam int unsigned METRIC_W = COST_W + $clog2(CHAIN);
 
   typedef logic [1:0] level_t;
   typedef logic signed [EQ_W-1:0] value_t;
   typedef logic signed [EXP_W-1:0] expected_t;
   typedef logic signed [THRESH_W-1:0] thresh_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic [COST_W-1:0] cost_t;
+  typedef logic [METRIC_W-1:0] metric_t;
+
+  localparam cost_t COST_MAX = '1;
 
   // Sample window, history first
   logic [  HIST-1:0][FE_W-1:0] history;
@@ -171,48 +177,68 @@ module ajr_slicer #(
 
   for (genvar i = 0; i < K; i++) begin : g_decide
     level_t [CHAIN-1:0][NUM_LEVELS-1:0] candidate;
-    level_t [CHAIN-1:0] level;
-    diff_t [NUM_LEVELS-1:0] seed_error;
-    diff_t [NUM_LEVELS-1:0] seed_magnitude;
+    diff_t [CHAIN-1:0][NUM_LEVELS-1:0] error;
+    cost_t [CHAIN-1:0][NUM_LEVELS-1:0] cost;
+    level_t [NUM_LEVELS-1:0][CHAIN-1:0] path;
+    cost_t [NUM_LEVELS-1:0][CHAIN-1:0] path_cost;
+    metric_t [NUM_LEVELS-1:0] metric;
+    level_t [2:0] best_path;
+    metric_t best_metric;
 
-    // Candidate decisions for every previous level
-    for (genvar c = 0; c < CHAIN; c++) begin : g_candidate
+    // Decision and error of every symbol for every previous level
+    for (genvar c = 0; c < CHAIN; c++) begin : g_symbol
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
+        diff_t magnitude;
+
         assign candidate[c][b] = slice(values[i][c], thresholds[b]);
+        assign error[c][b] = difference(values[i][c], expected[4*candidate[c][b]+b]);
+        assign magnitude = error[c][b] < 0 ? -error[c][b] : error[c][b];
+        assign cost[c][b] = magnitude > DIFF_W'(COST_MAX) ? COST_MAX : magnitude[COST_W-1:0];
       end
     end
 
-    // Oldest symbol takes the nearest of all sixteen expected levels
-    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_seed
-      assign seed_error[b] = difference(values[i][CHAIN-1], expected[4*candidate[CHAIN-1][b]+b]);
-      assign seed_magnitude[b] = seed_error[b] < 0 ? -seed_error[b] : seed_error[b];
-    end
+    // One decision-feedback path for each level assumed before the oldest symbol
+    for (genvar h = 0; h < NUM_LEVELS; h++) begin : g_path
+      for (genvar c = 0; c < CHAIN; c++) begin : g_step
+        level_t prior;
 
-    level_t seed_level;
-    diff_t  seed_best;
+        if (c == CHAIN - 1) begin : g_oldest
+          assign prior = level_t'(h);
+        end else begin : g_later
+          assign prior = g_step[c+1].decision;
+        end
 
-    always_comb begin
-      seed_level = candidate[CHAIN-1][0];
-      seed_best  = seed_magnitude[0];
-      for (int b = 1; b < NUM_LEVELS; b++) begin
-        if (seed_magnitude[b] < seed_best) begin
-          seed_level = candidate[CHAIN-1][b];
-          seed_best  = seed_magnitude[b];
+        level_t decision;
+
+        assign decision = candidate[c][prior];
+        assign path[h][c] = decision;
+        assign path_cost[h][c] = cost[c][prior];
+      end
+
+      always_comb begin
+        metric[h] = '0;
+        for (int c = 0; c < CHAIN; c++) begin
+          metric[h] = metric[h] + METRIC_W'(path_cost[h][c]);
         end
       end
     end
 
-    // Decision feedback along the chain
-    assign level[CHAIN-1] = seed_level;
-
-    for (genvar c = 0; c < CHAIN - 1; c++) begin : g_feedback
-      assign level[c] = candidate[c][level[c+1]];
+    // Path with the smallest summed error, the lowest assumed level on a tie
+    always_comb begin
+      best_path   = path[0][2:0];
+      best_metric = metric[0];
+      for (int h = 1; h < NUM_LEVELS; h++) begin
+        if (metric[h] < best_metric) begin
+          best_path   = path[h][2:0];
+          best_metric = metric[h];
+        end
+      end
     end
 
-    assign decided[i].level = level[0];
-    assign decided[i].level_prev = level[1];
-    assign decided[i].err = saturate(difference(values[i][0], expected[4*level[0]+level[1]]));
-    assign decided[i].err_prev = saturate(difference(values[i][1], expected[4*level[1]+level[2]]));
+    assign decided[i].level = best_path[0];
+    assign decided[i].level_prev = best_path[1];
+    assign decided[i].err = saturate(error[0][best_path[1]]);
+    assign decided[i].err_prev = saturate(error[1][best_path[2]]);
     assign decided[i].value = values[i][0];
     assign decided[i].x_sign = signs[i];
   end

@@ -118,6 +118,10 @@ module tb_slicer #(
     return value < 0 ? -value : value;
   endfunction
 
+  function automatic int min_value(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
   task automatic reference_beat();
     beat_t beat;
     int base;
@@ -135,22 +139,31 @@ module tb_slicer #(
       int y1 = equalize(n - 1, bank.taps);
       int y2 = equalize(n - 2, bank.taps);
       int y3 = equalize(n - 3, bank.taps);
-      int best = -1;
-      int best_error = 0;
+      int chain_values[4];
+      int best_metric = -1;
       int l3, l2, l1, l0;
-      // Oldest symbol: nearest of the sixteen expected levels, first one on a tie
-      for (int b = 0; b < 4; b++) begin
-        int a = decide(y3, b, bank);
-        int e = abs_value(y3 - expected_level(bank, a, b));
-        if (best < 0 || e < best_error) begin
-          best = a;
-          best_error = e;
+      chain_values = '{y3, y2, y1, y0};
+      // A decision-feedback pass for each level assumed before the oldest symbol; the
+      // pass with the smallest sum of errors, each limited to 31, wins, the first on a tie
+      for (int assumed = 0; assumed < 4; assumed++) begin
+        int previous = assumed;
+        int metric = 0;
+        int decisions[4];
+        for (int c = 0; c < 4; c++) begin
+          decisions[c] = decide(chain_values[c], previous, bank);
+          metric += min_value(
+              abs_value(chain_values[c] - expected_level(bank, decisions[c], previous)), 31
+          );
+          previous = decisions[c];
+        end
+        if (best_metric < 0 || metric < best_metric) begin
+          best_metric = metric;
+          l3 = decisions[0];
+          l2 = decisions[1];
+          l1 = decisions[2];
+          l0 = decisions[3];
         end
       end
-      l3 = best;
-      l2 = decide(y2, l3, bank);
-      l1 = decide(y1, l2, bank);
-      l0 = decide(y0, l1, bank);
       beat.pos[i].level = 2'(l0);
       beat.pos[i].level_prev = 2'(l1);
       beat.pos[i].err = ERR_W'(saturate(y0 - expected_level(bank, l0, l1), ERR_W));
@@ -201,8 +214,12 @@ module tb_slicer #(
             errors++;
           end
           level_histogram[pd[i].level]++;
-          // A noiseless 1+aD signal with the default bank must be decided exactly
-          if (beat.clean) begin
+          // With noise, only count wrong decisions: the rule itself is checked above
+          if (beat.clean && noise_sigma > 0.0) begin
+            if (int'(pd[i].level) != beat.sent[i]) noisy_wrong++;
+            noisy_checked++;
+          end else if (beat.clean) begin
+            // A noiseless 1+aD signal with the default bank must be decided exactly
             if (int'(pd[i].level) != beat.sent[i] || int'(pd[i].level_prev) != beat.sent_prev[i]
                 || pd[i].err != 0 || pd[i].err_prev != 0) begin
               if (errors < 20) begin
@@ -273,10 +290,23 @@ module tb_slicer #(
     return levels[symbol] + ((int'(ALPHA_DEFAULT) * levels[previous_symbol] + 128) >>> 8);
   endfunction
 
+  // Gaussian noise for the measurement runs
+  real noise_sigma = 0.0;
+  int unsigned noisy_checked = 0;
+  int unsigned noisy_wrong = 0;
+
+  function automatic int gaussian_noise();
+    real u1 = (real'(rand32() % 1000000) + 1.0) / 1000001.0;
+    real u2 = real'(rand32() % 1000000) / 1000000.0;
+    return int'(noise_sigma * $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307 * u2));
+  endfunction
+
   initial begin
     int seed;
     cycle = 0;
+    int sigma_tenths;
     if ($value$plusargs("seed=%d", seed)) rng_state = 32'h9E37_79B9 ^ seed;
+    if ($value$plusargs("noise=%d", sigma_tenths)) noise_sigma = real'(sigma_tenths) / 10.0;
     void'(rand32());
 
     banks[0] = make_bank(40, 8, 1'b0);
@@ -305,7 +335,7 @@ module tb_slicer #(
         active_sel = (rand32() & 1) != 0;
         for (int k = 0; k < P; k++) begin
           int symbol = rand_range(0, 3);
-          in_data[k] = FE_W'(clean_sample(symbol));
+          in_data[k] = FE_W'(saturate(clean_sample(symbol) + gaussian_noise(), FE_W));
           pending_sent[k] = symbol;
           previous_symbol = symbol;
         end
@@ -350,7 +380,14 @@ module tb_slicer #(
       $display("ERROR: only %0d tag changes seen", tag_changes);
       errors++;
     end
-    if (clean_checked < K * BEATS / 10) begin
+    if (noise_sigma > 0.0) begin
+      $display("noise sigma %0.1f LSB: %0d of %0d tentative decisions wrong (%0.2e)", noise_sigma,
+               noisy_wrong, noisy_checked, real'(noisy_wrong) / real'(noisy_checked));
+      if (noisy_checked < K * BEATS / 10) begin
+        $display("ERROR: only %0d noisy positions checked", noisy_checked);
+        errors++;
+      end
+    end else if (clean_checked < K * BEATS / 10) begin
       $display("ERROR: only %0d clean positions checked", clean_checked);
       errors++;
     end
