@@ -192,8 +192,8 @@ module tb_eye_hist #(
 
     // Random windows, some restarted before they end
     for (int run = 0; run < int'(RUNS); run++) begin
-      int beats = rand_range(0, 300);
-      int lane_number = rand_range(0, int'(NUM_PHYS));
+      automatic int beats = rand_range(0, 300);
+      automatic int lane_number = rand_range(0, int'(NUM_PHYS));
       if (run % 5 == 4) begin
         scan(lane_number, beats, run % 2, -beats / 2);
       end else begin

@@ -76,6 +76,9 @@ module tb_slicer #(
     int sent_prev[K];
   } beat_t;
 
+  real noise_sigma = 0.0;
+  int unsigned noisy_checked = 0;
+  int unsigned noisy_wrong = 0;
   int stream[$];
   int sent_stream[$];
   beat_t expected[$];
@@ -291,9 +294,6 @@ module tb_slicer #(
   endfunction
 
   // Gaussian noise for the measurement runs
-  real noise_sigma = 0.0;
-  int unsigned noisy_checked = 0;
-  int unsigned noisy_wrong = 0;
 
   function automatic int gaussian_noise();
     real u1 = (real'(rand32() % 1000000) + 1.0) / 1000001.0;
@@ -303,8 +303,8 @@ module tb_slicer #(
 
   initial begin
     int seed;
-    cycle = 0;
     int sigma_tenths;
+    cycle = 0;
     if ($value$plusargs("seed=%d", seed)) rng_state = 32'h9E37_79B9 ^ seed;
     if ($value$plusargs("noise=%d", sigma_tenths)) noise_sigma = real'(sigma_tenths) / 10.0;
     void'(rand32());
@@ -334,7 +334,7 @@ module tb_slicer #(
         if (clean_beats > 1) in_valid = 1'b1;
         active_sel = (rand32() & 1) != 0;
         for (int k = 0; k < P; k++) begin
-          int symbol = rand_range(0, 3);
+          automatic int symbol = rand_range(0, 3);
           in_data[k] = FE_W'(saturate(clean_sample(symbol) + gaussian_noise(), FE_W));
           pending_sent[k] = symbol;
           previous_symbol = symbol;

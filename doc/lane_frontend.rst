@@ -1,0 +1,272 @@
+Lane front end, equalizer, timing branch and eye histogram
+==========================================================
+
+These four units sit at the head of every physical lane. The front end
+(``ajr_frontend``) corrects offset and gain in the input stage and runs the
+digital AGC. Its output feeds two branches side by side: the FFE
+(``ajr_ffe``), which equalizes all P symbols of a beat for the MLSE, and the
+timing branch (``ajr_slicer``), which equalizes only the K phase-detector
+positions and makes tentative decisions for clock recovery, LMS and the
+health monitor. The shared eye histogram (``ajr_eye_hist``) counts the timing
+branch's equalized values of one selected lane.
+
+=============== ============ ===============================================
+Unit            Latency      Output
+=============== ============ ===============================================
+ajr_frontend    1 beat       ``fe_data``, P x 8 bits, saturated
+ajr_ffe         2 beats      ``out_data``, P x 8 bits, with the bank tag
+ajr_slicer      2 beats      ``pd[K]``, with the bank tag
+ajr_eye_hist    n/a          64 bins of 16 bits
+=============== ============ ===============================================
+
+Every unit holds its valid bits and tags in reset under ``rst_n``. The lane
+units also take ``soft_reset``: while it is high no valid beat leaves them,
+their sample history is cleared, and the AGC gain returns to 1.0. Data
+registers have no reset, because nothing reads them without a valid bit.
+
+Front end
+---------
+
+Each ADC sample x (7 bits, signed) is corrected in the input stage as
+
+  fe = sat8(floor(((x - fe_offset) · G + 64) / 128))
+
+where G is the beat's gain factor, 10 bits with 7 fractional bits. G is formed
+once per beat in its own register, off the data path, from the static trim
+and the AGC gain:
+
+  G = min(1023, floor((fe_gain_trim · agc_gain + 64) / 128))
+
+so the per-sample path is only a 9-bit subtract, a 9 x 10 multiply with the
+rounding constant, and the saturation. Because G is registered, a change of
+``fe_gain_trim`` or ``agc_gain`` in beat b first scales the samples taken in
+beat b + 1, which leave in beat b + 2. ``fe_valid`` is ``adc_valid`` of the
+previous beat, forced low while ``soft_reset`` is high.
+
+AGC loop
+~~~~~~~~
+
+The AGC measures the sum of the absolute output values of every valid beat
+and compares it with ``agc_target`` · P, so the target is the mean absolute
+output in output LSB. The error is integrated into an 18-bit accumulator with
+8 fractional bits below the gain:
+
+  acc = clamp(acc + ((agc_target · P - sum) · 2^(10 - ceil(log2 P))) >>> agc_shift, 0, 2^18 - 1)
+
+and ``agc_gain`` is the integer part, acc >> 8. The power-of-two scale keeps
+the loop gain nearly independent of P (exact for P = 32 and 64, 0.625 of that
+for P = 160). The sum is formed in a pipelined tree (16-sample groups, then
+the groups), so the timing of one beat through the loop is:
+
+============ ================================================================
+Beat         Step
+============ ================================================================
+t            beat at the front-end output (``fe_valid`` high)
+t + 1        group sums registered, ``agc_target`` of this beat is taken
+t + 2        beat sum registered, ``agc_shift`` of this beat is taken
+t + 3        accumulator updated if ``agc_run`` is high in this beat
+t + 4        new ``agc_gain`` visible
+t + 5        new gain factor register
+t + 6        first output beat scaled with it
+============ ================================================================
+
+A ``soft_reset`` in any of beats t to t + 3 drops the beat from the loop.
+With ``agc_run`` low the accumulator holds, and ``rst_n`` or ``soft_reset``
+set it to 1.0 (gain 128). Near the operating point one gain LSB moves the
+mean output by about 0.27 LSB, so the loop gain per beat is roughly
+1.1 · 2^-agc_shift at P = 32 and 64. With the six-beat loop delay, shifts of 3
+and above are well damped, and shift 4 (the register default) settles in
+about 100 beats. At P = 32 the per-beat measurement is noisy, and the gain
+wanders by a few LSB around its mean at shift 4.
+
+``agc_settled`` looks at blocks of 8 valid beats. A block is good when the
+summed error of its 8 beats is within 4 · 8 · P, a mean of 4 LSB. The flag
+rises at the end of the eighth good block in a row (64 valid beats). Once
+set, it falls only at a block whose error exceeds 8 · 8 · P, so normal
+measurement noise does not make it flicker. It is measured whether or not
+``agc_run`` is high.
+
+Default target
+~~~~~~~~~~~~~~
+
+The equalized signal should sit at the default levels ±16 and ±48, so that
+L[a] + 0.6 · L[b] reaches ±76.8. The FFE's main tap is fixed at 1.0, so the
+front end must deliver this 1+0.6D signal at that scale. Averaged over the 16
+equally likely symbol pairs, the mean absolute value of L[a] + 0.6 · L[b] is
+35.2, so the target for the default levels is 35. Note that the interface
+specification gives ``AGC_CFG`` a reset target of 0x1E (30), which leaves the
+levels about 15% low (±13.6 and ±40.9). Software must write 35 until that
+reset value is changed. The front-end tests converge on 1+0.6D signals of
+three amplitudes with target 35 and find a mean of 35 ± 0.3 and an average
+of the two top levels of 67.2 ± 0.8 (``make test``, ``frontend_*``).
+
+FFE
+---
+
+Tap j multiplies the front-end sample x[n + NUM_PRE - j]. Output k of a beat
+is the equalized symbol k - NUM_PRE of that beat, which needs the samples
+from k - (NUM_TAPS - 1) to k. The FFE therefore keeps the last NUM_TAPS - 1
+samples of the previous valid beat, and never waits for the next beat. The
+history only moves on valid beats and is cleared by ``rst_n`` and
+``soft_reset``, so the first beat after a gap uses the last valid beat's
+samples, and the first beat after a reset uses zeros.
+
+  y = sat8(floor((sum of tap[j] · x + 32) / 64))
+
+The first stage registers all P x NUM_TAPS products (8 x 8 bits, 16-bit
+results). The main tap, tap NUM_PRE, is always 1.0 whatever the bank holds,
+so its product is a shift. The second stage adds the products with the
+rounding constant and saturates.
+
+The taps are taken from ``banks[active_sel]`` in the cycle the beat enters,
+and ``active_sel`` of that cycle leaves with the beat as ``out_tag`` two
+beats later. The FFE reads the bank only in that cycle, so it never mixes
+banks within a beat. Assertions check that ``out_tag`` is the tag that the
+beat entered with, that every output beat had a valid input two beats
+before, and that a soft reset leaves no valid beat behind.
+
+Timing branch
+-------------
+
+The timing branch works on K positions per beat, spaced S = P / K symbols
+apart. Position i is FFE output ``S · (i + 1) - 1`` of the same beat, which is
+the last symbol of each group of S:
+
+========== == == ======================================
+P          K  S  Positions (FFE output index)
+========== == == ======================================
+32         8  4  3, 7, 11, ..., 31
+64         16 4  3, 7, 11, ..., 63
+160        16 10 9, 19, 29, ..., 159
+========== == == ======================================
+
+For each position the first stage computes the equalized value of the
+position's symbol and of the three symbols before it, with exactly the FFE's
+formula, taps and rounding, straight from the front-end samples in one
+multiply-add tree per value. It keeps enough history of the previous beat
+for the first position. It also registers, for the entering bank, the sums
+of adjacent expected levels E[4a + b] + E[4(a + 1) + b] that serve as
+decision thresholds, and the sign bits of the samples under each tap of the
+position's own value.
+
+The second stage decides the chain of four symbols. The rule for one symbol
+is a 1+αD slicer: given the previous decision b, a symbol with value y gets
+the level
+
+  a = the number of a' in 0..2 with 2y > E[4a' + b] + E[4(a' + 1) + b]
+
+which, for ordered levels, is the nearest expected level with a tie going to
+the lower one. The oldest symbol of the chain has no known previous decision,
+so the stage runs four decision-feedback passes along the chain, oldest
+first, each starting from one assumed level (0 to 3) before the oldest
+symbol. Each pass sums its four errors |y - E[4a + b]|, each limited to 31,
+and the pass with the smallest sum gives the decisions. On a tie the pass
+with the lowest assumed level wins.
+
+The slicer result is computed for all four b of every symbol at once, so each
+pass is only a row of 4:1 multiplexers, followed by a 7-bit sum and a
+four-way compare.
+
+============ =============================================================
+Field        Content
+============ =============================================================
+level        decision of the position's symbol
+level_prev   decision of the symbol before it
+err          sat8(value - E[4 · level + level_prev])
+err_prev     sat8(value of the symbol before - E[4 · level_prev + b]),
+             with b the decision two symbols back
+value        the position's equalized value, equal to the FFE's output
+x_sign[j]    sign bit of x[n + NUM_PRE - j], the sample under tap j, for
+             j below NUM_TAPS, and zero above
+============ =============================================================
+
+``pd_tag`` is ``active_sel`` of the cycle in which the beat entered. The
+thresholds and taps come from that bank in the first stage, and the second
+stage reads ``banks[pd_tag].expected`` for the errors. A bank must therefore
+stay unchanged for the beat after the last beat that entered with its tag.
+The swap spacing of the adaptation unit is far longer than that.
+
+On a noiseless 1+0.6D signal at the default levels every decision is right
+and every error is zero. With noise, a single pass started from a guessed
+level does badly, because a one-level error in b moves the expected level by
+0.6 · 32 = 19.2, more than half the 32-LSB level spacing, so a wrong start
+tends to travel along the chain. The four passes avoid that, because the
+wrong ones pile up large errors. The table gives the share of wrong
+tentative decisions on a 1+0.6D signal at the default levels, with Gaussian
+noise of the given RMS added at the front-end output. It was measured with
+the timing-branch testbench at P = 160 and 12 taps over 20,000 beats
+(``+noise=30``, ``42`` and ``60`` with ``+seed=5``). At 4.2 LSB a PAM4 slicer
+with exact feedback would have a symbol error rate of about 1e-4. The
+``slicer_noise_p160_t12`` test of ``make test`` repeats the 4.2 LSB case over
+10,000 beats and gave 2.9e-3 (93 of 31,984). A single pass started from the
+nearest of the sixteen expected levels gave 3.9e-2 at 3.0 LSB.
+
+============ ============================ =================================
+Noise (LSB)  Half level spacing / noise   Wrong tentative decisions
+============ ============================ =================================
+3.0          5.3                          9.4e-5 (6 of 63,984)
+4.2          3.8                          2.4e-3 (154 of 63,984)
+6.0          2.7                          2.3e-2 (1,489 of 63,984)
+============ ============================ =================================
+
+Eye histogram
+-------------
+
+A ``start`` pulse clears the 64 bins, takes ``lane`` and ``window``, and
+raises ``busy``. The next ``window`` beats are counted: in each of them, if
+``pd_valid`` of the lane is high, each of its K values v adds one to bin
+(v >>> 2) + 32. Counts saturate at 65,535. The bins move through two stages
+(lane select, then hit count per bin), so ``busy`` falls and ``done`` rises
+three beats after the last beat of the window, or one beat after the start
+for a window of zero. A lane number at or above NUM_PHYS counts nothing. A new
+start in any state clears the bins and restarts, and ``done`` stays high
+until the next start.
+
+Tests
+-----
+
+Every test compares the unit with a reference model in its testbench, written
+from the rules above, on random data with fixed seeds, from a random initial
+state, with a soft reset at random beats and an asynchronous reset in
+mid-traffic. ``make test`` runs them all.
+
+=================== ========================================================
+Test                Checks
+=================== ========================================================
+frontend_p32, p64,  Every output sample, ``fe_valid``, ``agc_gain`` and
+p160                ``agc_settled`` in every cycle against a cycle model;
+                    saturation both ways; convergence from three input
+                    amplitudes, offsets and trims to the target; the settle
+                    detector exactly at its tolerance and drop limits
+ffe_p32_t8, t16,    Every output against the convolution of the input
+p64_t8, t12,        stream, with single-beat tag changes between two fixed
+p160_t12, t16       banks and swaps every 2 to 6 beats that load the
+                    inactive bank, main tap garbage in the bank, and
+                    saturation
+slicer_p32_t8,      Every field of every position against the model, with
+p64_t16, p160_t8,   the same bank changes as the FFE and disordered levels,
+p160_t12            and exact decisions with zero error on a noiseless
+                    1+0.6D signal
+slicer_noise_p160   The same checks on 10,000 beats, with noise of 4.2 LSB
+_t12                on the 1+0.6D part, and the share of wrong decisions
+                    reported
+eye_p32_l1, p64_l4, Every bin at the end of each window against a count,
+p160_l8             the exact ``done`` time, zero and one-beat windows, a
+                    lane out of range, restarts, saturation, and a start in
+                    the first cycle after reset
+=================== ========================================================
+
+Known limits
+------------
+
+* The AGC target reset value in the interface specification (30) does not
+  give the default levels, as explained above.
+* The tentative decisions of the timing branch are wrong about 2.4e-3 of the
+  time at a noise of 4.2 LSB, where a slicer with exact feedback would be
+  wrong about 1e-4 of the time. Clock recovery, LMS and the health monitor
+  must tolerate that.
+* The slicer tests check the decision rule against a model of the same rule.
+  Only the noiseless case checks the decisions against the transmitted
+  symbols.
+* No unit has been through synthesis yet, so the per-stage timing budgets
+  are estimates.
