@@ -430,6 +430,8 @@ Offset Name            Type Reset       Fields
 0x044  HEALTH_CFG      RW   0x00040408  [3:0] MSE window log2 (beats),
                                         [11:8] BURST_THRESH,
                                         [19:16] bad-marker threshold
+0x048  RSP_DROPPED     RO   0x0         [15:0] dropped remap responses,
+                                        saturating
 0x050  EYE_CTRL        RW   0x0         [0] START (self-clearing), [7:4] lane
 0x054  EYE_WINDOW      RW   0x0100      [15:0] beats to collect
 0x058  EYE_STATUS      RO   0x0         [0] busy, [1] done

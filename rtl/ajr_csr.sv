@@ -54,6 +54,7 @@ module ajr_csr #(
   localparam logic [11:0] G_REPAIR_TIMEOUT = 12'h03C;
   localparam logic [11:0] G_HEALTH_MSE = 12'h040;
   localparam logic [11:0] G_HEALTH_CFG = 12'h044;
+  localparam logic [11:0] G_RSP_DROPPED = 12'h048;
   localparam logic [11:0] G_EYE_CTRL = 12'h050;
   localparam logic [11:0] G_EYE_WINDOW = 12'h054;
   localparam logic [11:0] G_EYE_STATUS = 12'h058;
@@ -241,6 +242,10 @@ module ajr_csr #(
       G_REPAIR_TIMEOUT: glob_rdata = glob_regs.repair_timeout;
       G_HEALTH_MSE: glob_rdata = glob_regs.health_mse;
       G_HEALTH_CFG: glob_rdata = glob_regs.health_cfg;
+      G_RSP_DROPPED: begin
+        glob_rdata[CNT_W-1:0] = glob_stat.rsp_dropped;
+        glob_access = ACCESS_READ_ONLY;
+      end
       G_EYE_CTRL: glob_rdata = glob_regs.eye_ctrl;
       G_EYE_WINDOW: glob_rdata = glob_regs.eye_window;
       G_EYE_STATUS: begin

@@ -324,6 +324,7 @@ package ajr_pkg;
     logic                               repair_outstanding;
     logic                               repair_pending;
     ajr_remap_req_t                     repair_req;
+    logic [CNT_W-1:0]                   rsp_dropped;
     logic                               eye_busy;
     logic                               eye_done;
     logic [EYE_BINS-1:0][EYE_CNT_W-1:0] eye_bins;

@@ -153,6 +153,7 @@ void test_status_fields(Harness& h) {
   h.expect_read(AJR_REPAIR_STATUS, AJR_REPAIR_OUTSTANDING | (2u << 4) | (2u << 8) | (8u << 12),
                 "REPAIR_STATUS");
   h.expect_read(AJR_EYE_STATUS, AJR_EYE_DONE, "EYE_STATUS");
+  h.expect_read(AJR_RSP_DROPPED, 0x0123, "RSP_DROPPED");
   for (unsigned i = 0; i < AJR_EYE_BINS; i++) {
     h.expect_read(AJR_EYE_BIN(i), i * 3 + 1, "EYE_BIN");
   }
@@ -176,7 +177,7 @@ void test_status_fields(Harness& h) {
 }
 
 void test_errors(Harness& h) {
-  const uint32_t unmapped[] = {0x048, 0x04C, 0x05C, 0x0FC, 0x200, 0x0FFC,
+  const uint32_t unmapped[] = {0x04C, 0x05C, 0x0FC, 0x200, 0x0FFC,
                                AJR_LANE_REG(kNumPhys, 0), AJR_LANE_REG(kNumPhys + 3, 0x10),
                                0xFFFC, AJR_LANE_REG(0, 0x020), AJR_LANE_REG(0, 0x03C),
                                AJR_LANE_REG(0, AJR_SHADOW_TAP(kNumTaps)),
@@ -198,6 +199,7 @@ void test_errors(Harness& h) {
                                 AJR_MASTER_STATUS,
                                 AJR_REPAIR_STATUS,
                                 AJR_EYE_STATUS,
+                                AJR_RSP_DROPPED,
                                 AJR_EYE_BIN(5),
                                 AJR_LANE_REG(0, AJR_LANE_STATUS),
                                 AJR_LANE_REG(1, AJR_AGC_GAIN),

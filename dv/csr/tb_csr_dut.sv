@@ -69,6 +69,7 @@ module tb_csr_dut
     glob_stat.repair_outstanding = 1'b1;
     glob_stat.repair_req = '{logical: 3'd2, failed_phys: 4'd2, spare_phys: 4'd8};
     glob_stat.eye_done = 1'b1;
+    glob_stat.rsp_dropped = 16'h0123;
     for (int i = 0; i < int'(EYE_BINS); i++) begin
       glob_stat.eye_bins[i] = 16'(i * 3 + 1);
     end
@@ -120,9 +121,9 @@ module tb_csr_dut
   always_ff @(posedge clk) begin
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
       if (lane_cfg[p].bank_wr.valid) begin
-        last_bank_wr_data <= lane_cfg[p].bank_wr.data;
+        last_bank_wr_data  <= lane_cfg[p].bank_wr.data;
         last_bank_wr_index <= lane_cfg[p].bank_wr.index;
-        last_bank_wr_kind <= lane_cfg[p].bank_wr.kind;
+        last_bank_wr_kind  <= lane_cfg[p].bank_wr.kind;
       end
     end
   end
