@@ -5,6 +5,10 @@
 # of each build), SEED (random start state and $urandom, default 1),
 # COVERAGE=1 (build with Verilator's line and branch coverage into build/cov),
 # BUILD_TIMEOUT (seconds for one build, default 1800).
+#
+# In coverage runs a C++ harness must write its own data before it returns,
+# with contextp->coveragep()->write() under #if VM_COVERAGE. The runner names
+# the file by plusarg, and a test that writes none fails.
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
