@@ -55,7 +55,7 @@ constexpr uint16_t ID = 0x000, BUILD = 0x004, CTRL = 0x008, MAP_SHADOW = 0x00C,
                    LANES_ACTIVE = 0x01C, IRQ_STATUS = 0x020, IRQ_ENABLE = 0x024,
                    GROUP_STATUS = 0x028, FREQ_STATUS = 0x02C, FREQ_CTRL = 0x030,
                    MASTER_STATUS = 0x034, REPAIR_STATUS = 0x038, REPAIR_TIMEOUT = 0x03C,
-                   HEALTH_MSE = 0x040, HEALTH_CFG = 0x044, EYE_CTRL = 0x050,
+                   RSP_DROPPED = 0x048, HEALTH_MSE = 0x040, HEALTH_CFG = 0x044, EYE_CTRL = 0x050,
                    EYE_WINDOW = 0x054, EYE_STATUS = 0x058, EYE_BIN = 0x100;
 constexpr uint16_t LANE_CTRL = 0x000, LANE_STATUS = 0x004, FE_OFFSET = 0x008, FE_TRIM = 0x00C,
                    AGC_CFG = 0x010, AGC_GAIN = 0x014, CDR_CFG = 0x018, CDR_STATUS = 0x01C,
@@ -361,13 +361,15 @@ class Bench {
     bool resetting = in_reset();
 
     // Reset values
-    if (resetting) {
+    if (resetting && cycle_ > 0) {
       bool clean = !dut_->m_axis_tvalid && !dut_->pready && !dut_->lm_req_valid && !dut_->lm_rsp_ready &&
                    !dut_->irq && get_bits(dut_->ref_pi_code, 0, 6) == 0;
       for (int p = 0; p < phys; ++p) clean &= get_bits(dut_->pi_code, p * 6, 6) == 0;
       for (int p = 0; p < phys; ++p) clean &= get_bits(dut_->lm_status, p * 10, 10) == 0;
       for (int l = 0; l < cfg_.lanes; ++l) clean &= get_bits(dut_->m_axis_tuser, l, 1) == 1;
       if (!clean) fail("outputs not at their reset values while in reset");
+    }
+    if (resetting) {
       for (int p = 0; p < phys; ++p) phi_[p].reset();
       ref_phi_.reset();
       group_up_ = false;

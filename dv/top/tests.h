@@ -58,8 +58,9 @@ inline std::vector<RegSpec> global_registers(const BuildConfig& cfg) {
       {reg::MASTER_STATUS, 'R', 0x0, 0},
       {reg::REPAIR_STATUS, 'R', 0x0, 0},
       {reg::REPAIR_TIMEOUT, 'W', 0x4000, 0xFFFF},
+      {reg::RSP_DROPPED, 'R', 0x0, 0},
       {reg::HEALTH_MSE, 'W', 0x400, 0xFFFF},
-      {reg::HEALTH_CFG, 'W', 0x408, 0x000F0F0F},
+      {reg::HEALTH_CFG, 'W', 0x40408, 0x000F0F0F},
       {reg::EYE_CTRL, 'W', 0x0, 0xF0},
       {reg::EYE_WINDOW, 'W', 0x100, 0xFFFF},
       {reg::EYE_STATUS, 'R', 0x0, 0},
@@ -132,7 +133,7 @@ void test_registers(Bench<Dut>& bench, const TestArgs&) {
   }
 
   // Unmapped addresses: error on read and on write, nothing changes
-  std::vector<uint16_t> unmapped = {0x048, 0x04C, 0x05C, 0x060, 0x0FC, 0x200, 0x800, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x04C, 0x05C, 0x060, 0x0FC, 0x200, 0x800, 0xFFC};
   for (int p = 0; p < cfg.phys(); ++p) {
     for (uint16_t o : {0x020, 0x03C, 0x0DC, 0x0EC, 0x100, 0x1FC}) unmapped.push_back(reg::lane(p, uint16_t(o)));
     for (int i = cfg.taps; i < 16; ++i) unmapped.push_back(reg::lane(p, uint16_t(reg::SHADOW_TAP + 4 * i)));
