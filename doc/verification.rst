@@ -251,8 +251,12 @@ Every top-level test except ``top_model`` is marked as a known issue,
 because ``ajr_top`` does not connect its units yet and holds its outputs
 idle. They were built and run against that top, and each one fails for that
 reason, at the first check that needs a live output. ``top_model`` passes.
-No test has yet been run against a connected top level, so none of the
-bench's checks has been seen to pass on the design.
+A first, uncommitted top level was built by hand in the two-lane build
+(Verilator took over eight minutes for it). On it the register test failed
+only on ``lm_rsp_ready``, which rose one cycle after the reset window, and
+the traffic test reached no CDR lock in 60,000 beats at 0 ppm while lane 0
+drifted more than 32 UI from the common phase. These results are for work in
+progress and are not the state of any commit.
 
 The floating-point receiver's loop tracks 0 and +200 ppm from a zero
 integrator, but not -200 ppm, so the model is used only at 0 ppm (the SER
