@@ -1,0 +1,276 @@
+// Deskew unit test: group forming, join delays across the whole window
+// (both ends, odd and even), skew errors, marker checks, lane reset, group
+// take-down and re-forming, with every aligned read checked against the
+// beat written at the read time minus the lane's delay.
+module tb_deskew #(
+    parameter int unsigned P_SYMBOLS = 32,
+    parameter int unsigned PERIOD = 512
+);
+
+  import ajr_pkg::*;
+
+  function automatic ajr_cfg_t make_cfg();
+    ajr_cfg_t cfg;
+    cfg = ajr_cfg_small(3, P_SYMBOLS, 8);
+    cfg.MARKER_PERIOD = PERIOD;
+    return cfg;
+  endfunction
+
+  localparam ajr_cfg_t CFG = make_cfg();
+  localparam int SPAN = int'(PERIOD);
+  localparam int unsigned P = P_SYMBOLS;
+  localparam int unsigned NUM_PHYS = 4;
+  localparam int unsigned BEAT_W = P * SYM_W;
+  localparam int unsigned DELAY_W = $clog2(CFG.DESKEW_DEPTH);
+  localparam int unsigned FORM_DELAY = CFG.SKEW_BEATS + CFG.SKEW_MARGIN + CFG.DMIN;
+  localparam int unsigned READ_LATENCY = 2;
+  localparam int CYCLES = 60 * SPAN;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic bond_en = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic [NUM_PHYS-1:0] wr_valid = '0;
+  logic [NUM_PHYS-1:0][P-1:0][SYM_W-1:0] wr_data;
+  logic [NUM_PHYS-1:0] wr_marker = '0;
+  logic [NUM_PHYS-1:0][SEQ_W-1:0] wr_seq = '0;
+  logic [NUM_PHYS-1:0] wr_good = '0;
+  logic [NUM_PHYS-1:0] lane_reset = '0;
+  logic [NUM_PHYS-1:0] mapped = 4'b0111;
+
+  logic [NUM_PHYS-1:0][P-1:0][SYM_W-1:0] rd_data;
+  logic [NUM_PHYS-1:0] rd_marker;
+  logic [NUM_PHYS-1:0][SEQ_W-1:0] rd_seq;
+  logic [NUM_PHYS-1:0] rd_good;
+  logic [NUM_PHYS-1:0] aligned;
+  logic [NUM_PHYS-1:0] skew_error;
+  logic [NUM_PHYS-1:0][DELAY_W-1:0] delay;
+  logic group_up;
+  logic marker_beat;
+  logic [MARKER_PHASE_W-1:0] read_phase;
+  logic [SEQ_W-1:0] expected_seq;
+  logic [NUM_PHYS-1:0] align_drop;
+  logic [NUM_PHYS-1:0] skew_event;
+  logic group_down;
+
+  ajr_deskew #(
+      .CFG(CFG)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bond_en     (bond_en),
+      .wr_valid    (wr_valid),
+      .wr_data     (wr_data),
+      .wr_marker   (wr_marker),
+      .wr_seq      (wr_seq),
+      .wr_good     (wr_good),
+      .lane_reset  (lane_reset),
+      .mapped      (mapped),
+      .rd_data     (rd_data),
+      .rd_marker   (rd_marker),
+      .rd_seq      (rd_seq),
+      .rd_good     (rd_good),
+      .aligned     (aligned),
+      .skew_error  (skew_error),
+      .delay       (delay),
+      .group_up    (group_up),
+      .marker_beat (marker_beat),
+      .read_phase  (read_phase),
+      .expected_seq(expected_seq),
+      .align_drop  (align_drop),
+      .skew_event  (skew_event),
+      .group_down  (group_down)
+  );
+
+  // Beat contents name their lane and write time
+  function automatic logic [BEAT_W-1:0] pattern(int lane, int t);
+    logic [BEAT_W-1:0] b;
+    int unsigned x;
+    x = (t * 2654435761) ^ (lane * 40503) ^ 32'h5bd1e995;
+    for (int i = 0; i < BEAT_W; i += 32) begin
+      x = x ^ (x << 13);
+      x = x ^ (x >> 17);
+      x = x ^ (x << 5);
+      for (int j = 0; j < 32 && i + j < BEAT_W; j++) b[i+j] = x[j];
+    end
+    return b;
+  endfunction
+
+  // Each lane writes a marker at its own phase of the period
+  int marker_phase[NUM_PHYS];
+  bit markers_on[NUM_PHYS];
+  int cycle = 0;
+  int errors = 0;
+  int phase_ref = -1;
+  int reads_checked = 0;
+  int groups_formed = 0;
+  int downs = 0;
+  int drops = 0;
+  int skews = 0;
+  int stable_since[NUM_PHYS];
+  bit written_marker[NUM_PHYS][int];
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors < 20) $display("cycle %0d: %s", cycle, what);
+  endfunction
+
+  // The common write count runs one ahead of the loop counter
+  function automatic int count();
+    return cycle + 1;
+  endfunction
+
+  function automatic int modp(int x);
+    return ((x % SPAN) + SPAN) % SPAN;
+  endfunction
+
+  function automatic int join_delay(int p);
+    return modp(phase_ref - marker_phase[p]);
+  endfunction
+
+  function automatic bit in_window(int d);
+    return d >= CFG.DMIN && d <= CFG.DESKEW_DEPTH - 1;
+  endfunction
+
+  // Read side and group checks, for the outputs of this cycle
+  function automatic void check();
+    int t;
+    int d;
+    if (group_down) downs++;
+    drops += $countones(align_drop);
+    skews += $countones(skew_event);
+    if (!group_up) begin
+      if (aligned != '0) fail("lane aligned without a group");
+      phase_ref = -1;
+      return;
+    end
+    if (phase_ref < 0) return;
+    if (int'(read_phase) != phase_ref) fail($sformatf("read phase %0d, expected %0d", read_phase,
+                                                      phase_ref));
+    if (marker_beat != (modp(count() - phase_ref) == READ_LATENCY))
+      fail("marker beat off the read phase");
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      if (!markers_on[p] || cycle - stable_since[p] < 3 * SPAN) continue;
+      d = join_delay(p);
+      if (in_window(d)) begin
+        if (!aligned[p]) fail($sformatf("lane %0d not aligned at delay %0d", p, d));
+        else if (int'(delay[p]) != d) fail($sformatf("lane %0d delay %0d, expected %0d", p,
+                                                     delay[p], d));
+      end else if (!skew_error[p] || aligned[p]) begin
+        fail($sformatf("lane %0d at delay %0d without a skew error", p, d));
+      end
+    end
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      if (!aligned[p]) continue;
+      t = cycle - int'(delay[p]) - READ_LATENCY;
+      if (rd_data[p] != pattern(p, t)) fail($sformatf("lane %0d read the wrong beat", p));
+      if (rd_marker[p] != written_marker[p].exists(t)) fail($sformatf("lane %0d marker tag", p));
+      if (!rd_good[p]) fail($sformatf("lane %0d good tag", p));
+      reads_checked++;
+    end
+  endfunction
+
+  int test_delays[$] = '{16, 17, 255, 254, 100, 15, 101, 256, 40, 200, 33};
+  int step = 0;
+  int form_time;
+
+  initial begin
+    marker_phase[0] = 100;
+    marker_phase[1] = 0;
+    marker_phase[2] = 0;
+    marker_phase[3] = 0;
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      markers_on[p] = (p == 0);
+      stable_since[p] = 0;
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    bond_en = 1'b1;
+
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      check();
+
+      // Group forms from lane 0's first marker, at phase 100
+      if (cycle == 100 + 1 && phase_ref < 0 && group_up) begin
+        phase_ref = modp(100 + FORM_DELAY);
+        groups_formed++;
+        marker_phase[1] = modp(phase_ref - CFG.DMIN);
+        marker_phase[2] = modp(phase_ref - (CFG.DESKEW_DEPTH - 1));
+        marker_phase[3] = modp(phase_ref - test_delays[0]);
+        for (int p = 1; p < NUM_PHYS; p++) begin
+          stable_since[p] = cycle;
+          markers_on[p] = 1;
+        end
+      end
+
+      // Lane 3 walks through the window, both ends and past them
+      if (cycle > 0 && cycle % (4 * SPAN) == SPAN / 3 && cycle < 48 * SPAN && phase_ref >= 0)
+          begin
+        step = (step + 1) % test_delays.size();
+        marker_phase[3] = modp(phase_ref - test_delays[step]);
+        stable_since[3] = cycle;
+      end
+
+      // Lane 1 reset for a while
+      lane_reset[1] = (cycle >= 20 * SPAN + 50 && cycle < 20 * SPAN + 90);
+      if (cycle == 20 * SPAN + 50) stable_since[1] = cycle + 100;
+
+      // Mapped lanes stop: take-down after two periods, then re-forming
+      if (cycle == 48 * SPAN) begin
+        for (int p = 0; p < 3; p++) markers_on[p] = 0;
+        form_time = -1;
+      end
+      if (cycle == 51 * SPAN + 300 && downs != 1) fail("no take-down after two idle periods");
+      if (cycle == 52 * SPAN) begin
+        markers_on[0] = 1;
+        marker_phase[0] = 333;
+        stable_since[0] = cycle;
+      end
+      if (phase_ref < 0 && group_up && cycle > 52 * SPAN) begin
+        phase_ref = modp(333 + FORM_DELAY);
+        groups_formed++;
+        for (int p = 1; p < NUM_PHYS; p++) stable_since[p] = cycle;
+      end
+      if (cycle == 58 * SPAN) bond_en = 1'b0;
+      if (cycle == 58 * SPAN + 2 && (group_up || downs != 2)) fail("bond_en clear kept the group");
+
+      // Writes for this cycle
+      for (int p = 0; p < NUM_PHYS; p++) begin
+        wr_valid[p] = 1'b1;
+        wr_good[p] = 1'b1;
+        wr_data[p] = pattern(p, cycle);
+        wr_marker[p] = markers_on[p] && modp(count()) == marker_phase[p];
+        if (wr_marker[p]) written_marker[p][cycle] = 1;
+
+        // The count of the group read that this marker lands on
+        wr_seq[p] = 8'(7 + (count() + ((phase_ref < 0) ? FORM_DELAY : join_delay(p))) / SPAN);
+      end
+    end
+
+    if (groups_formed != 2) fail($sformatf("%0d groups formed, expected 2", groups_formed));
+    if (skews < 2) fail("skew errors not reported");
+    if (drops < 5) fail("alignment drops not reported");
+    if (reads_checked < CYCLES) fail($sformatf("only %0d reads checked", reads_checked));
+    $display("reads checked %0d, drops %0d, skew events %0d, take-downs %0d", reads_checked, drops,
+             skews, downs);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    #10;
+    #(4 * (CYCLES + 100));
+    $display("watchdog: cycle %0d", cycle);
+    $display("TEST FAILED");
+    $fatal(1);
+  end
+
+endmodule
