@@ -1,0 +1,226 @@
+Marker lock, deskew and the crossbar
+====================================
+
+Every physical lane ends in a marker unit (``ajr_marker``), which finds the
+lane's marker blocks, locks to them and rotates the lane so that each marker
+fills exactly one beat. The aligned beats go into that lane's deskew buffer
+(``ajr_deskew``), which delays each lane so that all markers of one transmit
+beat are read in the same cycle. The crossbar (``ajr_xbar``) then picks one
+physical lane per logical lane and forms TDATA, TUSER and TVALID. This note
+explains how the three units work and the choices we made where the interface
+specification leaves room.
+
+Marker unit
+-----------
+
+The unit keeps the previous beat, so it always sees a window of two beats
+(the older beat first). It has two paths that look at this window.
+
+The search path checks a 32-symbol header at each of the P offsets of the
+older beat in parallel (``ajr_marker_search``). A candidate needs outer-level
+symbols only, the sync word, a good CRC and, while the lane manager has set an
+expected ID (``hunt_id_valid``), that ID. In the next cycle the earliest
+candidate wins and its ID and sequence count are taken from the saved header
+bits. Only the hunting state uses this path.
+
+The aligned path shifts the window by the locked offset (``ajr_marker_align``),
+so symbol k of the aligned beat is the k-th symbol after the marker start. Once
+a candidate is found, the expected marker is always at symbols 0 to 31 of one
+aligned beat, and it is checked there with the same header decoder
+(``ajr_marker_header``) once every MARKER_PERIOD beats. A marker at the
+expected position is good when it has the sync, a good CRC, the lane's ID,
+the expected sequence count and, if one is set, the expected hunt ID.
+
+Lock states
+~~~~~~~~~~~
+
+========= ====================================================================
+State     Behaviour
+========= ====================================================================
+HUNT      The first search candidate moves the lane to CONFIRM, with its
+          offset, ID and sequence count plus one as the expected count.
+CONFIRM   One period later the aligned path checks the expected position. A
+          good marker locks the lane, anything else returns it to HUNT. Other
+          search candidates are ignored in this state.
+LOCKED    Each period the expected position is checked. A good marker clears
+          the bad count. A marker with good sync and CRC but another ID drops
+          lock at once. Any other marker is bad, and the fourth bad marker in
+          a row drops lock.
+========= ====================================================================
+
+The expected count advances by one at every checked position, good or bad.
+``force_unlock`` and ``hunt_restart`` drop the lane to HUNT in the cycle they
+are seen, and so does ``soft_reset``, which also clears the whole unit. When
+a check fails in some beat and the search found another marker in the same
+beat, that marker starts the new hunt, so a lane whose marker moved within a
+beat relocks one period later.
+
+Outputs
+~~~~~~~
+
+``out_valid`` is high for beats that leave while the lane is locked, including
+the marker beat that completes the lock. ``out_marker`` marks the beat at the
+expected position while locked, whether that marker was good or bad (the bad
+count, not the deskew, decides about a damaged marker). ``out_seq`` is the
+count of the latest expected marker, which for a good marker is the received
+count. An aligned beat leaves three cycles after the older beat of its window
+enters, so the latency is fixed whatever the offset.
+
+The events are one-cycle pulses. ``good_marker`` fires for every good marker,
+the search candidate that starts CONFIRM included. ``bad_marker``,
+``crc_error`` (sync good, CRC bad) and ``id_mismatch`` fire only for checks in
+LOCKED. ``lock_loss`` fires when LOCKED is left for any reason except
+``soft_reset``, which is silent because the lane is being reset anyway.
+
+Besides the ports in the unit interface list, the unit takes the lane's
+``soft_reset``, as every lane unit does.
+
+Deskew buffer
+-------------
+
+All lanes write at one common write count, which runs modulo MARKER_PERIOD.
+Each lane stores its beats in one ``ajr_ram_1rw`` of DESKEW_DEPTH / 2 words,
+two beats to a word, with the tags (marker, good and sequence count) beside
+each beat. The port writes in beats with an odd write count and reads in the
+even ones:
+
+* An even beat waits in the write holding register, and the pair is written
+  together with the odd beat that follows.
+* A lane with delay D reads at the write count minus D. The read address is
+  registered one beat ahead of the read, and the chosen beat goes through an
+  output register, so a beat written at write count t is on ``rd_data`` at
+  t + D + 2.
+* When D is odd, the upper beat of a word is wanted one cycle after the next
+  read has already replaced the RAM output, so it is kept in the read holding
+  register for that cycle.
+
+With DESKEW_DEPTH = 256 and P = 160 the word is 660 bits. Every read slot of
+an idle lane is skipped, and an assertion checks that a write and a read never
+meet on the port.
+
+The group
+~~~~~~~~~
+
+The group forms when ``bond_en`` is set and a mapped lane writes a good marker
+(``wr_valid``, ``wr_marker`` and ``wr_good`` together) at write count a. The
+read phase is then φR = a + W + DMIN modulo MARKER_PERIOD, and the expected
+count starts at that marker's count. For example, with the default build a
+founding marker at a = 100 gives φR = 188, and the group checks its markers
+when the write count reads 190, two beats later because of the read pipeline.
+``marker_beat`` is high in that cycle, aligned with ``rd_data``.
+
+A lane that is not joined and writes a good marker at t while the group is up
+(or in the cycle it forms) takes D = φR - t modulo MARKER_PERIOD. If DMIN ≤ D
+≤ DESKEW_DEPTH - 1 the lane becomes pending, otherwise it raises
+``skew_event`` and holds ``skew_error`` until it joins, is reset or the group
+goes down. A pending lane becomes aligned at the next group marker read if it
+reads its own marker there with the expected count. This keeps the beats
+before that marker, which were never checked against the group, erased. An
+aligned or pending lane that reads anything else at a group marker read is
+dropped (``align_drop``) and joins again at its next good marker. Joined lanes
+ignore their own marker writes, so a lane's delay only changes when it joins.
+
+The group goes down (``group_down``) when ``bond_en`` clears or when no mapped
+lane has been aligned for 2 x MARKER_PERIOD beats. All lanes leave alignment
+silently and the group forms anew from the next good marker of a mapped lane.
+
+``lane_reset`` clears that lane's alignment and skew error. It counts as an
+alignment drop only when it coincides with a group marker read, as the
+interface specification asks.
+
+Build limits
+~~~~~~~~~~~~
+
+MARKER_PERIOD and DESKEW_DEPTH must be powers of two, DESKEW_DEPTH + 2 must be
+below MARKER_PERIOD, and DESKEW_DEPTH must hold 2W + DMIN + 1 beats.
+Elaboration stops with an error otherwise. The tests use MARKER_PERIOD = 512
+at P = 32 to keep them short, and the full 4,096 at P = 160.
+
+Crossbar
+--------
+
+For each logical lane l the crossbar takes the read data of physical lane
+``map_active[l]`` and clears TUSER[l] only when every one of these holds:
+l is below ``lanes_active``, the map entry names an existing physical lane p,
+p is aligned, the beat's good tag is set, p's current good state is high, p is
+not failed and p's marker ID is l. Everything else leaves the lane's TDATA
+field zero with TUSER[l] set. TVALID is high while the group is up except in
+the group's marker beat. When TVALID is low, TDATA is zero and TUSER all ones.
+The output is registered, and so is ``erased_beat[p]``, which is set in a valid
+beat when a counted logical lane mapped to p is erased.
+
+Assertions check that the map is one-to-one in every cycle and that an erased
+lane's TDATA is zero.
+
+Tests
+-----
+
+The marker tests (``dv/marker``) drive one marker unit with a PRBS31 symbol
+stream carrying markers, and compare every cycle against a reference that
+searches the stream symbol by symbol and applies the lock rules above. The
+scenario runs through damaged markers (CRC, sync, sequence, an inner-level
+symbol, a missing marker), four bad markers in a row, a lane ID change, a hunt
+restart with an expected ID, a three-symbol slip, a loss of signal, a soft
+reset, a forced unlock, a sequence jump, and finally 40 periods of payload
+without markers, in which nothing may lock.
+
+The deskew test (``dv/deskew``) writes beats that encode their lane and write
+time, walks one lane's marker through delays at both ends of the window and
+just outside it, resets a lane, stops the mapped lanes until the group goes
+down, re-forms it and clears ``bond_en``. Every aligned read is checked
+against the beat written D + 2 beats earlier.
+
+The path testbench (``dv/bond``) connects nine marker units, the deskew and
+the crossbar. A partner model sends PRBS31 payload and markers on every
+logical lane, and a channel model gives each physical lane its own delay in
+symbols. The scoreboard finds the latency at the first marker beat and then
+checks every unflagged word against the payload of its logical lane and
+transmit beat, so a lost, repeated or shifted beat fails. Lanes that the
+scenario leaves healthy must not be erased at all after they settle, and their
+delay must not move.
+
+============================== ================================================
+Test                           Scenario
+============================== ================================================
+marker_p32                     All marker cases at P = 32, marker at offset 0
+marker_p32_last_offset         The same with the marker at offset P - 1
+marker_p160_full_period        P = 160, MARKER_PERIOD = 4,096, offset P - 1
+deskew_window                  Deskew unit test above
+bond_skew_64_late              Founding lane first, last lane exactly 64
+                               beats later, marker at offset 0
+bond_skew_64_late_last_offset  The same with the marker at offset P - 1
+bond_skew_64_early             Last lane exactly 64 beats earlier than the
+                               founder, lit after the group forms, offset 0
+bond_skew_64_early_last_offset The same at offset P - 1
+bond_lane_loss                 One lane loses its signal (noise on the wire)
+                               and comes back, another is failed for 100 beats
+bond_one_lane_left             All lanes but one lose their signal for good
+bond_map_changes               Lane count 8 to 4 to 7, an unmapped lane, two
+                               lanes swapped in the map, then identity again
+bond_spare_switch              The spare carries a duplicate of lane 5, the
+                               map moves lane 5 onto it, the old lane goes
+                               dark, and lane 5 must see no erased beat
+bond_regroup                   All lanes dark for three periods, group goes
+                               down, partner restarts at another phase and
+                               sequence, group re-forms
+bond_false_lock                40 periods of PRBS payload without markers
+bond_resets                    Soft reset of one lane, then ``rst_n`` in
+                               mid-traffic with the output checked in reset
+bond_p160_full_period          Skew case at P = 160, full period
+bond_p160_spare_switch (long)  Spare switch at P = 160, full period
+============================== ================================================
+
+Every test starts from a random initial state and runs in the simulator used
+by ``make test`` as well as in Verilator.
+
+Known limits
+------------
+
+* The path testbench stands in for the lane wrapper with a simple good state
+  (locked, signal present, not in reset, not failed). The real lane's health
+  monitor and its latency to a low good state are tested elsewhere.
+* The lane manager is not in the path testbench. The map and lane count are
+  driven directly, and only one-to-one maps are driven.
+* The marker tests apply drops and restarts away from marker beats. A drop in
+  the cycles where a search hit is in flight discards that hit, which the
+  reference does not model.
