@@ -329,7 +329,7 @@ module tb_bond #(
       if (lane_p < NUM_PHYS && must_be_clean[l] && settle && aligned[lane_p]) begin
         if (delay_known[lane_p] && delay[lane_p] != delay_seen[lane_p])
           fail($sformatf("delay of healthy lane %0d moved", lane_p));
-        delay_seen[lane_p] = delay[lane_p];
+        delay_seen[lane_p]  = delay[lane_p];
         delay_known[lane_p] = 1;
       end
     end
@@ -445,7 +445,7 @@ module tb_bond #(
             for (int l = LANES / 2; l < LANES; l++) must_be_clean[l] = 0;
           end
           if (cycle == 7 * PERIOD + 200) begin
-            lanes_active = 4'(LANES - 1);
+            lanes_active  = 4'(LANES - 1);
             map_active[1] = PHYS_NONE;
             must_be_clean = '0;
             for (int l = 0; l < LANES - 1; l++) must_be_clean[l] = (l != 1);

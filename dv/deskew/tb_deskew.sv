@@ -147,8 +147,8 @@ module tb_deskew #(
       return;
     end
     if (phase_ref < 0) return;
-    if (int'(read_phase) != phase_ref) fail($sformatf("read phase %0d, expected %0d", read_phase,
-                                                      phase_ref));
+    if (int'(read_phase) != phase_ref)
+      fail($sformatf("read phase %0d, expected %0d", read_phase, phase_ref));
     if (marker_beat != (modp(count() - phase_ref) == READ_LATENCY))
       fail("marker beat off the read phase");
     for (int p = 0; p < NUM_PHYS; p++) begin
@@ -156,8 +156,8 @@ module tb_deskew #(
       d = join_delay(p);
       if (in_window(d)) begin
         if (!aligned[p]) fail($sformatf("lane %0d not aligned at delay %0d", p, d));
-        else if (int'(delay[p]) != d) fail($sformatf("lane %0d delay %0d, expected %0d", p,
-                                                     delay[p], d));
+        else if (int'(delay[p]) != d)
+          fail($sformatf("lane %0d delay %0d, expected %0d", p, delay[p], d));
       end else if (!skew_error[p] || aligned[p]) begin
         fail($sformatf("lane %0d at delay %0d without a skew error", p, d));
       end
@@ -182,11 +182,11 @@ module tb_deskew #(
     marker_phase[2] = 0;
     marker_phase[3] = 0;
     for (int p = 0; p < NUM_PHYS; p++) begin
-      markers_on[p] = (p == 0);
+      markers_on[p]   = (p == 0);
       stable_since[p] = 0;
     end
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     bond_en = 1'b1;
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
@@ -202,13 +202,12 @@ module tb_deskew #(
         marker_phase[3] = modp(phase_ref - test_delays[0]);
         for (int p = 1; p < NUM_PHYS; p++) begin
           stable_since[p] = cycle;
-          markers_on[p] = 1;
+          markers_on[p]   = 1;
         end
       end
 
       // Lane 3 walks through the window, both ends and past them
-      if (cycle > 0 && cycle % (4 * SPAN) == SPAN / 3 && cycle < 48 * SPAN && phase_ref >= 0)
-          begin
+      if (cycle > 0 && cycle % (4 * SPAN) == SPAN / 3 && cycle < 48 * SPAN && phase_ref >= 0) begin
         step = (step + 1) % test_delays.size();
         marker_phase[3] = modp(phase_ref - test_delays[step]);
         stable_since[3] = cycle;
@@ -225,7 +224,7 @@ module tb_deskew #(
       end
       if (cycle == 51 * SPAN + 300 && downs != 1) fail("no take-down after two idle periods");
       if (cycle == 52 * SPAN) begin
-        markers_on[0] = 1;
+        markers_on[0]   = 1;
         marker_phase[0] = 333;
         stable_since[0] = cycle;
       end
@@ -239,9 +238,9 @@ module tb_deskew #(
 
       // Writes for this cycle
       for (int p = 0; p < NUM_PHYS; p++) begin
-        wr_valid[p] = 1'b1;
-        wr_good[p] = 1'b1;
-        wr_data[p] = pattern(p, cycle);
+        wr_valid[p]  = 1'b1;
+        wr_good[p]   = 1'b1;
+        wr_data[p]   = pattern(p, cycle);
         wr_marker[p] = markers_on[p] && modp(count()) == marker_phase[p];
         if (wr_marker[p]) written_marker[p][cycle] = 1;
 

@@ -129,7 +129,7 @@ module tb_marker #(
         if (kind == M_BAD_SYNC) header[31] = 1'b0;
         if (kind == M_BAD_SEQ) begin
           header[15:8] = header[15:8] + 8'd9;
-          header[7:0] = crc8({tx_id[3:0], header[15:8]});
+          header[7:0]  = crc8({tx_id[3:0], header[15:8]});
         end
         for (int k = 0; k < P; k++) begin
           if (k < 32) tx_queue.push_back(header[31-k] ? SYM_P3 : SYM_M3);
@@ -226,7 +226,7 @@ module tb_marker #(
     marker_now = 0;
     if (drop) begin
       if (ref_state == ST_LOCKED && !quiet_drop) add_event(c + 1, 3);
-      ref_state = ST_HUNT;
+      ref_state   = ST_HUNT;
       hit_pending = 0;
       if (quiet_drop) ref_seq_now = 0;
     end else if (ref_state != ST_HUNT && b == ref_next_check) begin
@@ -239,7 +239,7 @@ module tb_marker #(
       if (ref_state == ST_CONFIRM) begin
         if (good) begin
           ref_state = ST_LOCKED;
-          ref_bad = 0;
+          ref_bad   = 0;
           add_event(c + 1, 0);
           marker_now = 1;
         end else begin
@@ -400,22 +400,25 @@ module tb_marker #(
       rx_valid[cycle] = in_valid;
 
       // Compare what shows this cycle
-      if (expect_events.exists(cycle) || good_marker || bad_marker || crc_error || lock_loss ||
-          id_mismatch) begin
+      if (expect_events.exists(
+              cycle
+          ) || good_marker || bad_marker || crc_error || lock_loss || id_mismatch) begin
         events_t e;
         e = expect_events.exists(cycle) ? expect_events[cycle] : '0;
         if (e != {good_marker, bad_marker, crc_error, lock_loss, id_mismatch})
           fail($sformatf(
-              "events %b, expected %b",
-              {good_marker, bad_marker, crc_error, lock_loss, id_mismatch},
-              e
-          ));
+               "events %b, expected %b",
+               {
+                 good_marker, bad_marker, crc_error, lock_loss, id_mismatch
+               },
+               e
+               ));
       end
       if (good_marker) good_count++;
       if (expect_locked.exists(cycle)) begin
         if (locked != expect_locked[cycle] || out_valid != expect_locked[cycle])
-          fail($sformatf("locked %b valid %b, expected %b", locked, out_valid,
-                         expect_locked[cycle]));
+          fail($sformatf("locked %b valid %b, expected %b", locked, out_valid, expect_locked[cycle]
+               ));
         if (out_marker != expect_marker[cycle])
           fail($sformatf("out_marker %b, expected %b", out_marker, expect_marker[cycle]));
         if (out_valid && expect_locked[cycle]) begin
@@ -440,7 +443,8 @@ module tb_marker #(
 
     if (good_count < MARKERS / 2) fail($sformatf("only %0d good markers", good_count));
     if (lock_count < 6) fail($sformatf("only %0d lock losses", lock_count));
-    if (data_checks < TOTAL_BEATS / 4) fail($sformatf("only %0d aligned beats checked", data_checks));
+    if (data_checks < TOTAL_BEATS / 4)
+      fail($sformatf("only %0d aligned beats checked", data_checks));
     $display("good markers %0d, lock losses %0d, aligned beats checked %0d, errors %0d",
              good_count, lock_count, data_checks, errors);
     if (errors == 0) begin
