@@ -1,0 +1,295 @@
+Lane management, health and frequency sharing
+=============================================
+
+Three shared or per-lane control units decide which physical lane carries
+which logical lane, when a lane is no longer fit to carry one, and how the
+lanes share one frequency estimate. The health monitor (``ajr_health``)
+sits in every lane and judges it. The lane manager (``ajr_lane_mgr``) owns
+the active map and repairs failed lanes through the link manager. Frequency
+sharing (``ajr_freq_share``) holds the common frequency F and elects the
+lane that drives it. None of them is on the data path, and none can stall
+anything.
+
+Health monitor
+--------------
+
+The monitor takes the timing branch's K positions per beat and the lane's
+status bits, and produces the MSE, the ``failed`` state and the fast
+``quality_ok`` flag.
+
+MSE
+~~~
+
+Every beat the squares of the K slicer errors are summed, and the sums are
+accumulated over a window of 2^``mse_window_log2`` beats. At the window end
+the total is shifted right by log2(K) + ``mse_window_log2``, which is the
+mean square per position, and published on ``mse``. There is no divide,
+because K is a power of two in every build.
+
+The squares take one stage and the sum another, so the window runs two
+beats behind the input. Counting the first cycle after a reset as cycle 0,
+the window that ends in cycle n (where n + 1 is a multiple of the window
+length) covers the beats presented in cycles n - 1 - 2^w to n - 2, and its
+MSE is on the output from cycle n + 1. Beats without ``pd_valid`` add zero
+but still count towards the window. A change of ``mse_window_log2`` should
+be made together with a lane soft reset, because the running window is not
+restarted by the change.
+
+Failure and recovery
+~~~~~~~~~~~~~~~~~~~~
+
+The monitor has three states: acquiring (after ``rst_n`` or the lane's soft
+reset), up and failed. Only an up lane can be declared failed, so a lane that
+is still acquiring never raises a failure just because its loops have not
+settled yet. A lane goes from acquiring or failed to up at the end of a
+window in which every beat was healthy and whose MSE is not above
+``mse_thresh``. A beat is healthy when ``pd_valid``, signal detect and CDR
+lock are high and the lane is marker-locked. An unmapped lane needs no
+marker lock, because the partner may send nothing on it, and it could
+otherwise never become a spare again.
+
+An up lane is declared failed, with a one-cycle ``failed_event``, in the
+cycle after any of these is seen:
+
+============================= ===============================================
+Cause                         Condition
+============================= ===============================================
+MSE                           The MSE published at a window end is above
+                              ``mse_thresh``
+CDR lock                      ``cdr_lock`` is low
+Signal detect                 ``signal_detect`` is low
+Bad markers                   The bad marker that makes the run of bad
+                              markers reach ``bad_marker_thresh`` (a good
+                              marker ends the run, and 0 turns this off)
+============================= ===============================================
+
+The window in which a failure was declared never counts towards recovery,
+so a failed lane stays failed for at least one full window of good health.
+
+Fast quality detector
+~~~~~~~~~~~~~~~~~~~~~
+
+``quality_ok`` drops for one cycle or more when either of these holds:
+
+* in four consecutive beats, at least ``burst_thresh`` of the K positions
+  per beat have a slicer error above 16 LSB in magnitude, which is half the
+  level spacing of the default levels (a ``burst_thresh`` of 0 turns this
+  check off),
+* in three consecutive beats, no position has a decision on an outer level.
+  A dead input that swings between the inner levels would otherwise look
+  like a locked lane with a small error.
+
+The flag is registered, so it is low in the cycle after the fourth burst
+beat (or the third inner-only beat) is presented, and high again once the
+condition no longer holds. The lane wrapper uses it to restart the marker
+hunt and to clear the lane's good state. The worst latency from a lane
+event to ``quality_ok`` low is the sum below, well inside DMIN = 16 beats.
+
+============================================== =========
+Step                                           Beats
+============================================== =========
+ADC word to timing-branch output               3
+Beats needed to see the pattern (burst)        4
+Register of ``quality_ok``                     1
+Total, burst (dead input: 3 + 3 + 1 = 7)       8
+============================================== =========
+
+The health test measures the last two rows from the monitor's input: the
+flag is low exactly one cycle after the fourth burst beat and after the third
+inner-only beat.
+
+Lane manager
+------------
+
+The lane manager keeps the active map (one 4-bit physical lane per logical
+lane, 0xF for none) and the active lane count. They are written in two ways
+only: by a software commit, which replaces both whole, and by the completion
+of a repair, which moves exactly one entry. Every other entry keeps its value
+in every cycle. The map is one-to-one in every cycle, which an assertion
+checks.
+
+The manager registers every lane's status once (signal detect, CDR lock,
+marker lock and ID, aligned, failed, master, soft reset) and acts on that
+copy, so it reacts to a status change one cycle after the change is
+presented. The same copy goes out on ``lm_status``. A lane is healthy when
+it has signal detect and CDR lock and is neither failed nor in soft reset,
+and good when it is also marker-locked and aligned.
+
+Commits
+~~~~~~~
+
+A commit request captures ``MAP_SHADOW`` and ``LANES_SHADOW`` in the next
+cycle, and the captured values are checked in the cycle after that. If the
+check passes, the map and count change at the end of the check cycle, so a
+commit is visible two cycles after its request. Otherwise nothing changes.
+Either way the result code is updated and one of ``IRQ_COMMIT_DONE`` or
+``IRQ_COMMIT_ERR`` pulses. When a commit breaks several rules, the code of
+the first rule in this table is reported:
+
+==== ======================= ==================================================
+Code Result                  Rule broken
+==== ======================= ==================================================
+2    Missing lane            An entry of a lane below NUM_LANES names a
+                             physical lane at or above NUM_PHYS other than 0xF
+1    Not one-to-one          Two entries name the same physical lane
+3    Reserved lane           An entry is changed to the lane reserved by the
+                             repair, or the entry of the logical lane under
+                             repair is changed at all
+4    Duplicate marker ID     Two physical lanes of the new map are both
+                             marker-locked with the same ID
+5    Bad count               The lane count is 0 or above NUM_LANES
+==== ======================= ==================================================
+
+The repair engine takes its step before the check in every cycle, and the
+check sees the state that step leaves. So a reservation raised in the check
+cycle already blocks the commit, and a repair that completes in the check
+cycle has already moved its entry. In the second case an accepted commit then
+replaces the whole map, so software that commits a stale shadow can move the
+logical lane back to its failed lane. It is then erased again, and repaired
+again, which is safe but slow, so software should read ``MAP_ACTIVE`` before
+it stages a new map.
+
+Repair
+~~~~~~
+
+With repair enabled, the manager looks in every cycle for the lowest
+logical lane below the active count whose physical lane is failed. If no
+repair is outstanding, no older request is still waiting on the request
+port, and a spare is eligible, it reserves the lowest eligible spare and
+raises request (l, p, s). A spare is eligible when it is healthy and
+neither mapped nor reserved. If no spare is eligible, the repair is pending
+(``REPAIR_STATUS.PENDING``) and ``IRQ_REPAIR_NO_SPARE`` pulses once. The
+repair starts as soon as a spare becomes eligible, and the pending state
+goes away without a request if the failed lane recovers first.
+
+==================== =========================================================
+Step                 What happens
+==================== =========================================================
+Request              ``lm_req_valid`` rises with (l, p, s) one cycle after the
+                     decision and holds until ``lm_req_ready``.
+Response             A response is taken only after the request was taken and
+                     only when its (l, p, s) match. Any other response is
+                     dropped, counted and reported (``IRQ_RSP_DROPPED``).
+Accept               ``hunt_restart`` pulses on s, and ``hunt_id_valid`` and
+                     ``hunt_id`` = l hold on s until the repair ends.
+Completion           Once s has dropped its old lock and is good again with ID
+                     l, and no other mapped, good lane shows ID l, map[l]
+                     moves to s. The old lane p becomes unmapped and its hunt
+                     restarts without an expected ID. ``IRQ_REPAIR_DONE`` and
+                     s's repair count pulse.
+Refusal              The reservation ends, l stays on its failed lane (so it
+                     stays erased), and ``IRQ_REPAIR_REFUSED`` pulses.
+Timeout              ``REPAIR_TIMEOUT`` beats after the request was first
+                     presented the repair ends with ``IRQ_REPAIR_TIMEOUT``.
+                     A request that was not yet taken stays on the port until
+                     it is, and no new request is raised before that.
+==================== =========================================================
+
+A response that arrives in the same cycle as the timeout wins over it, and a
+completion in the timeout cycle also wins. One repair is outstanding at a
+time, so a second failure waits until the first repair ends. Clearing
+``REPAIR_EN`` stops new requests but lets an outstanding repair finish.
+Only logical lanes below the active count are repaired.
+
+A lane that relocks with its own ID after a failure clears its own failed
+state through the health monitor, which cancels a pending repair. A failed
+lane that relocks with another ID is not repaired by the hardware. The
+crossbar keeps it erased, because its ID does not match, until software
+commits a new map.
+
+Duplicate IDs
+~~~~~~~~~~~~~
+
+A lane is a duplicate when it is marker-locked with the same ID as another
+lane that is mapped and good. ``IRQ_DUP_ID`` pulses when any lane becomes a
+duplicate. The partner stages a planned switch this way on purpose, so the
+interrupt is only a report. The hardware never maps a duplicate: a repair
+completes only on a lane locked to the ID it asked for, and waits while any
+other mapped, good lane shows the same ID.
+
+Example
+~~~~~~~
+
+Physical lane 2 carries logical 2 and fails in the 8 + 1 build, with lane 8
+idle and healthy. The manager raises (2, 2, 8) and the link manager takes it
+and accepts 30 beats later. Lane 8's hunt restarts for ID 2, and the partner
+now sends logical 2 on lane 8. About two marker periods later lane 8 locks
+with ID 2 and aligns, map[2] becomes 8, and lane 2 is unmapped. Once lane 2
+has been healthy for a full window it clears its failure and is the spare
+for the next repair.
+
+Frequency sharing
+-----------------
+
+The unit holds F, the common frequency in codes per beat with 16 fractional
+bits, and elects one master among the candidate lanes, a lane being a
+candidate when it is healthy and its clock recovery is tracking.
+
+Election
+~~~~~~~~
+
+In every cycle the master keeps its role if it is still a candidate.
+Otherwise ``pref_master`` takes the role if it names a candidate, and
+failing that the lowest-numbered candidate does. With no candidate there is
+no master. ``master_change`` pulses in the first cycle of every new master
+(or of having none).
+
+Transfer
+~~~~~~~~
+
+In every cycle we form Δ = clamp(Im >>> ``transfer_shift``, ±256) from the
+master's integrator, where 256 is 1/256 code per beat, and apply it in the
+next cycle: F moves by Δ, and ``transfer`` shows Δ so that every tracking
+lane subtracts it from its integrator in the same cycle. The transfer is
+applied only while sharing is enabled and the master is still a candidate,
+and only once 64 cycles have passed since the master was elected. Its gate
+reads the master's health in the same cycle, so the transfer stops in the
+beat in which the master drops out. F then holds, and the new master's first
+transfer comes 64 beats after that beat. F never moves by more than 256 in
+a beat.
+
+F is kept within ±4 codes. A transfer towards the limit is held back while F
+is within 512 of it, which leaves room for the transfer already on its way.
+
+F becomes valid with the first transfer. When no lane has been healthy for
+8,192 consecutive beats, F is cleared and invalid until the next transfer.
+
+Common step and reference phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``common_step`` is registered. It is the master's total step while the
+master is a candidate, and F otherwise, clamped to ±4 codes. The reference
+phase accumulator adds ``common_step`` in every beat, and ``ref_pi_code`` is
+its integer part modulo 64. Only ``rst_n`` resets the accumulator.
+
+Verification
+------------
+
+Each unit has its own testbench with a cycle model written from this
+chapter, run from a random initial state with asynchronous resets in
+mid-traffic. Each testbench prints ``TEST PASSED`` only when no check
+failed, and every run below is part of ``make test``.
+
+=============== ==============================================================
+Test            What it checks
+=============== ==============================================================
+health          MSE against a reference sum over windows of 1 to 64 beats,
+                every failure cause, recovery with and without marker lock,
+                the bad-marker run past the counter's range, fast detector
+                latency with a burst and with an inner-only input, and
+                400,000 random beats against the model
+freq_share      Election with and without a preferred master, a master
+                failure during a step of 2.048 codes per beat (F holds for 64
+                beats and then settles within 512 of the new frequency), the
+                transfer clamp and the limit of F, expiry after 8,192 dark
+                beats, and 300,000 random beats against the model
+lane_mgr        Commits and every rejection reason, repairs that are
+                accepted, refused, delayed or left to time out, a second
+                failure behind a slow link manager, stale and repeated
+                responses, a commit onto the reserved spare, no spare and a
+                spare that becomes eligible later, a failed lane that
+                recovers first, duplicate-ID spares, a commit in the
+                completion cycle, and a random run against the model. Every
+                cycle it also checks that no logical lane is unflagged on a
+                physical lane that carries another lane's words.
+=============== ==============================================================

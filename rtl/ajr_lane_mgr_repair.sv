@@ -1,0 +1,306 @@
+// Repair engine of the lane manager.
+// When a mapped lane fails we reserve the lowest eligible spare and send
+// (l, p, s) to the link manager. On an accept we restart the spare's hunt for
+// ID l, and once the spare has relocked with that ID and aligned we hand the
+// owner the move of map[l]. A refusal, a timeout or no spare at all ends in an
+// interrupt, and only one repair is ever outstanding.
+module ajr_lane_mgr_repair #(
+    parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
+    parameter type remap_req_t = ajr_pkg::ajr_remap_req_t,
+    parameter type remap_rsp_t = ajr_pkg::ajr_remap_rsp_t,
+    localparam int unsigned NUM_PHYS = ajr_pkg::ajr_num_phys(CFG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        repair_en,
+    input logic [15:0] repair_timeout,
+
+    // Map and lanes as the owner holds them
+    input logic [CFG.NUM_LANES-1:0][   ajr_pkg::PHYS_W-1:0] map_current,
+    input logic [              3:0]                         lanes_active,
+    input logic [     NUM_PHYS-1:0]                         mapped,
+    input logic [     NUM_PHYS-1:0]                         held,
+    input logic [     NUM_PHYS-1:0]                         healthy,
+    input logic [     NUM_PHYS-1:0]                         good,
+    input logic [     NUM_PHYS-1:0]                         failed,
+    input logic [     NUM_PHYS-1:0]                         marker_lock,
+    input logic [     NUM_PHYS-1:0][ajr_pkg::LANE_ID_W-1:0] marker_id,
+
+    // Link manager
+    output logic       lm_req_valid,
+    input  logic       lm_req_ready,
+    output remap_req_t lm_req,
+    input  logic       lm_rsp_valid,
+    input  remap_rsp_t lm_rsp,
+
+    // Step taken this cycle, for the owner and the commit checker
+    output logic                          complete,
+    output logic [ajr_pkg::LOGICAL_W-1:0] complete_logical,
+    output logic [   ajr_pkg::PHYS_W-1:0] complete_spare,
+    output logic                          outstanding_next,
+    output logic [ajr_pkg::LOGICAL_W-1:0] outstanding_logical_next,
+    output logic [          NUM_PHYS-1:0] reserved_next,
+
+    // Status
+    output logic                                outstanding,
+    output logic                                pending,
+    output remap_req_t                          request,
+    output logic       [          NUM_PHYS-1:0] reserved,
+    output logic       [          NUM_PHYS-1:0] hunt_restart,
+    output logic       [ajr_pkg::LANE_ID_W-1:0] hunt_id,
+    output logic       [          NUM_PHYS-1:0] hunt_id_valid,
+
+    // Events
+    output logic event_done,
+    output logic event_refused,
+    output logic event_timeout,
+    output logic event_no_spare,
+    output logic event_dropped
+);
+
+  import ajr_pkg::*;
+
+  typedef enum logic [1:0] {
+    REPAIR_IDLE      = 2'd0,
+    REPAIR_REQUEST   = 2'd1,
+    REPAIR_RESPONSE  = 2'd2,
+    REPAIR_WAIT_LOCK = 2'd3
+  } repair_state_e;
+
+  repair_state_e                 state;
+  logic          [LOGICAL_W-1:0] logical;
+  logic          [   PHYS_W-1:0] failed_phys;
+  logic          [   PHYS_W-1:0] spare_phys;
+  logic          [         15:0] timer;
+  logic                          fresh;
+
+  // Failed mapped lane, lowest logical lane first
+
+  logic                          need;
+  logic          [LOGICAL_W-1:0] need_logical;
+  logic          [   PHYS_W-1:0] need_phys;
+
+  always_comb begin
+    need = 1'b0;
+    need_logical = '0;
+    need_phys = '0;
+    for (int l = int'(CFG.NUM_LANES) - 1; l >= 0; l--) begin
+      if (32'(l) < 32'(lanes_active) && 32'(map_current[l]) < NUM_PHYS &&
+          failed[map_current[l]]) begin
+        need = 1'b1;
+        need_logical = LOGICAL_W'(l);
+        need_phys = map_current[l];
+      end
+    end
+  end
+
+  // Eligible spare, lowest physical lane first
+
+  logic [NUM_PHYS-1:0] eligible;
+  logic                spare_found;
+  logic [  PHYS_W-1:0] spare_pick;
+
+  assign eligible = ~mapped & ~held & healthy;
+
+  always_comb begin
+    spare_found = 1'b0;
+    spare_pick  = '0;
+    for (int p = NUM_PHYS - 1; p >= 0; p--) begin
+      if (eligible[p]) begin
+        spare_found = 1'b1;
+        spare_pick  = PHYS_W'(p);
+      end
+    end
+  end
+
+  // Step of this cycle
+
+  logic start;
+  logic response_match;
+  logic take_accept;
+  logic take_refuse;
+  logic expired;
+  logic relocked;
+  logic duplicate_blocks;
+
+  assign start = repair_en && (state == REPAIR_IDLE) && !lm_req_valid && need && spare_found;
+
+  assign response_match = lm_rsp_valid && (state == REPAIR_RESPONSE) &&
+                          (lm_rsp.logical == logical) && (lm_rsp.failed_phys == failed_phys) &&
+                          (lm_rsp.spare_phys == spare_phys);
+  assign take_accept = response_match && lm_rsp.accept;
+  assign take_refuse = response_match && !lm_rsp.accept;
+
+  // Another healthy mapped lane already showing ID l holds the move back
+  always_comb begin
+    duplicate_blocks = 1'b0;
+    for (int q = 0; q < int'(NUM_PHYS); q++) begin
+      if (PHYS_W'(q) != spare_phys && PHYS_W'(q) != failed_phys && mapped[q] && good[q] &&
+          marker_id[q] == LANE_ID_W'(logical)) begin
+        duplicate_blocks = 1'b1;
+      end
+    end
+  end
+
+  assign relocked = (state == REPAIR_WAIT_LOCK) && fresh && good[spare_phys] &&
+                    (marker_id[spare_phys] == LANE_ID_W'(logical)) && !duplicate_blocks;
+
+  assign expired = (state != REPAIR_IDLE) && !response_match && !relocked &&
+                   ({1'b0, timer} + 17'd1 >= {1'b0, repair_timeout});
+
+  assign complete = relocked;
+  assign complete_logical = logical;
+  assign complete_spare = spare_phys;
+
+  always_comb begin
+    outstanding_next = (state != REPAIR_IDLE);
+    outstanding_logical_next = logical;
+    if (start) begin
+      outstanding_next = 1'b1;
+      outstanding_logical_next = need_logical;
+    end else if (take_refuse || expired || relocked) begin
+      outstanding_next = 1'b0;
+    end
+  end
+
+  always_comb begin
+    reserved_next = '0;
+    if (outstanding_next) begin
+      reserved_next[start?spare_pick : spare_phys] = 1'b1;
+    end
+  end
+
+  // State
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= REPAIR_IDLE;
+      logical     <= '0;
+      failed_phys <= '0;
+      spare_phys  <= '0;
+      timer       <= '0;
+      fresh       <= 1'b0;
+    end else begin
+      if (state != REPAIR_IDLE) begin
+        timer <= timer + 16'd1;
+      end
+      if (state == REPAIR_WAIT_LOCK && !marker_lock[spare_phys]) begin
+        fresh <= 1'b1;
+      end
+
+      case (state)
+        REPAIR_IDLE: begin
+          if (start) begin
+            state       <= REPAIR_REQUEST;
+            logical     <= need_logical;
+            failed_phys <= need_phys;
+            spare_phys  <= spare_pick;
+            timer       <= '0;
+          end
+        end
+        REPAIR_REQUEST: begin
+          if (expired) begin
+            state <= REPAIR_IDLE;
+          end else if (lm_req_ready) begin
+            state <= REPAIR_RESPONSE;
+          end
+        end
+        REPAIR_RESPONSE: begin
+          if (take_accept) begin
+            state <= REPAIR_WAIT_LOCK;
+            fresh <= 1'b0;
+          end else if (take_refuse || expired) begin
+            state <= REPAIR_IDLE;
+          end
+        end
+        REPAIR_WAIT_LOCK: begin
+          if (relocked || expired) begin
+            state <= REPAIR_IDLE;
+          end
+        end
+        default: state <= REPAIR_IDLE;
+      endcase
+    end
+  end
+
+  // Request port, which keeps its request until taken even after a timeout
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_req_valid <= 1'b0;
+      lm_req       <= '0;
+    end else if (start) begin
+      lm_req_valid       <= 1'b1;
+      lm_req.logical     <= need_logical;
+      lm_req.failed_phys <= need_phys;
+      lm_req.spare_phys  <= spare_pick;
+    end else if (lm_req_ready) begin
+      lm_req_valid <= 1'b0;
+    end
+  end
+
+  // Status and hunt control
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding   <= 1'b0;
+      pending       <= 1'b0;
+      reserved      <= '0;
+      hunt_restart  <= '0;
+      hunt_id       <= '0;
+      hunt_id_valid <= '0;
+    end else begin
+      outstanding  <= outstanding_next;
+      pending      <= repair_en && need && (state == REPAIR_IDLE) && !spare_found;
+      reserved     <= reserved_next;
+      hunt_restart <= '0;
+      if (take_accept) begin
+        hunt_restart[spare_phys] <= 1'b1;
+        hunt_id                  <= LANE_ID_W'(logical);
+      end
+      // The partner may stop sending l on the old lane, so its lock is not trusted any longer
+      if (relocked) begin
+        hunt_restart[failed_phys] <= 1'b1;
+      end
+      hunt_id_valid <= '0;
+      if (take_accept || (state == REPAIR_WAIT_LOCK && !relocked && !expired)) begin
+        hunt_id_valid[spare_phys] <= 1'b1;
+      end
+    end
+  end
+
+  assign request.logical = logical;
+  assign request.failed_phys = failed_phys;
+  assign request.spare_phys = spare_phys;
+
+  // Events, registered by the owner
+
+  assign event_done = relocked;
+  assign event_refused = take_refuse;
+  assign event_timeout = expired;
+  assign event_no_spare = repair_en && need && (state == REPAIR_IDLE) && !spare_found && !pending;
+  assign event_dropped = lm_rsp_valid && !response_match;
+
+`ifndef SYNTHESIS
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_req_valid && !lm_req_ready |=> lm_req_valid && $stable(
+      lm_req
+  ));
+
+  a_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reserved));
+
+  a_reserved_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n) (reserved & mapped) == '0);
+
+  a_spare_was_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> eligible[spare_pick]);
+
+  a_hunt_only_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hunt_id_valid != '0 |-> hunt_id_valid == reserved);
+`endif
+
+endmodule
