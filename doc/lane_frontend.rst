@@ -256,6 +256,35 @@ p160_l8             the exact ``done`` time, zero and one-beat windows, a
                     the first cycle after reset
 =================== ========================================================
 
+Synthesis
+---------
+
+Each unit was synthesized alone at the default build for the ASAP7 slow
+corner with the project's constraints (``make synth SYNTH_TOP=<unit>
+SYNTH_KEEP=``), which put the 1.0 ns input delay of the ADC port on every
+input. In the lane only ``adc_data`` arrives that late, and the other inputs
+come from registers, so these figures are pessimistic for the FFE, the timing
+branch and the offset and trim inputs of the front end. Synthesis sizes cells
+down for area while the clock is met, so its slack by the layout estimate is
+always small. The slack before any repair, with ideal clocks and wires by
+fan-out alone, is given as well.
+
+============== ======== ========= ================= =====================
+Unit           Cells    Registers Slack by layout   Slack before repair
+                                  estimate (ps)     (ps)
+============== ======== ========= ================= =====================
+ajr_frontend   35,713   1,523     +7                -133
+ajr_ffe        267,051  30,812    +16               -395
+ajr_slicer     123,561  1,436     +42               -223
+ajr_eye_hist   9,701    1,465     +1,590            +1,756
+============== ======== ========= ================= =====================
+
+The worst paths are the multipliers behind the late inputs: ``fe_offset`` to
+``fe_data`` in the front end, and ``in_data`` through the product stage of
+the FFE and the multiply-add tree of the timing branch. In the FFE most of
+the registers hold the P x NUM_TAPS products, which the two-stage split
+costs.
+
 Known limits
 ------------
 
@@ -268,5 +297,6 @@ Known limits
 * The slicer tests check the decision rule against a model of the same rule.
   Only the noiseless case checks the decisions against the transmitted
   symbols.
-* No unit has been through synthesis yet, so the per-stage timing budgets
-  are estimates.
+* Timing was only estimated by synthesis of each unit alone. No unit has
+  been through layout, and the negative slacks before repair leave the
+  front end and the FFE products with little margin.
