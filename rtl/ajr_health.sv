@@ -17,13 +17,13 @@ module ajr_health #(
     input logic                pd_valid,
     input pd_pos_t [CFG.K-1:0] pd,
 
-    input logic signal_detect,
-    input logic cdr_lock,
-    input logic marker_lock,
-    input logic good_marker,
-    input logic bad_marker,
-    input logic mapped,
-
+    input logic                      signal_detect,
+    input logic                      cdr_lock,
+    input logic                      marker_lock,
+    input logic                      good_marker,
+    input logic                      bad_marker,
+    input logic                      mapped,
+    input logic                      hold_failed,
     input logic [ajr_pkg::MSE_W-1:0] mse_thresh,
     input logic [               3:0] mse_window_log2,
     input logic [               7:0] burst_thresh,
@@ -272,7 +272,7 @@ module ajr_health #(
           end
         end
         HEALTH_ACQUIRE, HEALTH_FAILED: begin
-          if (window_done && window_clean && !mse_high) begin
+          if (window_done && window_clean && !mse_high && !(state == HEALTH_FAILED && hold_failed)) begin
             state <= HEALTH_UP;
           end
         end

@@ -20,6 +20,7 @@ module ajr_lane_mgr #(
     input logic                             commit,
     input logic                             repair_en,
     input logic [15:0]                      repair_timeout,
+    input logic                             repair_release,
 
     // Lanes
     input lane_status_t [NUM_PHYS-1:0] lane_status,
@@ -37,6 +38,8 @@ module ajr_lane_mgr #(
     output logic                                                    repair_pending,
     output remap_req_t                                              repair_req,
     output logic       [      NUM_PHYS-1:0]                         reserved,
+    output logic       [      NUM_PHYS-1:0]                         held,
+    output logic       [      NUM_PHYS-1:0]                         hold_failed,
     output logic       [      NUM_PHYS-1:0]                         hunt_restart,
     output logic       [      NUM_PHYS-1:0][ajr_pkg::LANE_ID_W-1:0] hunt_id,
     output logic       [      NUM_PHYS-1:0]                         hunt_id_valid,
@@ -85,7 +88,7 @@ module ajr_lane_mgr #(
 
   logic [NUM_PHYS-1:0]                healthy;
   logic [NUM_PHYS-1:0]                good;
-  logic [NUM_PHYS-1:0]                failed;
+  logic [NUM_PHYS-1:0]                failed_now;
   logic [NUM_PHYS-1:0]                marker_lock;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] marker_id;
 
@@ -94,7 +97,7 @@ module ajr_lane_mgr #(
       healthy[p] = status[p].signal_detect && status[p].cdr_lock && !status[p].failed &&
                    !in_reset[p];
       good[p] = healthy[p] && status[p].marker_lock && status[p].aligned;
-      failed[p] = status[p].failed;
+      failed_now[p] = lane_status[p].failed;
       marker_lock[p] = status[p].marker_lock;
       marker_id[p] = status[p].marker_id;
     end
@@ -129,7 +132,7 @@ module ajr_lane_mgr #(
   logic                 outstanding_next;
   logic [LOGICAL_W-1:0] outstanding_logical_next;
   logic [ NUM_PHYS-1:0] reserved_next;
-  logic [ NUM_PHYS-1:0] held;
+  logic [ NUM_PHYS-1:0] held_next;
   logic [LANE_ID_W-1:0] hunt_id_shared;
   logic                 event_done;
   logic                 event_refused;
@@ -137,7 +140,7 @@ module ajr_lane_mgr #(
   logic                 event_no_spare;
   logic                 event_dropped;
 
-  assign held = '0;
+
 
   ajr_lane_mgr_repair #(
       .CFG(CFG),
@@ -151,10 +154,10 @@ module ajr_lane_mgr #(
       .map_current(map),
       .lanes_active(lanes_active),
       .mapped(mapped),
-      .held(held),
+      .release_held(repair_release),
       .healthy(healthy),
       .good(good),
-      .failed(failed),
+      .failed_now(failed_now),
       .marker_lock(marker_lock),
       .marker_id(marker_id),
       .lm_req_valid(lm_req_valid),
@@ -168,10 +171,13 @@ module ajr_lane_mgr #(
       .outstanding_next(outstanding_next),
       .outstanding_logical_next(outstanding_logical_next),
       .reserved_next(reserved_next),
+      .held_next(held_next),
+      .hold_failed(hold_failed),
       .outstanding(repair_outstanding),
       .pending(repair_pending),
       .request(repair_req),
       .reserved(reserved),
+      .held(held),
       .hunt_restart(hunt_restart),
       .hunt_id(hunt_id_shared),
       .hunt_id_valid(hunt_id_valid),
@@ -212,7 +218,7 @@ module ajr_lane_mgr #(
       .map_shadow(map_shadow),
       .lanes_shadow(lanes_shadow),
       .map_current(map_repaired),
-      .blocked(reserved_next | held),
+      .blocked(reserved_next | held_next),
       .outstanding(outstanding_next),
       .outstanding_logical(outstanding_logical_next),
       .marker_lock(marker_lock),

@@ -15,17 +15,18 @@ module ajr_lane_mgr_repair #(
 
     input logic        repair_en,
     input logic [15:0] repair_timeout,
+    input logic        release_held,
 
     // Map and lanes as the owner holds them
-    input logic [CFG.NUM_LANES-1:0][   ajr_pkg::PHYS_W-1:0] map_current,
-    input logic [              3:0]                         lanes_active,
-    input logic [     NUM_PHYS-1:0]                         mapped,
-    input logic [     NUM_PHYS-1:0]                         held,
-    input logic [     NUM_PHYS-1:0]                         healthy,
-    input logic [     NUM_PHYS-1:0]                         good,
-    input logic [     NUM_PHYS-1:0]                         failed,
-    input logic [     NUM_PHYS-1:0]                         marker_lock,
-    input logic [     NUM_PHYS-1:0][ajr_pkg::LANE_ID_W-1:0] marker_id,
+    input logic [CFG.NUM_LANES-1:0][ajr_pkg::PHYS_W-1:0] map_current,
+    input logic [              3:0]                      lanes_active,
+    input logic [     NUM_PHYS-1:0]                      mapped,
+
+    input logic [NUM_PHYS-1:0]                         healthy,
+    input logic [NUM_PHYS-1:0]                         good,
+    input logic [NUM_PHYS-1:0]                         failed_now,
+    input logic [NUM_PHYS-1:0]                         marker_lock,
+    input logic [NUM_PHYS-1:0][ajr_pkg::LANE_ID_W-1:0] marker_id,
 
     // Link manager
     output logic       lm_req_valid,
@@ -35,18 +36,19 @@ module ajr_lane_mgr_repair #(
     input  remap_rsp_t lm_rsp,
 
     // Step taken this cycle, for the owner and the commit checker
-    output logic                          complete,
-    output logic [ajr_pkg::LOGICAL_W-1:0] complete_logical,
-    output logic [   ajr_pkg::PHYS_W-1:0] complete_spare,
-    output logic                          outstanding_next,
-    output logic [ajr_pkg::LOGICAL_W-1:0] outstanding_logical_next,
-    output logic [          NUM_PHYS-1:0] reserved_next,
-
-    // Status
+    output logic                                complete,
+    output logic       [ajr_pkg::LOGICAL_W-1:0] complete_logical,
+    output logic       [   ajr_pkg::PHYS_W-1:0] complete_spare,
+    output logic                                outstanding_next,
+    output logic       [ajr_pkg::LOGICAL_W-1:0] outstanding_logical_next,
+    output logic       [          NUM_PHYS-1:0] reserved_next,
+    output logic       [          NUM_PHYS-1:0] held_next,
+    output logic       [          NUM_PHYS-1:0] hold_failed,               // Status
     output logic                                outstanding,
     output logic                                pending,
     output remap_req_t                          request,
     output logic       [          NUM_PHYS-1:0] reserved,
+    output logic       [          NUM_PHYS-1:0] held,
     output logic       [          NUM_PHYS-1:0] hunt_restart,
     output logic       [ajr_pkg::LANE_ID_W-1:0] hunt_id,
     output logic       [          NUM_PHYS-1:0] hunt_id_valid,
@@ -87,7 +89,7 @@ module ajr_lane_mgr_repair #(
     need_phys = '0;
     for (int l = int'(CFG.NUM_LANES) - 1; l >= 0; l--) begin
       if (32'(l) < 32'(lanes_active) && 32'(map_current[l]) < NUM_PHYS &&
-          failed[map_current[l]]) begin
+          failed_now[map_current[l]]) begin
         need = 1'b1;
         need_logical = LOGICAL_W'(l);
         need_phys = map_current[l];
@@ -101,8 +103,7 @@ module ajr_lane_mgr_repair #(
   logic                spare_found;
   logic [  PHYS_W-1:0] spare_pick;
 
-  assign eligible = ~mapped & ~held & healthy;
-
+  assign eligible = ~mapped & healthy;
   always_comb begin
     spare_found = 1'b0;
     spare_pick  = '0;
@@ -124,7 +125,10 @@ module ajr_lane_mgr_repair #(
   logic relocked;
   logic duplicate_blocks;
 
-  assign start = repair_en && (state == REPAIR_IDLE) && !lm_req_valid && need && spare_found;
+  // After a timeout the link manager may still act on the old request, so
+  // nothing new is raised until software has released both lanes
+  assign start = repair_en && (state == REPAIR_IDLE) && !lm_req_valid && (held == '0) && need &&
+                 spare_found;
 
   assign response_match = lm_rsp_valid && (state == REPAIR_RESPONSE) &&
                           (lm_rsp.logical == logical) && (lm_rsp.failed_phys == failed_phys) &&
@@ -161,6 +165,24 @@ module ajr_lane_mgr_repair #(
       outstanding_logical_next = need_logical;
     end else if (take_refuse || expired || relocked) begin
       outstanding_next = 1'b0;
+    end
+  end
+
+  always_comb begin
+    held_next = release_held ? '0 : held;
+    if (expired) begin
+      held_next[spare_phys]  = 1'b1;
+      held_next[failed_phys] = 1'b1;
+    end
+  end
+
+  // The failed lane of a repair keeps its failure until the repair ends (and
+  // a held lane until its release), so it can never turn good while the
+  // partner may still stop sending on it
+  always_comb begin
+    hold_failed = held_next;
+    if (outstanding_next) begin
+      hold_failed[start?need_phys : failed_phys] = 1'b1;
     end
   end
 
@@ -247,14 +269,16 @@ module ajr_lane_mgr_repair #(
       outstanding   <= 1'b0;
       pending       <= 1'b0;
       reserved      <= '0;
+      held          <= '0;
       hunt_restart  <= '0;
       hunt_id       <= '0;
       hunt_id_valid <= '0;
     end else begin
       outstanding  <= outstanding_next;
-      pending      <= repair_en && need && (state == REPAIR_IDLE) && !spare_found;
+      pending      <= repair_en && need && (state == REPAIR_IDLE) && (held == '0) && !spare_found;
       reserved     <= reserved_next;
-      hunt_restart <= '0;
+      held         <= held_next;
+      hunt_restart <= release_held ? held : '0;
       if (take_accept) begin
         hunt_restart[spare_phys] <= 1'b1;
         hunt_id                  <= LANE_ID_W'(logical);
@@ -279,7 +303,8 @@ module ajr_lane_mgr_repair #(
   assign event_done = relocked;
   assign event_refused = take_refuse;
   assign event_timeout = expired;
-  assign event_no_spare = repair_en && need && (state == REPAIR_IDLE) && !spare_found && !pending;
+  assign event_no_spare = repair_en && need && (state == REPAIR_IDLE) && (held == '0) &&
+                          !spare_found && !pending;
   assign event_dropped = lm_rsp_valid && !response_match;
 
 `ifndef SYNTHESIS

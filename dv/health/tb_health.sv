@@ -23,6 +23,7 @@ module tb_health #(
   logic                    good_marker = 1'b0;
   logic                    bad_marker = 1'b0;
   logic                    mapped = 1'b1;
+  logic                    hold_failed = 1'b0;
   logic        [MSE_W-1:0] mse_thresh = 16'd64;
   logic        [      3:0] mse_window_log2 = 4'd4;
   logic        [      7:0] burst_thresh = 8'd4;
@@ -46,6 +47,7 @@ module tb_health #(
       .good_marker(good_marker),
       .bad_marker(bad_marker),
       .mapped(mapped),
+      .hold_failed(hold_failed),
       .mse_thresh(mse_thresh),
       .mse_window_log2(mse_window_log2),
       .burst_thresh(burst_thresh),
@@ -167,7 +169,8 @@ module tb_health #(
     if (declare) begin
       model_state = M_FAILED;
       model_event = 1;
-    end else if (model_state != M_UP && window_done && model_window_clean && !model_mse_high) begin
+    end else if (model_state != M_UP && window_done && model_window_clean && !model_mse_high &&
+                 !(model_state == M_FAILED && hold_failed)) begin
       model_state = M_UP;
     end
 
@@ -400,6 +403,23 @@ module tb_health #(
     if (failed) fail("unmapped lane did not recover without marker lock");
     mapped = 1;
     marker_lock = 1;
+
+    // The lane manager holds a failure while a repair of the lane is open
+    hold_failed = 1;
+    cdr_lock = 0;
+    tick();
+    cdr_lock = 1;
+    for (int b = 0; b < 5 * 16; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (!failed) fail("held failure cleared");
+    hold_failed = 0;
+    for (int b = 0; b < 3 * 16; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (failed) fail("failure not cleared after the hold ended");
   endtask
 
   task automatic case_fast_detector();
@@ -469,8 +489,9 @@ module tb_health #(
       cdr_lock = rand_range(0, 999) < 996;
       marker_lock = rand_range(0, 99) < 97;
       mapped = rand_range(0, 99) < 80;
+      if (rand_range(0, 299) == 0) hold_failed = !hold_failed;
       good_marker = rand_range(0, 99) < 3;
-      bad_marker = !good_marker && rand_range(0, 99) < 4;
+      bad_marker  = !good_marker && rand_range(0, 99) < 4;
       if (rand_range(0, 4999) == 0) begin
         mse_window_log2 = 4'(rand_range(0, 7));
         soft_reset = 1;

@@ -24,6 +24,7 @@ module tb_lane_mgr #(
   logic commit = 1'b0;
   logic repair_en = 1'b1;
   logic [15:0] repair_timeout = 16'd2000;
+  logic repair_release = 1'b0;
   ajr_lane_status_t [NUM_PHYS-1:0] lane_status = '0;
   logic [NUM_PHYS-1:0] lane_reset = '0;
 
@@ -36,6 +37,8 @@ module tb_lane_mgr #(
   logic repair_pending;
   ajr_remap_req_t repair_req;
   logic [NUM_PHYS-1:0] reserved;
+  logic [NUM_PHYS-1:0] held;
+  logic [NUM_PHYS-1:0] hold_failed;
   logic [NUM_PHYS-1:0] hunt_restart;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] hunt_id;
   logic [NUM_PHYS-1:0] hunt_id_valid;
@@ -60,6 +63,7 @@ module tb_lane_mgr #(
       .commit(commit),
       .repair_en(repair_en),
       .repair_timeout(repair_timeout),
+      .repair_release(repair_release),
       .lane_status(lane_status),
       .lane_reset(lane_reset),
       .map_active(map_active),
@@ -71,6 +75,8 @@ module tb_lane_mgr #(
       .repair_pending(repair_pending),
       .repair_req(repair_req),
       .reserved(reserved),
+      .held(held),
+      .hold_failed(hold_failed),
       .hunt_restart(hunt_restart),
       .hunt_id(hunt_id),
       .hunt_id_valid(hunt_id_valid),
@@ -134,6 +140,7 @@ module tb_lane_mgr #(
   bit sd[NUM_PHYS];
   bit cdr[NUM_PHYS];
   bit fail_flag[NUM_PHYS];
+  bit heal[NUM_PHYS];
   bit in_reset[NUM_PHYS];
   int carries[NUM_PHYS];
   bit locked[NUM_PHYS];
@@ -165,6 +172,7 @@ module tb_lane_mgr #(
       sd[p] = 1;
       cdr[p] = 1;
       fail_flag[p] = 0;
+      heal[p] = 0;
       in_reset[p] = 0;
       carries[p] = (p < int'(NUM_LANES)) ? p : NONE;
       locked[p] = (p < int'(NUM_LANES));
@@ -184,6 +192,13 @@ module tb_lane_mgr #(
 
   // Marker lock, evaluated at each edge with the hunt inputs of that cycle
   function automatic void world_step();
+    // The health monitor clears a failure only when the manager does not hold it
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      if (heal[p] && !seen_hold[p]) begin
+        fail_flag[p] = 0;
+        heal[p] = 0;
+      end
+    end
     for (int p = 0; p < NUM_PHYS; p++) begin
       bit accept;
       if (seen_hunt_restart[p] || !sd[p] || !cdr[p] || in_reset[p]) begin
@@ -362,6 +377,7 @@ module tb_lane_mgr #(
   bit m_pending;
   bit m_outstanding;
   bit m_reserved[NUM_PHYS];
+  bit m_held[NUM_PHYS];
   bit m_dup_seen[NUM_PHYS];
   bit m_hunt_restart[NUM_PHYS];
   int m_hunt_id;
@@ -377,6 +393,7 @@ module tb_lane_mgr #(
     for (int p = 0; p < NUM_PHYS; p++) begin
       m_view[p] = '{0, 0, 0, 0, 0, 0, 1};
       m_reserved[p] = 0;
+      m_held[p] = 0;
       m_dup_seen[p] = 0;
       m_hunt_restart[p] = 0;
       m_hunt_valid[p] = 0;
@@ -436,6 +453,8 @@ module tb_lane_mgr #(
     bit out_next;
     int out_l_next;
     bit reserved_next[NUM_PHYS];
+    bit held_next[NUM_PHYS];
+    bit any_held;
     int map_repaired[NUM_LANES];
     ajr_commit_result_e check;
     bit accept_commit;
@@ -460,7 +479,7 @@ module tb_lane_mgr #(
     need_l = 0;
     need_p = 0;
     for (int l = int'(NUM_LANES) - 1; l >= 0; l--) begin
-      if (l < m_count && m_map[l] != NONE && m_view[m_map[l]].failed) begin
+      if (l < m_count && m_map[l] != NONE && presented[m_map[l]].failed) begin
         need   = 1;
         need_l = l;
         need_p = m_map[l];
@@ -473,7 +492,9 @@ module tb_lane_mgr #(
       if (!m_mapped(p) && v_healthy(p)) spare = p;
     end
 
-    start = repair_en && m_state == R_IDLE && !m_req_valid && need && spare != NONE;
+    any_held = 0;
+    for (int p = 0; p < NUM_PHYS; p++) if (m_held[p]) any_held = 1;
+    start = repair_en && m_state == R_IDLE && !m_req_valid && !any_held && need && spare != NONE;
     match = lm_rsp_valid && m_state == R_RESPONSE && int'(lm_rsp.logical) == m_l &&
         int'(lm_rsp.failed_phys) == m_p && int'(lm_rsp.spare_phys) == m_s;
     take_accept = match && lm_rsp.accept;
@@ -495,7 +516,11 @@ module tb_lane_mgr #(
     end else if (take_refuse || expired || relocked) begin
       out_next = 0;
     end
-    for (int p = 0; p < NUM_PHYS; p++) reserved_next[p] = out_next && (p == (start ? spare : m_s));
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      reserved_next[p] = out_next && (p == (start ? spare : m_s));
+      held_next[p] = !repair_release && m_held[p];
+      if (expired && (p == m_s || p == m_p)) held_next[p] = 1;
+    end
 
     for (int l = 0; l < int'(NUM_LANES); l++) map_repaired[l] = m_map[l];
     if (relocked) map_repaired[m_l] = m_s;
@@ -516,7 +541,8 @@ module tb_lane_mgr #(
         a = m_cap_map[l];
         if (a != NONE && a >= NUM_PHYS) missing = 1;
         for (int m = l + 1; m < int'(NUM_LANES); m++) if (a != NONE && a == m_cap_map[m]) clash = 1;
-        if (a != NONE && a < NUM_PHYS && a != map_repaired[l] && reserved_next[a]) reserved_hit = 1;
+        if (a != NONE && a < NUM_PHYS && a != map_repaired[l] && (reserved_next[a] || held_next[a]))
+          reserved_hit = 1;
         if (out_next && out_l_next == l && a != map_repaired[l]) reserved_hit = 1;
         for (int m = l + 1; m < int'(NUM_LANES); m++) begin
           int b;
@@ -552,13 +578,13 @@ module tb_lane_mgr #(
     m_irq[IRQ_REPAIR_DONE] = relocked;
     m_irq[IRQ_REPAIR_REFUSED] = take_refuse;
     m_irq[IRQ_REPAIR_TIMEOUT] = expired;
-    m_irq[IRQ_REPAIR_NO_SPARE] = repair_en && need && m_state == R_IDLE && spare == NONE && !m_pending;
+    m_irq[IRQ_REPAIR_NO_SPARE] = repair_en && need && m_state == R_IDLE && !any_held && spare == NONE && !m_pending;
     m_irq[IRQ_DUP_ID] = any_new_dup;
     m_irq[IRQ_RSP_DROPPED] = lm_rsp_valid && !match;
     if (lm_rsp_valid && !match && m_dropped < 65535) m_dropped++;
 
     for (int p = 0; p < NUM_PHYS; p++) begin
-      next_hunt_restart[p] = 0;
+      next_hunt_restart[p] = repair_release && m_held[p];
       next_hunt_valid[p] = 0;
       m_repair_event[p] = relocked && p == m_s;
     end
@@ -571,9 +597,16 @@ module tb_lane_mgr #(
     m_hunt_restart = next_hunt_restart;
     m_hunt_valid = next_hunt_valid;
 
-    m_pending = repair_en && need && m_state == R_IDLE && spare == NONE;
+    m_pending = repair_en && need && m_state == R_IDLE && !any_held && spare == NONE;
     m_outstanding = out_next;
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      bit hold;
+      hold = held_next[p] || (out_next && p == (start ? need_p : m_p));
+      if (seen_hold[p] != hold)
+        fail($sformatf("hold_failed[%0d] %b, model %b", p, seen_hold[p], hold));
+    end
     m_reserved = reserved_next;
+    m_held = held_next;
     m_dup_seen = dup_now;
     m_commit_pending = commit;
     if (m_cap_valid) m_result = check;
@@ -662,6 +695,7 @@ module tb_lane_mgr #(
     for (int p = 0; p < NUM_PHYS; p++) begin
       if (reserved[p] != m_reserved[p])
         fail($sformatf("reserved[%0d] %b, model %b", p, reserved[p], m_reserved[p]));
+      if (held[p] != m_held[p]) fail($sformatf("held[%0d] %b, model %b", p, held[p], m_held[p]));
       if (hunt_restart[p] != m_hunt_restart[p])
         fail($sformatf("hunt_restart[%0d] %b, model %b", p, hunt_restart[p], m_hunt_restart[p]));
       if (hunt_id_valid[p] != m_hunt_valid[p])
@@ -752,6 +786,7 @@ module tb_lane_mgr #(
 
   bit model_on = 0;
   logic [NUM_PHYS-1:0] seen_hunt_restart;
+  logic [NUM_PHYS-1:0] seen_hold;
   logic [NUM_PHYS-1:0] seen_hunt_valid;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] seen_hunt_id;
   logic seen_take;
@@ -768,6 +803,7 @@ module tb_lane_mgr #(
       port_checks();
     end
     seen_hunt_restart = hunt_restart;
+    seen_hold = hold_failed;
     seen_hunt_valid = hunt_id_valid;
     seen_hunt_id = hunt_id;
     seen_take = lm_req_valid && lm_req_ready && rst_n;
@@ -783,6 +819,7 @@ module tb_lane_mgr #(
     world_step();
     #1;
     commit = 0;
+    repair_release = 0;
   endtask
 
   task automatic beats(int n);
@@ -790,6 +827,21 @@ module tb_lane_mgr #(
   endtask
 
   // Software
+
+  // Software releases held lanes only once the link manager has nothing
+  // left in flight that names them
+  function automatic bit names_held(ajr_remap_req_t req);
+    return held[req.failed_phys] || held[req.spare_phys];
+  endfunction
+
+  function automatic bit can_release();
+    if (held == '0) return 0;
+    if (lm_req_valid && names_held(lm_req)) return 0;
+    foreach (lm_inbox[i]) if (names_held(lm_inbox[i].req)) return 0;
+    foreach (lm_extra[i])
+    if (held[lm_extra[i].failed_phys] || held[lm_extra[i].spare_phys]) return 0;
+    return 1;
+  endfunction
 
   task automatic do_commit(int map_values[8], int count);
     for (int l = 0; l < 8; l++)
@@ -831,11 +883,15 @@ module tb_lane_mgr #(
     lm_inbox.delete();
     lm_extra.delete();
     beats(10);
+    repair_release = 1;
+    beats(2);
     for (int l = 0; l < 8; l++) map_values[l] = NONE;
     do_commit(map_values, NUM_LANES);
     expect_result(COMMIT_OK, "unmap everything");
+    if (hold_failed != '0) fail("a failure is still held after the release");
     for (int p = 0; p < NUM_PHYS; p++) begin
       fail_flag[p] = 0;
+      heal[p] = 0;
       sd[p] = 1;
       cdr[p] = 1;
       in_reset[p] = 0;
@@ -916,6 +972,7 @@ module tb_lane_mgr #(
 
   task automatic fail_lane(int p);
     fail_flag[p] = 1;
+    heal[p] = 0;
   endtask
 
   task automatic case_repair_accept();
@@ -932,7 +989,7 @@ module tb_lane_mgr #(
     else $display("  repaired in %0d beats", int'(cycle) - started);
     beats(5);
     // The failed lane recovers and becomes the next spare
-    fail_flag[0] = 0;
+    heal[0] = 1;
     beats(5);
     if (mapped[0]) fail("old lane still mapped");
     restore_world();
@@ -979,6 +1036,39 @@ module tb_lane_mgr #(
     lm_ready_percent = 100;
     lm_mode = LM_SILENT;
     restore_world();
+
+    // The link manager accepts after the timeout. Both lanes stay held, so
+    // software cannot map the spare that the partner is now changing, and
+    // nothing is raised until software releases them.
+    $display("case: accept that arrives after the timeout");
+    if (NUM_LANES >= 2) begin
+      int map_values[8];
+      lm_mode = LM_ACCEPT;
+      lm_delay_min = 500;
+      lm_delay_max = 500;
+      repair_timeout = 16'd300;
+      fail_lane(0);
+      while (!irq_event[IRQ_REPAIR_TIMEOUT] && cycle < WATCHDOG) beat();
+      beat();
+      if (!held[0] || !held[NUM_LANES]) fail("lanes not held after a timeout");
+      while (lm_inbox.size() > 0) beat();
+      beats(5);
+      if (carries[NUM_LANES] != 0) fail("late accept did not move the partner");
+      if (lm_req_valid || repair_outstanding) fail("repair raised while lanes are held");
+      identity(map_values);
+      map_values[1] = NUM_LANES;
+      do_commit(map_values, NUM_LANES);
+      expect_result(COMMIT_RESERVED, "commit onto a held spare");
+      if (!can_release()) fail("nothing in flight, but release not allowed");
+      repair_release = 1;
+      beat();
+      beat();
+      lm_delay_min = 5;
+      lm_delay_max = 5;
+      while (!irq_event[IRQ_REPAIR_DONE] && cycle < WATCHDOG) beat();
+      if (entry(int'(map_active[0])) != NUM_LANES) fail("repair after release did not complete");
+      restore_world();
+    end
   endtask
 
   task automatic case_second_failure();
@@ -997,7 +1087,7 @@ module tb_lane_mgr #(
     // No spare left for the second failure until the first failed lane recovers
     beats(20);
     if (!repair_pending) fail("second failure not pending without a spare");
-    fail_flag[0] = 0;
+    heal[0] = 1;
     lm_delay_min = 5;
     lm_delay_max = 5;
     while (!irq_event[IRQ_REPAIR_DONE] && cycle < WATCHDOG) beat();
@@ -1019,6 +1109,20 @@ module tb_lane_mgr #(
     stale.logical = 3'(1 % NUM_LANES);
     stale.failed_phys = 4'(1 % NUM_LANES);
     stale.spare_phys = PHYS_W'(NUM_LANES);
+    lm_extra.push_back(stale);
+    beats(5);
+    // Responses that differ from the request in one field only
+    stale = '0;
+    stale.accept = 1;
+    stale.logical = lm_req.logical;
+    stale.failed_phys = lm_req.failed_phys;
+    stale.spare_phys = PHYS_W'((int'(lm_req.spare_phys) + 1) % NUM_PHYS);
+    lm_extra.push_back(stale);
+    stale.spare_phys  = lm_req.spare_phys;
+    stale.failed_phys = PHYS_W'((int'(lm_req.failed_phys) + 1) % NUM_PHYS);
+    lm_extra.push_back(stale);
+    stale.failed_phys = lm_req.failed_phys;
+    stale.logical = 3'((int'(lm_req.logical) + 1) % 8);
     lm_extra.push_back(stale);
     beats(5);
     // The right fields but refused, before the request was even answered
@@ -1080,7 +1184,7 @@ module tb_lane_mgr #(
     fail_lane(0);
     beats(30);
     if (!repair_pending) fail("repair not pending");
-    fail_flag[0] = 0;
+    heal[0] = 1;
     beats(5);
     if (repair_pending) fail("pending repair not cancelled by the recovery");
     sd[NUM_LANES] = 1;
@@ -1210,7 +1314,7 @@ module tb_lane_mgr #(
       int p;
       p = rand_range(0, NUM_PHYS - 1);
       if (rand_range(0, 599) == 0) fail_flag[p] = 1;
-      if (rand_range(0, 299) == 0) fail_flag[p] = 0;
+      if (rand_range(0, 299) == 0) heal[p] = 1;
       if (rand_range(0, 1999) == 0) cdr[p] = !cdr[p];
       if (rand_range(0, 2999) == 0) sd[p] = !sd[p];
       if (rand_range(0, 4999) == 0) in_reset[p] = !in_reset[p];
@@ -1222,6 +1326,8 @@ module tb_lane_mgr #(
         partner_send(p, chance(30) ? NONE : rand_range(0, NUM_LANES - 1));
       if (rand_range(0, 799) == 0) random_commit();
       if (rand_range(0, 2999) == 0) repair_en = !repair_en;
+      if (rand_range(0, 199) == 0 && can_release()) repair_release = 1;
+      if (rand_range(0, 4999) == 0) lm_delay_max = chance(50) ? 3000 : 400;
       if (rand_range(0, 999) == 0) repair_en = 1;
       if (rand_range(0, 4999) == 0) begin
         ajr_remap_rsp_t junk;
