@@ -150,7 +150,7 @@ ajr_cdr
   The accumulator is reset only by ``rst_n``.
 
 ajr_marker
-  in: ``in_valid``, ``in_data[P][SYM_W]``, ``force_unlock``,
+  in: ``soft_reset``, ``in_valid``, ``in_data[P][SYM_W]``, ``force_unlock``,
   ``hunt_restart``, ``hunt_id``, ``hunt_id_valid``.
   out: ``out_valid``, ``out_data[P][SYM_W]``, ``out_marker``,
   ``out_seq[SEQ_W]``, ``locked``, ``marker_id``, and one-cycle events
@@ -176,7 +176,8 @@ ajr_deskew
   out: per lane ``rd_data``, ``rd_marker``, ``rd_seq``, ``rd_good``,
   ``aligned``, ``skew_error``, ``delay``; ``group_up``, ``marker_beat``,
   ``read_phase``, ``expected_seq`` and events ``align_drop[p]``,
-  ``skew_event[p]``, ``group_down``.
+  ``skew_event[p]``, ``group_down``. Read data shows a beat written at time t
+  at t + Dp + 2, and ``marker_beat`` is high at φR + 2.
 
 ajr_xbar
   in: ``map_active``, ``lanes_active``, per lane read data and tags,

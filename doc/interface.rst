@@ -133,7 +133,8 @@ the phase of the ADC word delivered in beat b + 1. Sample k of the word
 delivered in beat b + 1 on lane p is taken at time
 (P·(b + 1) + k + Φp(b)/64)·Tref, where Tref is the reference's symbol period.
 The partner's symbols arrive every Tref/(1 + δ) for a frequency offset δ, so
-at δ = 200 ppm every phase must advance 2.048 codes per beat.
+at δ = 200 ppm every phase must move by 2.048 codes per beat (downward, since a
+fast partner must be sampled earlier and earlier).
 
 The PHY retimes each lane's ADC word into ``clk`` through a FIFO that absorbs a
 drift of ±32 UI (2,048 codes) between that lane's phase and the common phase,
@@ -194,7 +195,9 @@ the sequence bits, most significant first. For example, lane ID 0 and
 sequence 0 give the CRC of twelve zero bits starting from 0xFF.
 
 Payload beats carry any symbols. The testbench's partner sends a PRBS per
-logical lane, which the block does not rely on.
+logical lane, which the block does not rely on. A physical lane that carries
+no logical lane (an idle spare) carries markers with lane ID 15, which matches
+no logical lane.
 
 Marker lock
 -----------
@@ -247,7 +250,9 @@ Bonded output
 
 While the group is up, ``m_axis_tvalid`` is low in the beat in which the
 group reads its markers and high in every other beat, so 4,095 of every
-4,096 beats carry payload. Before the group is up it is low. The beat that
+4,096 beats carry payload. It is low before the group is up and until the
+group's first marker read, so the first valid beat of a group always follows
+a marker beat. The beat that
 follows the group's marker beat carries, on every logical lane, the payload
 beat that the partner sent right after that marker, and each later valid
 beat carries the next payload beat in order.
@@ -294,6 +299,8 @@ reason in ``LANES_ACTIVE.RESULT`` and ``IRQ_COMMIT_ERR``, when:
 4. two physical lanes of the new map are marker-locked with the same ID,
 5. the lane count is zero or above NUM_LANES.
 
+An entry of 0xF is legal for any lane, which is then erased.
+
 An accepted commit raises ``IRQ_COMMIT_DONE``. The active map is one-to-one
 in every cycle. Lanes that leave the active count are erased at once, and
 lanes that join stay erased until aligned. Lanes that are not involved keep
@@ -318,7 +325,7 @@ recovers with its own ID. ``REPAIR_TIMEOUT`` beats after the request without
 completion the reservation ends with ``IRQ_REPAIR_TIMEOUT``.
 
 ``lm_req`` holds its value while ``lm_req_valid`` is high and not accepted.
-``lm_rsp_ready`` is high in every cycle outside reset.
+``lm_rsp_ready`` rises one cycle after the block leaves reset and stays high.
 
 Frequency sharing
 -----------------
@@ -391,7 +398,8 @@ Register map
 Registers are 32 bits wide at word-aligned byte addresses. The global page
 starts at 0x0000 and the page of physical lane p at 0x1000 + 0x200·p. A read
 of an unmapped address and a write to a read-only register complete with
-``pslverr`` high and change nothing. Writes honour ``pstrb`` byte by byte.
+``pslverr`` high and change nothing. Address bits 1 and 0 are ignored.
+Writes honour ``pstrb`` byte by byte.
 Every transfer has exactly one wait state: ``pready`` is low in the first
 access cycle and high in the second. Bits not listed read as zero and ignore
 writes. W1C bits are cleared by writing 1. WO bits read as zero.
@@ -493,6 +501,6 @@ Offset Name            Type Reset       Fields
 0x0E8  HUNT            RO   0x0         [3:0] expected ID, [4] valid
 ====== =============== ==== =========== =============================================
 
-SHADOW_TAP registers at or above NUM_TAPS are unmapped. Writes to the main
+SHADOW_TAP and ACTIVE_TAP registers at or above NUM_TAPS are unmapped. Writes to the main
 tap are ignored and it reads 64. The reset values of the taps are 1.0 on the
 main tap and zero elsewhere.

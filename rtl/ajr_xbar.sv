@@ -42,7 +42,21 @@ module ajr_xbar #(
   logic [L-1:0][BEAT_W-1:0] lane_data;
   logic [NUM_PHYS-1:0] erased;
 
-  assign beat_valid = group_up && !marker_beat;
+  // The group delivers from its first marker read on, so the first valid beat
+  // is the partner's beat right after a marker on every lane
+  logic reading;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading <= 1'b0;
+    end else if (!group_up) begin
+      reading <= 1'b0;
+    end else if (marker_beat) begin
+      reading <= 1'b1;
+    end
+  end
+
+  assign beat_valid = group_up && reading && !marker_beat;
 
   // Selection and erasure per logical lane
   always_comb begin

@@ -298,6 +298,13 @@ module tb_bond #(
       end
       return;
     end
+    // The first valid beat of a group follows its first marker beat
+    if (latency < 0 && !previous_tvalid) begin
+      t = latest_marker_before(cycle - 4);
+      if (t < 0) fail("first marker beat without a marker sent");
+      else latency = cycle - 1 - t;
+      marker_beats++;
+    end
     for (int l = 0; l < LANES; l++) begin
       if (m_axis_tuser[l]) begin
         erased_words[l]++;
