@@ -282,6 +282,11 @@ consecutive beats show no decision on an outer level at any timing position
 (a dead input that alternates between the inner levels otherwise looks like a
 locked lane).
 
+A slip that produces no slicer errors at all, such as the partner's stream
+jumping by exactly one symbol between two beats, cannot be told from good data
+and is caught only at the group's next marker read, which drops the lane from
+alignment. Beats of that lane read before then leave unflagged and shifted.
+
 Active map and lane count
 -------------------------
 
