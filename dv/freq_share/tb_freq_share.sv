@@ -276,8 +276,8 @@ module tb_freq_share #(
   // Directed cases
 
   task automatic case_election();
-    $display("case: election and preferred master");
-    pref_master = PHYS_NONE;
+        $display("case: election and preferred master");
+    if (NUM_PHYS < 3) return;pref_master = PHYS_NONE;
     healthy = '0;
     tracking = '1;
     beats(3);

@@ -13,7 +13,7 @@ module tb_lane_mgr #(
   localparam ajr_cfg_t CFG = ajr_cfg_small(NUM_LANES, 160, 12);
   localparam int NUM_PHYS = NUM_LANES + 1;
   localparam int NONE = -1;
-  localparam longint unsigned WATCHDOG = 2_000_000;
+  localparam longint unsigned WATCHDOG = 64'(RANDOM_BEATS) + 200_000;
 
   // Design
 
@@ -437,8 +437,13 @@ module tb_lane_mgr #(
     return (value == 15) ? NONE : value;
   endfunction
 
-  function automatic void model_step();
-    // Inputs of this cycle
+  // Cases of the simultaneous-events table that the run has met
+  int met_commit_completion = 0;
+  int met_commit_request = 0;
+  int met_response_failure = 0;
+  int met_response_timeout = 0;
+
+  function automatic void model_step();  // Inputs of this cycle
     bit need;
     int need_l;
     int need_p;
@@ -559,9 +564,12 @@ module tb_lane_mgr #(
       else if (m_cap_count == 0 || m_cap_count > int'(NUM_LANES)) check = COMMIT_BAD_COUNT;
     end
     accept_commit = m_cap_valid && check == COMMIT_OK;
-
-    // Duplicate IDs against healthy mapped lanes
-    any_new_dup   = 0;
+    if (m_cap_valid && relocked) met_commit_completion++;
+    if (m_cap_valid && start) met_commit_request++;
+    if (match && need && m_state != R_IDLE) met_response_failure++;
+    if (lm_rsp_valid && m_state == R_RESPONSE && m_timer + 1 >= int'(repair_timeout))
+      met_response_timeout++;  // Duplicate IDs against healthy mapped lanes
+    any_new_dup = 0;
     for (int x = 0; x < NUM_PHYS; x++) begin
       dup_now[x] = 0;
       for (int q = 0; q < NUM_PHYS; q++) begin
@@ -785,15 +793,16 @@ module tb_lane_mgr #(
   // ---------------------------------------------------------------------
 
   bit model_on = 0;
-  logic [NUM_PHYS-1:0] seen_hunt_restart;
-  logic [NUM_PHYS-1:0] seen_hold;
-  logic [NUM_PHYS-1:0] seen_hunt_valid;
-  logic [NUM_PHYS-1:0][LANE_ID_W-1:0] seen_hunt_id;
-  logic seen_take;
-  ajr_remap_req_t seen_req;
+  logic [NUM_PHYS-1:0] seen_hunt_restart = '0;
+  logic [NUM_PHYS-1:0] seen_hold = '0;
+  logic [NUM_PHYS-1:0] seen_hunt_valid = '0;
+  logic [NUM_PHYS-1:0][LANE_ID_W-1:0] seen_hunt_id = '0;
+  logic seen_take = '0;
+  ajr_remap_req_t seen_req = '0;
 
-  task automatic beat();
-    @(negedge clk);
+  // Every cycle runs once here, so the model is elaborated once however
+  // many places wait for a beat
+  always @(negedge clk) begin
     world_drive();
     lm_drive();
     #3;
@@ -808,7 +817,9 @@ module tb_lane_mgr #(
     seen_hunt_id = hunt_id;
     seen_take = lm_req_valid && lm_req_ready && rst_n;
     seen_req = lm_req;
-    @(posedge clk);
+  end
+
+  always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog at cycle %0d", cycle);
     if (model_on) begin
@@ -820,6 +831,12 @@ module tb_lane_mgr #(
     #1;
     commit = 0;
     repair_release = 0;
+  end
+
+  // Tests change inputs after the edge has been taken everywhere
+  task automatic beat();
+    @(posedge clk);
+    #2;
   endtask
 
   task automatic beats(int n);
@@ -1249,6 +1266,7 @@ module tb_lane_mgr #(
 
   // Software maps a lane by hand in the same cycle as the repair completes
   task automatic case_commit_meets_completion();
+    case_races();
     int map_values[8];
     int done_at;
     $display("case: commit checked in the cycle a repair completes");
@@ -1271,7 +1289,41 @@ module tb_lane_mgr #(
       beat();
     end
     beats(10);
+    if (met_commit_completion == 0) fail("no commit was checked in a completion cycle");
     restore_world();
+  endtask
+
+  // Events of the simultaneous-events table, aimed at one cycle
+  task automatic case_races();
+    int map_values[8];
+    $display(
+        "case: commit checked in the cycle a request is raised, response in the timeout cycle");
+    if (NUM_LANES < 2) return;
+    identity(map_values);
+    map_values[1] = NUM_LANES;
+    for (int l = 0; l < 8; l++)
+      map_shadow[l] = (map_values[l] == NONE) ? 4'hF : PHYS_W'(map_values[l]);
+    lanes_shadow = 4'(NUM_LANES);
+    commit = 1;
+    beat();
+    fail_lane(0);
+    beats(4);
+    expect_result(COMMIT_RESERVED, "commit checked with the spare reserved in the same cycle");
+    if (met_commit_request == 0) fail("commit and request did not meet");
+    repair_en = 0;
+    restore_world();
+
+    for (int delay = 20; delay <= 26; delay++) begin
+      lm_mode = LM_ACCEPT;
+      lm_delay_min = delay;
+      lm_delay_max = delay;
+      repair_timeout = 16'd24;
+      fail_lane(0);
+      beats(60);
+      repair_en = 0;
+      restore_world();
+    end
+    if (met_response_timeout == 0) fail("no response met its timeout");
   endtask
 
   // ---------------------------------------------------------------------
@@ -1354,6 +1406,9 @@ module tb_lane_mgr #(
         "  %0d repairs, %0d commits accepted, %0d rejected, %0d responses dropped, %0d timeouts, %0d refusals, %0d unflagged lane-beats",
         repairs_done, commits_ok, commits_rejected, dropped_responses, timeouts, refusals,
         unflagged_beats);
+    $display(
+        "  met: commit with completion %0d, commit with request %0d, response with failure %0d, response at timeout %0d",
+        met_commit_completion, met_commit_request, met_response_failure, met_response_timeout);
     if (repairs_done == 0 || commits_ok == 0 || commits_rejected == 0 || dropped_responses == 0)
       fail("random run did not exercise repairs, commits and dropped responses");
   endtask
