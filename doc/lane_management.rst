@@ -65,6 +65,8 @@ Bad markers                   The bad marker that makes the run of bad
 
 The window in which a failure was declared never counts towards recovery,
 so a failed lane stays failed for at least one full window of good health.
+While the lane manager asserts ``hold_failed`` for the lane, a failed lane
+does not recover at all (see the repair section for why).
 
 Fast quality detector
 ~~~~~~~~~~~~~~~~~~~~~
@@ -111,7 +113,8 @@ checks.
 The manager registers every lane's status once (signal detect, CDR lock,
 marker lock and ID, aligned, failed, master, soft reset) and acts on that
 copy, so it reacts to a status change one cycle after the change is
-presented. The same copy goes out on ``lm_status``. A lane is healthy when
+presented. The one exception is the failed bit that starts a repair, which
+is read as presented, for the reason given under "Holding a failure". The same copy goes out on ``lm_status``. A lane is healthy when
 it has signal detect and CDR lock and is neither failed nor in soft reset,
 and good when it is also marker-locked and aligned.
 
@@ -133,8 +136,8 @@ Code Result                  Rule broken
                              physical lane at or above NUM_PHYS other than 0xF
 1    Not one-to-one          Two entries name the same physical lane
 3    Reserved lane           An entry is changed to the lane reserved by the
-                             repair, or the entry of the logical lane under
-                             repair is changed at all
+                             repair or to a held lane, or the entry of the
+                             logical lane under repair is changed at all
 4    Duplicate marker ID     Two physical lanes of the new map are both
                              marker-locked with the same ID
 5    Bad count               The lane count is 0 or above NUM_LANES
@@ -155,8 +158,8 @@ Repair
 With repair enabled, the manager looks in every cycle for the lowest
 logical lane below the active count whose physical lane is failed. If no
 repair is outstanding, no older request is still waiting on the request
-port, and a spare is eligible, it reserves the lowest eligible spare and
-raises request (l, p, s). A spare is eligible when it is healthy and
+port, no lane is held, and a spare is eligible, it reserves the lowest
+eligible spare and raises request (l, p, s). A spare is eligible when it is healthy and
 neither mapped nor reserved. If no spare is eligible, the repair is pending
 (``REPAIR_STATUS.PENDING``) and ``IRQ_REPAIR_NO_SPARE`` pulses once. The
 repair starts as soon as a spare becomes eligible, and the pending state
@@ -180,9 +183,10 @@ Completion           Once s has dropped its old lock and is good again with ID
 Refusal              The reservation ends, l stays on its failed lane (so it
                      stays erased), and ``IRQ_REPAIR_REFUSED`` pulses.
 Timeout              ``REPAIR_TIMEOUT`` beats after the request was first
-                     presented the repair ends with ``IRQ_REPAIR_TIMEOUT``.
-                     A request that was not yet taken stays on the port until
-                     it is, and no new request is raised before that.
+                     presented the repair ends with ``IRQ_REPAIR_TIMEOUT``,
+                     and both p and s are held. A request that was not yet
+                     taken stays on the port until it is, and no new request
+                     is raised before that.
 ==================== =========================================================
 
 A response that arrives in the same cycle as the timeout wins over it, and a
@@ -196,6 +200,27 @@ state through the health monitor, which cancels a pending repair. A failed
 lane that relocks with another ID is not repaired by the hardware. The
 crossbar keeps it erased, because its ID does not match, until software
 commits a new map.
+
+Holding a failure
+~~~~~~~~~~~~~~~~~
+
+When the link manager accepts, the partner starts sending l on s and may
+stop sending it on p. If p were mapped and good at that moment, the crossbar
+would keep passing p's old lock ID for the beats until the next marker
+showed the change, and logical lane l would leave unflagged with the wrong
+words. So the manager drives ``hold_failed`` on p from the cycle in which it
+decides to raise the request until the repair ends, and the health monitor
+keeps a held lane failed. The decision reads p's failed bit as presented in
+that same cycle, not the registered copy, so a recovery in the previous
+cycle cannot slip in between the decision and the hold.
+
+A timeout leaves the same risk for longer, because the link manager may
+still accept the old request at any time. After a timeout both p and s are
+held (``held`` and ``hold_failed``), a commit that maps either of them to a
+new entry is rejected as a reserved lane, and no request is raised while
+any lane is held. Software releases them with ``repair_release`` once the
+link manager has confirmed that nothing naming them is left in flight. The
+release restarts both lanes' hunts without an expected ID.
 
 Duplicate IDs
 ~~~~~~~~~~~~~
@@ -262,34 +287,76 @@ master is a candidate, and F otherwise, clamped to ±4 codes. The reference
 phase accumulator adds ``common_step`` in every beat, and ``ref_pi_code`` is
 its integer part modulo 64. Only ``rst_n`` resets the accumulator.
 
+Ports beyond the unit interfaces
+--------------------------------
+
+The design chapter lists each unit's interface. These units add the ports
+below.
+
+============== ================== ==== =====================================
+Unit           Port               Dir  Meaning
+============== ================== ==== =====================================
+ajr_health     good_marker        in   Good-marker event, which ends the
+                                       run of bad markers
+ajr_health     mapped             in   The lane is in the active map, so it
+                                       needs marker lock to count as healthy
+ajr_health     hold_failed        in   Keeps a failed lane failed
+ajr_lane_mgr   lane_reset         in   Soft reset of each lane
+ajr_lane_mgr   repair_release     in   Pulse that releases the held lanes
+ajr_lane_mgr   mapped             out  Lane is in the active map
+ajr_lane_mgr   held               out  Lane held after a repair timeout
+ajr_lane_mgr   hold_failed        out  Per lane, to the health monitor
+ajr_lane_mgr   repair_event       out  One-cycle pulse on s when a repair
+                                       onto s completes
+ajr_lane_mgr   rsp_dropped_count  out  Saturating count of dropped responses
+ajr_lane_mgr   irq_event          out  The manager's interrupt causes as
+                                       one-cycle pulses, by ``ajr_irq_e`` bit
+============== ================== ==== =====================================
+
 Verification
 ------------
 
 Each unit has its own testbench with a cycle model written from this
 chapter, run from a random initial state with asynchronous resets in
 mid-traffic. Each testbench prints ``TEST PASSED`` only when no check
-failed, and every run below is part of ``make test``.
+failed. The ci runs below are part of ``make test`` and the long one of
+``make test-long``.
 
-=============== ==============================================================
-Test            What it checks
-=============== ==============================================================
-health          MSE against a reference sum over windows of 1 to 64 beats,
-                every failure cause, recovery with and without marker lock,
-                the bad-marker run past the counter's range, fast detector
-                latency with a burst and with an inner-only input, and
-                400,000 random beats against the model
-freq_share      Election with and without a preferred master, a master
-                failure during a step of 2.048 codes per beat (F holds for 64
-                beats and then settles within 512 of the new frequency), the
-                transfer clamp and the limit of F, expiry after 8,192 dark
-                beats, and 300,000 random beats against the model
-lane_mgr        Commits and every rejection reason, repairs that are
-                accepted, refused, delayed or left to time out, a second
-                failure behind a slow link manager, stale and repeated
-                responses, a commit onto the reserved spare, no spare and a
-                spare that becomes eligible later, a failed lane that
-                recovers first, duplicate-ID spares, a commit in the
-                completion cycle, and a random run against the model. Every
-                cycle it also checks that no logical lane is unflagged on a
-                physical lane that carries another lane's words.
-=============== ==============================================================
+================ ===== =========================================================
+Test             Suite What it checks
+================ ===== =========================================================
+health           ci    MSE against a reference sum over windows of 1 to 64
+                       beats, every failure cause, recovery with and without
+                       marker lock, a held failure, the bad-marker run past
+                       the counter's range, fast detector latency with a burst
+                       and with an inner-only input, and 400,000 random beats
+                       against the model
+freq_share       ci    Election with and without a preferred master, a master
+                       failure during a step of 2.048 codes per beat (F holds
+                       for 64 beats and then settles within 512 of the new
+                       frequency), the transfer clamp and the limit of F,
+                       expiry after 8,192 dark beats, and 300,000 random beats
+                       against the model
+freq_share_l1    ci    The same in the 1 + 1 build, without the election case
+lane_mgr         ci    Commits and every rejection reason, repairs that are
+                       accepted, refused, delayed or left to time out, an
+                       accept after the timeout with the lanes held and then
+                       released, a second failure behind a slow link manager,
+                       stale and repeated responses that differ in one field,
+                       a commit onto the reserved spare, no spare and a spare
+                       that becomes eligible later, a failed lane that
+                       recovers first, duplicate-ID spares, a commit checked
+                       in the cycle a repair completes and in the cycle a
+                       request is raised, a response in the timeout cycle, and
+                       200,000 random beats against the model
+lane_mgr_l2,     ci    The same in the 2 + 1 and 1 + 1 builds (cases that need
+lane_mgr_l1            three lanes are left out)
+lane_mgr_long    long  4,000,000 random beats
+================ ===== =========================================================
+
+Besides the model, the lane manager's bench checks in every cycle that the
+map is one-to-one, that a reserved lane is never mapped, that a request
+holds until it is taken, and that no logical lane is unflagged on a
+physical lane that carries another lane's words. For the last check the
+bench's lanes keep a stale lock for a few beats after the partner changes
+what they carry, as a real marker unit does until the next marker.
