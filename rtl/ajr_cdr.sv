@@ -44,11 +44,11 @@ module ajr_cdr #(
   localparam int unsigned POS_W = TERM_W + 1;
   localparam int unsigned PD_W = POS_W + $clog2(K);
 
-  // Loop filter scaling: the proportional term is PD * 2^(KP_BASE - kp_shift) step LSB and
-  // the integral term PD * 2^(KI_BASE - ki_shift)
+  // Loop filter scaling: the proportional term is 1.5 * PD * 2^(KP_BASE - kp_shift) step LSB
+  // and the integral term PD * 2^(KI_BASE - ki_shift)
   localparam int unsigned KP_BASE = 12;
-  localparam int unsigned KI_BASE = 14;
-  localparam int unsigned KP_W = PD_W + KP_BASE + 1;
+  localparam int unsigned KI_BASE = 15;
+  localparam int unsigned KP_W = PD_W + KP_BASE + 3;
   localparam int unsigned KI_W = PD_W + KI_BASE + 1;
   localparam int unsigned BASE_W = INTEG_W + 1;
   localparam int unsigned TOTAL_W = ((KP_W > BASE_W) ? KP_W : BASE_W) + 1;
@@ -76,6 +76,22 @@ module ajr_cdr #(
   localparam int unsigned MAG_W = AVG_W - LOCK_FILTER_SHIFT;
   localparam int unsigned THRESH_W = 8 + LOCK_SCALE + 2;
   localparam int unsigned DWELL_W = $clog2(LOCK_DWELL + 1);
+
+  // Large-error rate: positions per beat with |err| > BIG_ERR, averaged over about
+  // 2^BIG_FILTER_SHIFT beats. Below BIG_LIMIT the loop counts as quiet, and twice that loses
+  // lock.
+  localparam logic signed [ERR_W-1:0] BIG_ERR = 8;
+  localparam int unsigned COUNT_W = $clog2(K + 1);
+  localparam int unsigned BIG_FILTER_SHIFT = 5;
+  localparam int unsigned BIG_AVG_W = COUNT_W + BIG_FILTER_SHIFT + 1;
+  localparam int unsigned BIG_LIMIT = (K + 7) / 8;
+
+  // Acquisition trials: 0, +1, -1, +2, -2, +3, -3 codes per beat, TRIAL_BEATS each
+  localparam int unsigned NUM_TRIALS = 7;
+  localparam int unsigned TRIAL_W = 3;
+  localparam int unsigned TRIAL_BEATS_W = 10;
+  localparam int unsigned QUIET_BEATS = 128;
+  localparam int unsigned QUIET_W = $clog2(QUIET_BEATS);
   localparam int unsigned UNLOCK_W = $clog2(UNLOCK_DWELL + 1);
 
   // Level value of a decision: -3, -1, +1, +3
@@ -93,25 +109,34 @@ module ajr_cdr #(
     endcase
   endfunction
 
-  // Phase detector
+  function automatic logic signed [INTEG_W-1:0] trial_frequency(input logic [TRIAL_W-1:0] index);
+    logic signed [INTEG_W-1:0] magnitude;
+    magnitude = INTEG_W'((32'(index) + 1) / 2) <<< STEP_FRAC;
+    return index[0] ? magnitude : -magnitude;
+  endfunction
+
+  // Phase detector. The proportional path takes three times the sum, formed in the same tree,
+  // because the best proportional gain for the default channel lies halfway between two shifts.
   logic signed [PD_W-1:0] pd_sum;
+  logic signed [PD_W+1:0] pd_triple;
 
   always_comb begin
     pd_sum = '0;
+    pd_triple = '0;
     if (pd_valid) begin
       for (int k = 0; k < K; k++) begin
         pd_sum = pd_sum + PD_W'(level_term(pd[k].level_prev, pd[k].err)) -
             PD_W'(level_term(pd[k].level, pd[k].err_prev));
+        pd_triple = pd_triple + 3 * ((PD_W + 2)'(level_term(pd[k].level_prev, pd[k].err)) -
+                                     (PD_W + 2)'(level_term(pd[k].level, pd[k].err_prev)));
       end
     end
   end
 
   // Tracking state
   logic track_now;
-  logic track_start;
 
-  assign track_now   = cdr_run && signal_detect && !soft_reset;
-  assign track_start = track_now && !tracking;
+  assign track_now = cdr_run && signal_detect && !soft_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +152,7 @@ module ajr_cdr #(
   logic signed [TOTAL_W-1:0] total;
   logic signed [STEP_W-1:0] step_next;
 
-  assign kp_term = (KP_W'(pd_sum) <<< KP_BASE) >>> kp_shift;
+  assign kp_term = (KP_W'(pd_triple) <<< (KP_BASE - 1)) >>> kp_shift;
   assign total   = tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : TOTAL_W'(common_step);
 
   always_comb begin
@@ -157,17 +182,105 @@ module ajr_cdr #(
     end
   end
 
+  // Large slicer errors: a position counts when its error exceeds a quarter of the default
+  // level spacing
+  logic [COUNT_W-1:0] big_count;
+
+  always_comb begin
+    big_count = '0;
+    if (pd_valid) begin
+      for (int k = 0; k < K; k++) begin
+        if (pd[k].err > BIG_ERR || pd[k].err < -BIG_ERR) begin
+          big_count = big_count + 1'b1;
+        end
+      end
+    end
+  end
+
   // Registered detector for the integrator and the lock filter
   logic signed [PD_W-1:0] pd_hold;
+  logic [COUNT_W-1:0] big_hold;
   logic pd_hold_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pd_hold_valid <= 1'b0;
       pd_hold <= '0;
+      big_hold <= '0;
     end else begin
       pd_hold_valid <= pd_valid && tracking && track_now;
       pd_hold <= pd_sum;
+      big_hold <= big_count;
+    end
+  end
+
+  // Acquisition. A lane starts with its integrator held at a trial frequency (F alone when F
+  // is valid) while the proportional path pulls the phase in, because the detector's mean over
+  // a slipping phase is not zero and an integrator running through slips is dragged off by it.
+  // QUIET_BEATS quiet beats in a row release the integrator. Without F a trial that stays noisy
+  // for TRIAL_BEATS is replaced by the next one, and so is a released loop that is noisy and
+  // unlocked at the end of its own TRIAL_BEATS.
+  typedef enum logic {
+    ACQ_SEARCH,
+    ACQ_TRACK
+  } acq_e;
+
+  acq_e acq;
+  acq_e acq_next;
+  logic [TRIAL_W-1:0] trial;
+  logic [TRIAL_W-1:0] trial_next;
+  logic [TRIAL_W-1:0] trial_after;
+  logic [TRIAL_BEATS_W-1:0] trial_beats;
+  logic [QUIET_W-1:0] quiet_beats;
+  logic trial_end;
+  logic quiet;
+
+  assign trial_after = freq_valid ? '0 : ((32'(trial) == NUM_TRIALS - 1) ? '0 : trial + 1'b1);
+  assign trial_end   = pd_hold_valid && trial_beats == '1;
+
+  always_comb begin
+    acq_next   = acq;
+    trial_next = trial;
+    if (!track_now || !tracking) begin
+      acq_next   = ACQ_SEARCH;
+      trial_next = '0;
+    end else if (acq == ACQ_SEARCH && freq_valid) begin
+      trial_next = '0;
+      if (pd_hold_valid && quiet && 32'(quiet_beats) == QUIET_BEATS - 1) begin
+        acq_next = ACQ_TRACK;
+      end
+    end else if (acq == ACQ_SEARCH) begin
+      if (pd_hold_valid && quiet && 32'(quiet_beats) == QUIET_BEATS - 1) begin
+        acq_next = ACQ_TRACK;
+      end else if (trial_end) begin
+        trial_next = trial_after;
+      end
+    end else if (trial_end && !quiet && !cdr_lock) begin
+      acq_next   = ACQ_SEARCH;
+      trial_next = trial_after;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq <= ACQ_SEARCH;
+      trial <= '0;
+      trial_beats <= '0;
+      quiet_beats <= '0;
+    end else begin
+      acq   <= acq_next;
+      trial <= trial_next;
+      if (acq_next != acq || trial_next != trial || !tracking) begin
+        trial_beats <= '0;
+        quiet_beats <= '0;
+      end else if (pd_hold_valid) begin
+        trial_beats <= trial_beats + 1'b1;
+        if (!quiet) begin
+          quiet_beats <= '0;
+        end else if (32'(quiet_beats) < QUIET_BEATS - 1) begin
+          quiet_beats <= quiet_beats + 1'b1;
+        end
+      end
     end
   end
 
@@ -180,13 +293,17 @@ module ajr_cdr #(
 
   always_comb begin
     integ_sum = INTEG_SUM_W'(integrator);
-    if (pd_hold_valid) begin
+    if (pd_hold_valid && acq == ACQ_TRACK) begin
       integ_sum = integ_sum + INTEG_SUM_W'(ki_term);
     end
     if (tracking) begin
       integ_sum = integ_sum - INTEG_SUM_W'(transfer);
     end
-    if (integ_sum > INTEG_SUM_W'(INTEG_MAX)) begin
+    if (track_now && !tracking) begin
+      integ_next = '0;
+    end else if (acq_next == ACQ_SEARCH && tracking && track_now) begin
+      integ_next = trial_frequency(trial_next);
+    end else if (integ_sum > INTEG_SUM_W'(INTEG_MAX)) begin
       integ_next = INTEG_MAX;
     end else if (integ_sum < INTEG_SUM_W'(INTEG_MIN)) begin
       integ_next = INTEG_MIN;
@@ -195,13 +312,11 @@ module ajr_cdr #(
     end
   end
 
-  // A lane that starts while F is valid drops its own estimate and runs on F at once
+  // Every start clears the integrator, so a lane that starts while F is valid runs on F at once
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integrator <= '0;
     end else if (soft_reset) begin
-      integrator <= '0;
-    end else if (track_start && freq_valid) begin
       integrator <= '0;
     end else begin
       integrator <= integ_next;
@@ -212,8 +327,6 @@ module ajr_cdr #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base <= '0;
-    end else if (soft_reset || (track_start && freq_valid)) begin
-      base <= BASE_W'(freq);
     end else begin
       base <= BASE_W'(freq) + BASE_W'(integ_next);
     end
@@ -225,32 +338,40 @@ module ajr_cdr #(
   logic [MAG_W-1:0] magnitude;
   logic [THRESH_W-1:0] thresh_low;
   logic [THRESH_W-1:0] thresh_high;
+  logic [BIG_AVG_W-1:0] big_average;
+  logic [BIG_AVG_W-1:0] big_next;
   logic below;
   logic above;
   logic [DWELL_W-1:0] dwell;
   logic [UNLOCK_W-1:0] unlock_dwell;
 
-  assign average_next = pd_average + ((AVG_W'(pd_hold) <<< LOCK_FILTER_SHIFT) - pd_average) >>>
-      LOCK_FILTER_SHIFT;
+  assign average_next = pd_average + (((AVG_W'(pd_hold) <<< LOCK_FILTER_SHIFT) - pd_average) >>>
+      LOCK_FILTER_SHIFT);
+  assign big_next = big_average - (big_average >> BIG_FILTER_SHIFT) + BIG_AVG_W'(big_hold);
   assign magnitude = MAG_W'(((pd_average < 0) ? -pd_average : pd_average) >>> LOCK_FILTER_SHIFT);
   assign thresh_low = THRESH_W'(lock_thresh) << LOCK_SCALE;
   assign thresh_high = THRESH_W'(lock_thresh) << (LOCK_SCALE + 1);
-  assign below = 32'(magnitude) < 32'(thresh_low);
-  assign above = 32'(magnitude) > 32'(thresh_high);
+  assign quiet = 32'(big_average >> BIG_FILTER_SHIFT) < BIG_LIMIT;
+  assign below = 32'(magnitude) < 32'(thresh_low) && quiet && acq == ACQ_TRACK;
+  assign above = 32'(magnitude) > 32'(thresh_high) ||
+      32'(big_average >> BIG_FILTER_SHIFT) >= 2 * BIG_LIMIT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pd_average <= '0;
+      big_average <= '0;
       dwell <= '0;
       unlock_dwell <= '0;
       cdr_lock <= 1'b0;
     end else if (!track_now || !tracking) begin
       pd_average <= '0;
+      big_average <= BIG_AVG_W'(K) << BIG_FILTER_SHIFT;
       dwell <= '0;
       unlock_dwell <= '0;
       cdr_lock <= 1'b0;
     end else if (pd_hold_valid) begin
-      pd_average <= average_next;
+      pd_average  <= average_next;
+      big_average <= big_next;
       if (!cdr_lock) begin
         unlock_dwell <= '0;
         if (!below) begin
@@ -311,9 +432,8 @@ module ajr_cdr #(
   a_lock_needs_tracking :
   assert property (@(posedge clk) disable iff (!rst_n) cdr_lock |-> tracking);
 
-  a_seeded_start :
-  assert property (@(posedge clk) disable iff (!rst_n) track_start && freq_valid && !soft_reset
-                   |=> integrator == '0);
+  a_start_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) track_now && !tracking |=> integrator == '0);
 `endif
 
 endmodule

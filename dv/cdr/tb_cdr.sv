@@ -1,0 +1,428 @@
+// Clock-recovery unit test against a beat-level model of the loop equations
+module tb_cdr
+  import ajr_pkg::*;
+#(
+    parameter int unsigned SYMBOLS = 160,
+    localparam ajr_cfg_t CFG = ajr_cfg_small(8, SYMBOLS, 12),
+    localparam int unsigned K = CFG.K
+);
+
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned TRIAL_BEATS = 1024;
+  localparam longint STEP_ONE = 64'sd1 << STEP_FRAC;
+  localparam longint STEP_LIMIT = 4 * STEP_ONE;
+  localparam longint INTEG_LIMIT = (64'sd1 << (INTEG_W - 1));
+
+  logic clk;
+  logic rst_n = 1'b0;
+  logic soft_reset = 1'b0;
+  logic cdr_run = 1'b0;
+  logic signal_detect = 1'b0;
+  logic [3:0] kp_shift = 4'd4;
+  logic [3:0] ki_shift = 4'd10;
+  logic [7:0] lock_thresh = 8'd16;
+  logic pd_valid = 1'b0;
+  ajr_pd_pos_t [K-1:0] pd = '0;
+  logic signed [STEP_W-1:0] freq = '0;
+  logic freq_valid = 1'b0;
+  logic signed [STEP_W-1:0] common_step = '0;
+  logic signed [STEP_W-1:0] transfer = '0;
+
+  logic [PI_W-1:0] pi_code;
+  logic signed [STEP_W-1:0] step;
+  logic signed [INTEG_W-1:0] integrator;
+  logic tracking;
+  logic cdr_lock;
+
+  ajr_cdr #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .cdr_run(cdr_run),
+      .signal_detect(signal_detect),
+      .kp_shift(kp_shift),
+      .ki_shift(ki_shift),
+      .lock_thresh(lock_thresh),
+      .pd_valid(pd_valid),
+      .pd(pd),
+      .freq(freq),
+      .freq_valid(freq_valid),
+      .common_step(common_step),
+      .transfer(transfer),
+      .pi_code(pi_code),
+      .step(step),
+      .integrator(integrator),
+      .tracking(tracking),
+      .cdr_lock(cdr_lock)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Random numbers
+  longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
+
+  function automatic longint unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'(next_random() % longint'(longint'(high) - longint'(low) + 1));
+  endfunction
+
+  // Model of the loop, beat by beat
+  longint m_phase;
+  longint m_step;
+  bit m_tracking;
+  longint m_integ;
+  longint m_freq_prev;
+  longint m_pd_prev;
+  bit m_pd_prev_valid;
+  bit m_search;
+  int m_quiet_beats;
+  int m_big_average;
+  int m_big_prev;
+  int errors = 0;
+  longint checks = 0;
+
+  function automatic int level_value(logic [1:0] level);
+    return 2 * int'(level) - 3;
+  endfunction
+
+  function automatic longint detector();
+    longint sum = 0;
+    if (!pd_valid) return 0;
+    for (int k = 0; k < K; k++) begin
+      sum += longint'(pd[k].err) * level_value(pd[k].level_prev) -
+          longint'(pd[k].err_prev) * level_value(pd[k].level);
+    end
+    return sum;
+  endfunction
+
+  function automatic longint scale(longint value, int base, int shift);
+    return (value * (64'sd1 << base)) >>> shift;
+  endfunction
+
+  function automatic longint clamp(longint value, longint limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic longint saturate_integ(longint value);
+    if (value > INTEG_LIMIT - 1) return INTEG_LIMIT - 1;
+    if (value < -INTEG_LIMIT) return -INTEG_LIMIT;
+    return value;
+  endfunction
+
+  task automatic model_reset();
+    m_phase = 0;
+    m_step = 0;
+    m_tracking = 0;
+    m_integ = 0;
+    m_freq_prev = 0;
+    m_pd_prev = 0;
+    m_pd_prev_valid = 0;
+    m_search = 1;
+    m_quiet_beats = 0;
+    m_big_average = 0;
+    m_big_prev = 0;
+  endtask
+
+  function automatic int big_errors();
+    int count = 0;
+    if (!pd_valid) return 0;
+    for (int k = 0; k < K; k++) begin
+      if (pd[k].err > 8 || pd[k].err < -8) count++;
+    end
+    return count;
+  endfunction
+
+  // One beat, from the inputs seen at the rising edge
+  task automatic model_beat();
+    bit track_now;
+    longint pd_now;
+    longint total;
+    longint integ_next;
+    bit quiet;
+    bit leave_search;
+    track_now = cdr_run && signal_detect && !soft_reset;
+    pd_now = detector();
+    if (m_tracking) begin
+      total = m_freq_prev + m_integ + scale(3 * pd_now, 11, int'(kp_shift));
+    end else begin
+      total = longint'(common_step);
+    end
+    m_step = clamp(total, STEP_LIMIT);
+    m_phase = (m_phase + m_step) & ((64'sd1 << (PI_W + STEP_FRAC)) - 1);
+
+    // Acquisition: the integrator is held at F alone until the large-error rate has been low
+    // for 128 beats. These tests keep F valid and the errors small, so no other trial is taken.
+    quiet = (m_big_average >> 5) < (K + 7) / 8;
+    leave_search = 0;
+    if (m_search && m_tracking && track_now && m_pd_prev_valid && quiet &&
+        m_quiet_beats == 127) begin
+      leave_search = 1;
+    end
+
+    integ_next = m_integ;
+    if (m_pd_prev_valid && !m_search) integ_next += scale(m_pd_prev, 15, int'(ki_shift));
+    if (m_tracking) integ_next -= longint'(transfer);
+    integ_next = saturate_integ(integ_next);
+    if (m_tracking && track_now && m_search && !leave_search) integ_next = 0;
+    if (soft_reset || (track_now && !m_tracking)) integ_next = 0;
+
+    if (!track_now || !m_tracking) begin
+      m_search = 1;
+      m_quiet_beats = 0;
+      m_big_average = K << 5;
+    end else begin
+      if (leave_search) begin
+        m_search = 0;
+        m_quiet_beats = 0;
+      end else if (m_pd_prev_valid) begin
+        if (!quiet) m_quiet_beats = 0;
+        else if (m_quiet_beats < 127) m_quiet_beats++;
+      end
+      if (m_pd_prev_valid) m_big_average = m_big_average - (m_big_average >> 5) + m_big_prev;
+    end
+    m_big_prev = big_errors();
+    m_pd_prev_valid = pd_valid && m_tracking && track_now;
+    m_pd_prev = pd_now;
+    m_integ = integ_next;
+    m_freq_prev = longint'(freq);
+    m_tracking = track_now;
+  endtask
+
+  task automatic compare(string where);
+    checks++;
+    if (longint'(step) != m_step || longint'(integrator) != m_integ || tracking != m_tracking ||
+        pi_code != PI_W'(m_phase >> STEP_FRAC)) begin
+      errors++;
+      if (errors < 10) begin
+        $display("ERROR %s t=%0t: step %0d/%0d integ %0d/%0d tracking %0d/%0d code %0d/%0d", where,
+                 $time, step, m_step, integrator, m_integ, tracking, m_tracking, pi_code,
+                 PI_W'(m_phase >> STEP_FRAC));
+      end
+    end
+  endtask
+
+  // Detector inputs: small errors keep the loop quiet, large ones do not
+  task automatic drive_pd(int max_err);
+    pd_valid = (next_random() % 16) != 0;
+    for (int k = 0; k < K; k++) begin
+      pd[k].level = 2'(next_random());
+      pd[k].level_prev = 2'(next_random());
+      pd[k].err = ERR_W'(random_range(-max_err, max_err));
+      pd[k].err_prev = ERR_W'(random_range(-max_err, max_err));
+      pd[k].value = EQ_W'(next_random());
+      pd[k].x_sign = MAX_TAPS'(next_random());
+    end
+  endtask
+
+  task automatic tick(string where);
+    @(posedge clk);
+    if (!rst_n) model_reset();
+    else model_beat();
+    #1;
+    compare(where);
+  endtask
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("ERROR: watchdog");
+    $display("TEST FAILED");
+    $fatal(1);
+  end
+
+  // Random traffic with the model
+  task automatic random_phase(int beats, bit reset_mid);
+    for (int i = 0; i < beats; i++) begin
+      @(negedge clk);
+      drive_pd(8);
+      if (i % 97 == 0) begin
+        kp_shift = 4'(random_range(2, 8));
+        ki_shift = 4'(random_range(6, 14));
+      end
+      freq = STEP_W'(random_range(-3 * 65536, 3 * 65536));
+      freq_valid = 1'b1;
+      transfer = STEP_W'(random_range(-256, 256));
+      // Mostly within the limit, sometimes far outside it to exercise the clamp
+      common_step = STEP_W'((next_random() % 8 == 0) ? random_range(
+                            -32 * 65536 + 1, 32 * 65536 - 1) : random_range(-4 * 65536, 4 * 65536));
+      if (i % 301 == 0) cdr_run = (next_random() % 4) != 0;
+      if (i % 211 == 0) signal_detect = (next_random() % 6) != 0;
+      if (i % 157 == 0) soft_reset = (next_random() % 5) == 0;
+      if (reset_mid && i == beats / 2) rst_n = 1'b0;
+      if (reset_mid && i == beats / 2 + 3) rst_n = 1'b1;
+      tick("random");
+    end
+    soft_reset = 1'b0;
+  endtask
+
+  // Accumulator and common step through a long soft reset
+  task automatic soft_reset_phase();
+    longint start_phase;
+    longint moved;
+    @(negedge clk);
+    cdr_run = 1'b1;
+    signal_detect = 1'b1;
+    soft_reset = 1'b1;
+    common_step = STEP_W'(3 * 65536 + 12345);
+    tick("soft reset");
+    start_phase = m_phase;
+    moved = 0;
+    for (int i = 0; i < 200; i++) begin
+      @(negedge clk);
+      drive_pd(100);
+      tick("soft reset");
+      moved += longint'(common_step);
+      if (tracking || cdr_lock || integrator != '0) begin
+        errors++;
+        $display("ERROR: lane tracks or holds its integrator in soft reset");
+      end
+    end
+    if (((start_phase + moved) & ((64'sd1 << (PI_W + STEP_FRAC)) - 1)) != m_phase) begin
+      errors++;
+      $display("ERROR: accumulator did not follow the common step in soft reset");
+    end
+    soft_reset = 1'b0;
+  endtask
+
+  // Acquisition without F: the integrator steps through the trial frequencies while the
+  // large-error rate stays high
+  task automatic acquisition_phase();
+    longint expected_trials[7] = '{0, 1, -1, 2, -2, 3, -3};
+    int trial = 0;
+    int valid_beats = 0;
+
+    @(negedge clk);
+    cdr_run = 1'b0;
+    freq_valid = 1'b0;
+    freq = '0;
+    transfer = '0;
+    @(negedge clk);
+    cdr_run = 1'b1;
+    signal_detect = 1'b1;
+    @(posedge clk);
+    #1;
+    for (int i = 0; i < 8 * TRIAL_BEATS + 16; i++) begin
+      @(negedge clk);
+      drive_pd(120);
+      pd_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      checks++;
+      valid_beats++;
+      if (integrator != INTEG_W'(expected_trials[trial%7] * STEP_ONE)) begin
+        trial++;
+        if (integrator != INTEG_W'(expected_trials[trial%7] * STEP_ONE) ||
+            valid_beats < TRIAL_BEATS - 1 || valid_beats > TRIAL_BEATS + 2) begin
+          errors++;
+          $display("ERROR: integrator %0d after %0d beats of trial %0d", integrator, valid_beats,
+                   trial - 1);
+        end
+        valid_beats = 0;
+      end
+    end
+    if (trial < 7) begin
+      errors++;
+      $display("ERROR: acquisition did not step through the trials");
+    end
+    if (cdr_lock) begin
+      errors++;
+      $display("ERROR: locked on a slipping detector");
+    end
+  endtask
+
+  // Lock with a quiet detector, loss with a steady offset
+  task automatic lock_phase();
+    int lock_beat = -1;
+    int loss_beat = -1;
+    @(negedge clk);
+    cdr_run = 1'b0;
+    freq_valid = 1'b1;
+    signal_detect = 1'b1;
+    soft_reset = 1'b0;
+    @(negedge clk);
+    cdr_run = 1'b1;
+    for (int i = 0; i < 1000 && lock_beat < 0; i++) begin
+      @(negedge clk);
+      pd_valid = 1'b1;
+      for (int k = 0; k < K; k++) begin
+        pd[k].err = ERR_W'(random_range(-2, 2));
+        pd[k].err_prev = ERR_W'(random_range(-2, 2));
+        pd[k].level = 2'(next_random());
+        pd[k].level_prev = 2'(next_random());
+      end
+      @(posedge clk);
+      #1;
+      if (cdr_lock) lock_beat = i;
+    end
+    // Errors of +6 against the previous level and 0 against the current one give a steady
+    // detector offset of about 6 * 16 * 2 per beat
+    for (int i = 0; i < 1000 && loss_beat < 0; i++) begin
+      @(negedge clk);
+      for (int k = 0; k < K; k++) begin
+        pd[k].err = 6;
+        pd[k].err_prev = 0;
+        pd[k].level_prev = 2'd3;
+      end
+      @(posedge clk);
+      #1;
+      if (!cdr_lock) loss_beat = i;
+    end
+    $display("lock after %0d beats, loss after %0d beats", lock_beat, loss_beat);
+    checks++;
+    if (lock_beat < 440 || lock_beat > 520) begin
+      errors++;
+      $display("ERROR: lock time outside 440 to 520 beats");
+    end
+    if (loss_beat < 16 || loss_beat > 200) begin
+      errors++;
+      $display("ERROR: lock loss outside 16 to 200 beats");
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) rng_state ^= longint'(seed) * 64'h2545_F491_4F6C_DD1D;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    random_phase(20000, 1'b1);
+    soft_reset_phase();
+    random_phase(5000, 1'b0);
+    lock_phase();
+    acquisition_phase();
+    // Reset in mid-traffic, then an access in the first beat after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (pi_code != '0 || step != '0 || integrator != '0) begin
+      errors++;
+      $display("ERROR: reset did not clear the accumulator");
+    end
+    rst_n = 1'b1;
+    freq_valid = 1'b1;
+    model_reset();
+    tick("first beat after reset");
+    random_phase(3000, 1'b0);
+    $display("checks %0d errors %0d", checks, errors);
+    if (errors == 0 && checks > 20000) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

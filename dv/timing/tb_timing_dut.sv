@@ -1,0 +1,168 @@
+// One lane's timing branch for the timing-loop harness: front end, adaptation, slicer and
+// clock recovery, with flat ports
+module tb_timing_dut
+  import ajr_pkg::*;
+#(
+    parameter int unsigned SYMBOLS = 160,
+    parameter int unsigned TAPS = 12,
+    localparam ajr_cfg_t CFG = ajr_cfg_small(8, SYMBOLS, TAPS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_reset,
+
+    input logic                         adc_valid,
+    input logic [ CFG.P-1:0][ADC_W-1:0] adc_data,
+    input logic [TRIM_W-1:0]            fe_gain_trim,
+    input logic [       7:0]            agc_target,
+    input logic [       3:0]            agc_shift,
+
+    input logic       train_en,
+    input logic       agc_en,
+    input logic       cdr_en,
+    input logic       lms_en,
+    input logic       level_adapt_en,
+    input logic [3:0] kp_shift,
+    input logic [3:0] ki_shift,
+    input logic [7:0] lock_thresh,
+
+    input logic        bank_wr_valid,
+    input logic [ 1:0] bank_wr_kind,
+    input logic [ 3:0] bank_wr_index,
+    input logic [31:0] bank_wr_data,
+    input logic        bank_commit,
+
+    input logic signed [STEP_W-1:0] freq,
+    input logic                     freq_valid,
+    input logic signed [STEP_W-1:0] common_step,
+    input logic signed [STEP_W-1:0] transfer,
+
+    output logic        [   PI_W-1:0] pi_code,
+    output logic signed [ STEP_W-1:0] step,
+    output logic signed [INTEG_W-1:0] integrator,
+    output logic                      tracking,
+    output logic                      cdr_lock,
+    output logic        [        2:0] train_state,
+    output logic        [ GAIN_W-1:0] agc_gain,
+    output logic                      agc_settled,
+    output logic                      active_sel,
+    output logic                      swap_pending,
+    output logic        [       31:0] build_p,
+    output logic        [       31:0] build_k
+);
+
+  assign build_p = CFG.P;
+  assign build_k = CFG.K;
+
+  // Front end
+  logic fe_valid;
+  logic [CFG.P-1:0][FE_W-1:0] fe_data;
+  logic agc_run;
+
+  ajr_frontend #(
+      .CFG(CFG)
+  ) u_frontend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .adc_valid(adc_valid),
+      .adc_data(adc_data),
+      .fe_offset('0),
+      .fe_gain_trim(fe_gain_trim),
+      .agc_run(agc_run),
+      .agc_target(agc_target),
+      .agc_shift(agc_shift),
+      .fe_valid(fe_valid),
+      .fe_data(fe_data),
+      .agc_gain(agc_gain),
+      .agc_settled(agc_settled)
+  );
+
+  // Banks and training
+  ajr_bank_wr_t bank_wr;
+  ajr_bank_t [1:0] banks;
+  ajr_bank_t shadow;
+  ajr_train_e train;
+  logic cdr_run;
+  logic pd_valid;
+  logic pd_tag;
+  ajr_pd_pos_t [CFG.K-1:0] pd;
+
+  assign bank_wr.valid = bank_wr_valid;
+  assign bank_wr.kind  = ajr_bank_wr_kind_e'(bank_wr_kind);
+  assign bank_wr.index = bank_wr_index;
+  assign bank_wr.data  = bank_wr_data;
+  assign train_state   = train;
+
+  ajr_adapt #(
+      .CFG(CFG)
+  ) u_adapt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .lms_en(lms_en),
+      .level_adapt_en(level_adapt_en),
+      .lms_shift(4'd8),
+      .swap_interval(16'd256),
+      .train_en(train_en),
+      .agc_en(agc_en),
+      .cdr_en(cdr_en),
+      .bank_sw_own(1'b0),
+      .bank_commit(bank_commit),
+      .bank_wr(bank_wr),
+      .pd_valid(pd_valid),
+      .pd_tag(pd_tag),
+      .pd(pd),
+      .agc_settled(agc_settled),
+      .cdr_lock(cdr_lock),
+      .banks(banks),
+      .active_sel(active_sel),
+      .swap_pending(swap_pending),
+      .shadow(shadow),
+      .train_state(train),
+      .agc_run(agc_run),
+      .cdr_run(cdr_run)
+  );
+
+  // Timing branch
+  ajr_slicer #(
+      .CFG(CFG)
+  ) u_slicer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .in_valid(fe_valid),
+      .in_data(fe_data),
+      .active_sel(active_sel),
+      .banks(banks),
+      .pd_valid(pd_valid),
+      .pd_tag(pd_tag),
+      .pd(pd)
+  );
+
+  // Clock recovery
+  ajr_cdr #(
+      .CFG(CFG)
+  ) u_cdr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .cdr_run(cdr_run),
+      .signal_detect(adc_valid),
+      .kp_shift(kp_shift),
+      .ki_shift(ki_shift),
+      .lock_thresh(lock_thresh),
+      .pd_valid(pd_valid),
+      .pd(pd),
+      .freq(freq),
+      .freq_valid(freq_valid),
+      .common_step(common_step),
+      .transfer(transfer),
+      .pi_code(pi_code),
+      .step(step),
+      .integrator(integrator),
+      .tracking(tracking),
+      .cdr_lock(cdr_lock)
+  );
+
+endmodule
