@@ -180,6 +180,7 @@ class Bench {
     bool failed_ = false;
     bool keep_tables_ = true;
     Table last_table_{};
+    Table history_table_{};
 };
 
 void Bench::fail(const char* what) {
@@ -305,6 +306,7 @@ void Bench::cycle(bool valid, const std::vector<int>& samples, bool soft_reset) 
         last_table_ = bank_[active_].expected;
         Expectation e;
         e.due = now_ + latency_;
+        if (stream_symbols_ == 0) history_table_ = bank_[0].expected;
         e.levels = detector_->push_beat(samples, bank_[active_].expected, bank_[0].expected);
         e.first_symbol = stream_symbols_ - geometry_.overlap;
         for (int s : samples) {
@@ -426,15 +428,27 @@ void Bench::phase_high_snr(int beats) {
     for (int i = 0; i <= latency_; i++) cycle(false, {}, false);
     if (failed_) return;
 
-    std::vector<int> full = mlse::full_viterbi(stream_sample_, stream_table_);
+    // The full-length detector sees the same input, the zero history included
+    const size_t history = 2 * static_cast<size_t>(geometry_.overlap);
+    std::vector<int> sample(history, 0);
+    std::vector<Table> table(history, history_table_);
+    sample.insert(sample.end(), stream_sample_.begin(), stream_sample_.end());
+    table.insert(table.end(), stream_table_.begin(), stream_table_.end());
+    std::vector<int> full = mlse::full_viterbi(sample, table);
     long long compared = 0;
     long long data_errors = 0;
     long long path_differences = 0;
     for (size_t n = 0; n < decided_.size(); n++) {
         if (decided_[n] < 0) continue;
         compared++;
-        if (decided_[n] != full[n]) path_differences++;
-        if (decided_[n] != stream_level_[n]) data_errors++;
+        if (decided_[n] != full[n + history]) {
+            path_differences++;
+            std::printf("symbol %zu: block %d, full-length %d, sent %d\n", n, decided_[n],
+                        full[n + history], stream_level_[n]);
+        }
+        // Symbol 0 follows a sample that the channel sent before the reset
+        // but the detector holds as zero, so it is left out of the data check.
+        if (n > 0 && decided_[n] != stream_level_[n]) data_errors++;
     }
     std::printf("high SNR: %lld symbols, %lld differ from the full-length Viterbi, %lld from the data\n",
                 compared, path_differences, data_errors);
@@ -445,9 +459,7 @@ void Bench::phase_high_snr(int beats) {
 
 int Bench::run() {
     hold_reset(3);
-    if (options_.mode == "ser") {
-        phase_ser();
-    } else {
+    if (options_.mode != "ser") {
         auto beats = [&](int n) { return std::max(1, static_cast<int>(n * options_.scale)); };
         phase_random(beats(600));
         if (!failed_) phase_alpha_sweep(beats(150));
@@ -464,6 +476,7 @@ int Bench::run() {
         if (swaps_ < 20) fail("too few bank swaps");
         if (straddles_ < 20) fail("too few blocks straddling a swap");
     }
+    if (!failed_ && (options_.mode == "ser" || options_.mode == "all")) phase_ser();
     if (failed_) {
         std::printf("TEST FAILED\n");
         return 1;
@@ -487,8 +500,17 @@ void Bench::phase_ser() {
     while (now_ - last_swap_ < static_cast<uint64_t>(swap_guard_)) cycle(false, {}, false);
     swap_to(bank);
 
+    // Union bound over the error events that move n symbols by one level
+    // with alternating signs: d^2/4 = 1 + alpha^2 + (n - 1)(1 - alpha)^2, a
+    // share 2 (3/4)^n of positions where the event is possible, n errors each
+    auto q_function = [](double z) { return 0.5 * std::erfc(z / std::sqrt(2.0)); };
     auto theory = [&](double sigma) {
-        return 1.5 * 0.5 * std::erfc(std::sqrt(1.0 + kAlpha * kAlpha) / sigma / std::sqrt(2.0));
+        double sum = 0.0;
+        for (int n = 1; n <= 60; n++) {
+            double half_distance = std::sqrt(1.0 + kAlpha * kAlpha + (n - 1) * (1.0 - kAlpha) * (1.0 - kAlpha));
+            sum += n * 2.0 * std::pow(0.75, n) * q_function(half_distance / sigma);
+        }
+        return sum;
     };
     auto snr_db = [](double sigma) { return 10.0 * std::log10(5.0 / (sigma * sigma)); };
 
@@ -524,7 +546,8 @@ void Bench::phase_ser() {
         long long compared = 0;
         long long rtl_errors = 0;
         long long double_errors = 0;
-        for (size_t n = 0; n < decided_.size(); n++) {
+        // Symbol 0 is left out as in the high-SNR check
+        for (size_t n = 1; n < decided_.size(); n++) {
             if (decided_[n] < 0) continue;
             compared++;
             if (decided_[n] != stream_level_[n]) rtl_errors++;
