@@ -1,0 +1,393 @@
+Lane repair protocol
+====================
+
+Four parties decide which physical lane carries which logical lane: the
+lane manager in the block, the link manager outside it, the partner's
+transmitter, and software. The lane manager owns the active map. The link
+manager answers its remap requests and tells the partner what to send on
+which physical lane. Software commits whole maps and stages planned
+switches. The protocol between them must keep every logical lane's words in
+order and must never let a logical lane leave unflagged while its physical
+lane carries another lane's words, whatever order their messages arrive in.
+
+The hazard behind every rule below is the same one. A marker unit learns
+what its lane carries only from the next marker, so after the partner
+changes what it sends on a physical lane, that lane keeps its old lock ID
+for up to one marker period (4,096 beats). If the lane is mapped during
+that window, the crossbar's ID check passes and the wrong words leave as
+good data. So the partner may change only lanes that the receiver cannot
+map before their next marker, and the rules make sure of that.
+
+We checked the protocol with explicit-state models in Murphi. The rules
+are written so that a designer can implement them and a verifier can test
+each one. The unit's cycle-level behaviour (registers, ports and
+interrupts) is in the chapter "Lane management, health and frequency
+sharing".
+
+Terms
+-----
+
+The 2 + 1 build (logical lanes 0 and 1, physical lanes 0 to 2) is used in
+the examples, because it is the smallest one in which requests collide.
+
+================ =============================================================
+Term             Meaning
+================ =============================================================
+(l, p, s)        A repair of logical lane l, mapped on failed physical lane p,
+                 onto spare physical lane s
+Healthy          Signal detect and CDR lock, not failed, not in soft reset
+Good             Healthy, marker-locked and aligned
+Eligible spare   Healthy, unmapped, not reserved and not held
+Reserved         The spare of the outstanding repair
+Held             A lane left over from a repair that timed out, until software
+                 releases it
+Stale lock       A lane whose lock ID no longer matches what the partner sends
+                 on it, because no marker has been seen since the change
+================ =============================================================
+
+Rules
+-----
+
+The rules are numbered so that tests and the models can refer to them.
+
+Map ownership
+~~~~~~~~~~~~~
+
+1. The active map changes only by a software commit, which replaces it
+   whole, and by a repair completion, which moves exactly one entry.
+2. The active map is one-to-one in every cycle. A reserved or held lane is
+   never newly mapped by either writer.
+
+Starting a repair
+~~~~~~~~~~~~~~~~~
+
+3. A repair is needed for logical lane l when l is below the active lane
+   count, repair is enabled, and map[l] = p is failed.
+4. The lane manager raises request (l, p, s) when a repair is needed, no
+   repair is outstanding, no earlier request is still waiting on the request
+   port, no lane is held, and s is an eligible spare. It reserves s in the
+   same cycle. One repair is outstanding at a time, so a second failure
+   waits.
+5. If no spare is eligible, the repair stays pending. It starts as soon as
+   a spare becomes eligible, for example when an unmapped failed lane
+   recovers.
+6. From the cycle in which the request is decided until the repair ends, p
+   is kept failed. Without this, p could recover while the partner is
+   already stopping l on p, and a stale lock on p would let l leave
+   unflagged (case C2 below).
+7. A pending repair, one with no request raised, is cancelled when p
+   recovers first, meaning it relocks with its own ID l, aligns and is
+   healthy. Its failed state is cleared.
+
+Request and response
+~~~~~~~~~~~~~~~~~~~~
+
+8. The request stays on the valid/ready port until the link manager takes
+   it, even after the repair has timed out.
+9. Every request carries a one-bit tag that toggles with each request, and
+   the response echoes (l, p, s) and the tag. The lane manager takes a
+   response only while it waits for one on a taken request, and only if all
+   four fields match. Any other response is dropped and counted. Without the
+   tag, a repeated refusal of a request is taken as the answer to its
+   identical retry (case C5).
+10. On accept, s's marker hunt restarts with expected ID l. Its CDR is left
+    alone.
+11. The repair completes when s has dropped its old lock since the accept,
+    is good with ID l, and no other mapped good lane shows ID l. Then map[l]
+    moves to s, the reservation ends, and p becomes unmapped and still
+    failed. The hunt of p restarts without an expected ID, because the
+    partner may stop sending l on p at any time after the accept (case C7).
+12. On refusal, the reservation ends and l stays erased on p. The repair is
+    needed again at once, so a new request follows by rule 4, possibly
+    with the same (l, p, s).
+13. On timeout, the repair ends and both p and s are held. The link manager
+    may still accept the old request, and the partner may then stop l on p
+    and start it on s, so neither lane may be trusted until software
+    releases them (case C2). No request is raised while any lane is held
+    (case C6).
+14. Software releases the held lanes once the link manager has confirmed
+    that no request or response naming them is left. The release restarts
+    both lanes' hunts without an expected ID.
+
+Commits
+~~~~~~~
+
+15. A commit is rejected whole, with the active map unchanged, when the new
+    map names a physical lane that does not exist, is not one-to-one, maps
+    a reserved or held lane to an entry that did not already hold it,
+    changes the entry of the logical lane under repair (case C3), or maps
+    two physical lanes that are both marker-locked with the same ID. The
+    planned switch passes the last check, because it unmaps the old lane in
+    the same commit.
+
+Marker lock
+~~~~~~~~~~~
+
+16. A locked lane that sees a good-CRC marker with another lane ID drops
+    lock at once and hunts again, with the expected ID the lane manager has
+    set, if any.
+17. The hardware never maps a lane whose ID duplicates that of another
+    mapped good lane. A repair waits in rule 11 instead (case C4).
+
+Obligations of the other parties
+--------------------------------
+
+The lane manager cannot see the partner, so the protocol is safe only if
+the link manager, the partner and software keep these rules. The models
+assume them, and each one was needed to pass.
+
+== ==========================================================================
+E1 The partner changes what it sends on a physical lane only to carry out
+   an accepted repair (l onto s, and possibly nothing more on p), or on a
+   lane that is unmapped, not reserved and not held (a planned switch, or
+   idling a lane).
+E2 Software does not map a lane that the partner changed under E1 until a
+   marker period has passed since the change (or the lane's hunt has been
+   restarted by a soft reset), so that its lock ID is not stale (case C1).
+E3 The link manager answers each request once, accept or refuse. It may
+   answer late, also after the lane manager has timed out, and it may send
+   an answer twice, but both copies go out before it takes the next request.
+E4 Software releases held lanes only under rule 14.
+== ==========================================================================
+
+Events in the same cycle
+------------------------
+
+The lane management chapter gives the cycle timing. The outcomes below
+are the ones the protocol depends on.
+
+========================================== ====================================
+Events in one cycle                        Outcome
+========================================== ====================================
+Commit check and repair request decision   The request is decided first, so
+                                           the commit is checked with s
+                                           reserved
+Commit check and repair completion         The completion moves its entry
+                                           first, then the commit is checked
+                                           against the updated map
+Response and timeout                       The response wins
+Completion and timeout                     The completion wins
+Response and a new lane failure            The response is handled, and the
+                                           new failure waits for the repair
+                                           to end (rule 4)
+========================================== ====================================
+
+The models
+----------
+
+``model/repair_messages.m`` models the messages of the 2 + 1 build. Each
+rule of the model is one atomic step of one party:
+
+* the lane manager raises a request, takes or drops a response, completes
+  a repair, cancels a pending one or times out (at any point of an
+  outstanding repair),
+* the link manager takes a request and answers any request it holds, late
+  or at once, accepting (with the partner keeping or idling l on p) or
+  refusing, and may send an answer twice, under E3,
+* the partner duplicates a lane or idles one under E1,
+* software commits any map whose entries are a physical lane, no lane or
+  a lane that does not exist (25 maps), and releases held lanes under E4,
+* every physical lane can fail, recover while unmapped, lock to the markers
+  it receives (with the expected ID, if set), drop lock on a marker with
+  another ID, and drop lock for any other reason.
+
+The link manager holds up to two requests and the response port up to two
+answers, which is enough for a late answer and a new request to be in
+flight together.
+
+Each message also carries a bit that only the model sees, set when it
+belongs to the outstanding request. It lets the model check that a response
+is never applied to a request it does not answer.
+
+Checked properties
+~~~~~~~~~~~~~~~~~~
+
+========================================== =====================================
+Property                                   How it is checked
+========================================== =====================================
+The active map is one-to-one               Invariant in every state
+The reserved spare is unmapped             Invariant in every state
+No logical lane is unflagged while its     Invariant in every state, with the
+physical lane carries another lane         crossbar's erasure conditions
+A response is applied only to the request  Assertion when a response is taken
+it answers
+The response to the outstanding request    Assertion when a response is dropped
+is never dropped
+A repair never maps a duplicate ID         Assertion at completion
+Every repair can end                       Liveness: from every reachable state
+                                           a state with no repair outstanding
+                                           can be reached
+Every failed mapped lane can be repaired   Liveness: from every reachable state
+                                           a state with no logical lane on a
+                                           failed lane can be reached
+========================================== =====================================
+
+The liveness properties are of the form "can always reach", with no
+fairness. They show that no state traps the protocol, but not that a repair
+ends within a bound. The bound comes from the hardware timeout, which the
+model takes as free to fire at any time in an outstanding repair. Deadlock
+detection is off, because a state in which only the environment can move is
+normal.
+
+Order is not a separate property in the model. A logical lane's read source
+changes only by a completion or a commit, between two lanes aligned to the
+same group read phase, and a physical lane that changes content drops its
+alignment at its next marker. The deskew proof covers the order within a
+lane.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The two good markers of a lock, the join to the group and the alignment
+  are one step, and a skew error or lost alignment is a drop of lock.
+* CDR loss, signal loss and a lane soft reset are folded into failure (for
+  eligibility) and into a drop of lock (for the data path).
+* The deskew buffers and their delay. A word is taken as read in the step
+  it is written. The read-time erasure of beats written before a lane event
+  is the deskew unit's job.
+* The active lane count, and the interrupt and counter side effects.
+* Cycle timing: registered status, the commit's two-cycle check, and the
+  timeout counter.
+
+Scopes
+~~~~~~
+
+With everything switched on, the model did not finish within five minutes
+(more than 6 million states). ``make model`` therefore runs it in three
+scopes, selected by constants at the top of the file:
+
+========== =====================================================================
+Scope      Environment
+========== =====================================================================
+links      No software commits and no partner moves outside repairs, with a
+           link manager that times out, answers late and repeats itself
+spares     As links, with only logical lane 0 mapped at the start, so that two
+           spares are free
+software   Software commits, planned switches and idle lanes, with a link
+           manager that answers each request once and never times out
+========== =====================================================================
+
+No scope has software commits together with timeouts and repeated answers.
+Cases that need both (a commit during a timed-out repair, for example) are
+left to the lane manager's testbench.
+
+Results
+~~~~~~~
+
+These are the figures of one ``make model`` run. Each run is exhaustive
+within its scope.
+
+========== ============ ============== =======
+Scope      States       Rules fired    Time
+========== ============ ============== =======
+links      150,384      965,856        9 s
+spares     60,816       398,472        3 s
+software   353,584      8,715,720      44 s
+========== ============ ============== =======
+
+Counterexamples
+---------------
+
+Each case below was found by an earlier version of the model, which lacked
+the rule named. Each is a case for the lane manager's testbench in the
+2 + 1 build, unless it names another start. The scoreboard must find no
+unflagged word of another lane in every case, and the expected result
+states the rest.
+
+``make model`` keeps every case alive: it removes the rule from a copy of
+the model and expects the property named to fail. These copies are
+deliberate test faults. They are never part of the design.
+
+C1. Software maps a lane right after the partner idled it
+   *Stimulus:* Commit map[1] = none. The partner stops sending on physical
+   lane 1. Before lane 1's next marker, commit map[1] = 1 again.
+   *Expected:* Software waits a marker period first (E2), and logical lane
+   1 stays erased until lane 1 has seen the change.
+   *Seen:* Lane 1 kept its lock with ID 1, and logical lane 1 left
+   unflagged with no data behind it.
+   *Resolution:* E2. No hardware check can see the change before the next
+   marker. The test checks that a commit made a marker period after the
+   change is clean. Fault copy: ``fault_software_maps_moved_lane``.
+
+C2. Late accept after a timeout
+   *Stimulus:* Physical lane 0 fails and request (0, 0, 2) goes out. The
+   repair times out before the link manager takes the request. The link
+   manager then takes and accepts it, and the partner stops sending logical
+   lane 0 on physical lane 0. Lane 0 still holds its earlier lock with ID 0
+   and recovers.
+   *Expected:* Lanes 0 and 2 are held (rule 13), lane 0 stays failed and
+   logical lane 0 stays erased until release.
+   *Seen:* Lane 0's failure was cleared and logical lane 0 left unflagged.
+   Fault copy: ``fault_timeout_frees_failed_lane``.
+
+C3. Commit during a repair gives its failed lane to another logical lane
+   *Stimulus:* Commit map = (1, 0), so logical 0 is on physical 1 and
+   logical 1 on physical 0. Physical 0 fails and (1, 0, 2) is taken by the
+   link manager. Commit map = (0, 1) while the repair waits. Physical 0
+   relocks with ID 0. The link manager accepts and the partner stops
+   sending on physical 0.
+   *Expected:* The second commit is rejected because it changes the entry
+   of logical lane 1, which is under repair (rule 15).
+   *Seen:* The commit passed, physical 0 recovered with a stale ID 0, and
+   logical lane 0 left unflagged.
+   Fault copy: ``fault_commit_moves_repaired_lane``.
+
+C4. Repair onto a lane whose ID is already mapped
+   *Stimulus:* Physical 2 fails. Commit map = (1, 2), so
+   logical 0 sits on physical 1, which is locked with ID 1 (and erased).
+   (1, 2, 0) is accepted, and physical 0 locks with ID 1.
+   *Expected:* The completion waits while physical 1, mapped and good,
+   shows ID 1 (rule 17), until software fixes the map or the repair times
+   out.
+   *Seen:* map[1] moved to physical 0, so two mapped good lanes showed ID 1.
+   Fault copy: ``fault_completion_ignores_duplicate``.
+
+C5. Repeated refusal taken by the retry
+   *Stimulus:* Start with logical 1 unmapped. Physical 0 fails, and
+   (0, 0, 1) is refused with the refusal sent twice. The first copy ends
+   the repair, and the retry (0, 0, 1) is raised and taken before the
+   second copy arrives.
+   *Expected:* The second copy carries the first request's tag, so it is
+   dropped and counted, and the retry still waits for its own answer
+   (rule 9).
+   *Seen:* The copy matched (l, p, s) and ended the retry as refused. The
+   link manager can still accept the retry, and the partner then moves
+   logical 0 onto a lane that is no longer reserved.
+   Fault copy: ``fault_response_without_tag``.
+
+C6. The one-bit tag wraps after a timeout
+   *Stimulus:* Only logical 0 is mapped, physical 1 and 2 are spares.
+   Physical 0 fails, (0, 0, 1) with tag 0 is refused, with the refusal sent
+   twice. (0, 0, 2) with tag 1 times out before it is taken. Without the
+   rule, (0, 0, 1) with tag 0 is raised next and the second copy of the
+   first refusal arrives.
+   *Expected:* No request is raised while lanes 0 and 2 are held (rule 13),
+   so the copy arrives with nothing outstanding and is dropped.
+   *Seen:* The copy matched the new request in all four fields.
+   Fault copy: ``fault_request_while_lanes_held``.
+
+C7. The old lane keeps its lock after a completion
+   *Stimulus:* Physical 0 fails and relocks with ID 0. (0, 0, 2) is
+   accepted and the partner stops sending on physical 0. Physical 2 locks
+   with ID 0 and the repair completes. Software commits map[0] = 0 again.
+   *Expected:* Physical 0's hunt restarted at the completion (rule 11), so
+   logical 0 stays erased on it.
+   *Seen:* Physical 0 kept its stale lock with ID 0, recovered, and logical
+   0 left unflagged. Fault copy: ``fault_old_lane_keeps_lock``.
+
+Decisions
+---------
+
+These points were open in the architecture, and the models needed an
+answer:
+
+* A refusal does not end the need for a repair, so the lane manager asks
+  again at once (rule 12). A link manager that keeps refusing is answered
+  by software clearing repair enable.
+* A timeout holds both lanes rather than releasing the spare, and hands the
+  decision to software, which can ask the link manager what happened. The
+  hardware has no other way to learn whether a late accept is coming.
+* Completion checks for a duplicate ID on every mapped good lane, not only
+  on the spare.
+* The lane manager never retires a planned switch's duplicate itself. Only
+  a software commit can map it.
