@@ -445,6 +445,8 @@ Offset Name            Type Reset       Fields
                                         [19:16] bad-marker threshold
 0x048  RSP_DROPPED     RO   0x0         [15:0] dropped remap responses,
                                         saturating
+0x04C  REPAIR_RELEASE  WO   0x0         [0] write 1 to release the lanes held
+                                        after a repair timeout
 0x050  EYE_CTRL        RW   0x0         [0] START (self-clearing), [7:4] lane
 0x054  EYE_WINDOW      RW   0x0100      [15:0] beats to collect
 0x058  EYE_STATUS      RO   0x0         [0] busy, [1] done

@@ -55,6 +55,7 @@ module ajr_csr #(
   localparam logic [11:0] G_HEALTH_MSE = 12'h040;
   localparam logic [11:0] G_HEALTH_CFG = 12'h044;
   localparam logic [11:0] G_RSP_DROPPED = 12'h048;
+  localparam logic [11:0] G_REPAIR_RELEASE = 12'h04C;
   localparam logic [11:0] G_EYE_CTRL = 12'h050;
   localparam logic [11:0] G_EYE_WINDOW = 12'h054;
   localparam logic [11:0] G_EYE_STATUS = 12'h058;
@@ -246,6 +247,7 @@ module ajr_csr #(
         glob_rdata[CNT_W-1:0] = glob_stat.rsp_dropped;
         glob_access = ACCESS_READ_ONLY;
       end
+      G_REPAIR_RELEASE: glob_rdata = '0;
       G_EYE_CTRL: glob_rdata = glob_regs.eye_ctrl;
       G_EYE_WINDOW: glob_rdata = glob_regs.eye_window;
       G_EYE_STATUS: begin
@@ -466,14 +468,18 @@ module ajr_csr #(
     end
   end
 
-  // Commit pulse
+  // Commit and release pulses
   logic commit_pulse;
+  logic release_pulse;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_pulse <= 1'b0;
+      commit_pulse  <= 1'b0;
+      release_pulse <= 1'b0;
     end else begin
       commit_pulse <= glob_write && glob_offset == G_COMMIT && apb_req.pstrb[0] &&
+          apb_req.pwdata[0];
+      release_pulse <= glob_write && glob_offset == G_REPAIR_RELEASE && apb_req.pstrb[0] &&
           apb_req.pwdata[0];
     end
   end
@@ -597,6 +603,7 @@ module ajr_csr #(
     glob_cfg.pref_master = glob_regs.freq_ctrl[3:0];
     glob_cfg.transfer_shift = glob_regs.freq_ctrl[11:8];
     glob_cfg.repair_timeout = glob_regs.repair_timeout[15:0];
+    glob_cfg.repair_release = release_pulse;
     glob_cfg.mse_thresh = glob_regs.health_mse[MSE_W-1:0];
     glob_cfg.mse_window_log2 = glob_regs.health_cfg[3:0];
     glob_cfg.burst_err_thresh = 8'(glob_regs.health_cfg[11:8]);

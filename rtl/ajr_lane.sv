@@ -10,51 +10,55 @@ module ajr_lane #(
     input logic rst_n,
 
     // ADC and phase interpolator
-    input  logic                                 adc_valid,
-    input  logic [CFG.P-1:0][ajr_pkg::ADC_W-1:0] adc_data,
-    output logic [          ajr_pkg::PI_W-1:0]   pi_code,
+    input  logic                                         adc_valid,
+    input  logic [        CFG.P-1:0][ajr_pkg::ADC_W-1:0] adc_data,
+    output logic [ajr_pkg::PI_W-1:0]                     pi_code,
 
-    // Configuration
-    input ajr_pkg::ajr_lane_cfg_t                 lane_cfg,
+    // Configuration, with the counter clear used by the register block alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ajr_pkg::ajr_lane_cfg_t                      lane_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                   [ajr_pkg::MSE_W-1:0] mse_thresh,
-    input logic                   [              3:0] mse_window_log2,
-    input logic                   [              7:0] burst_thresh,
-    input logic                   [              3:0] bad_marker_thresh,
+    input logic                   [               3:0] mse_window_log2,
+    input logic                   [               7:0] burst_thresh,
+    input logic                   [               3:0] bad_marker_thresh,
 
     // Frequency sharing
-    input  logic signed [ajr_pkg::STEP_W-1:0]  freq,
+    input  logic signed [ ajr_pkg::STEP_W-1:0] freq,
     input  logic                               freq_valid,
-    input  logic signed [ajr_pkg::STEP_W-1:0]  common_step,
-    input  logic signed [ajr_pkg::STEP_W-1:0]  transfer,
-    output logic signed [ajr_pkg::STEP_W-1:0]  step,
+    input  logic signed [ ajr_pkg::STEP_W-1:0] common_step,
+    input  logic signed [ ajr_pkg::STEP_W-1:0] transfer,
+    output logic signed [ ajr_pkg::STEP_W-1:0] step,
     output logic signed [ajr_pkg::INTEG_W-1:0] integrator,
     output logic                               tracking,
     output logic                               healthy,
 
-    // Hunt control from the lane manager
-    input logic                            hunt_restart,
+    // Lane manager
+    input logic                          mapped,
+    input logic                          hold_failed,
+    input logic                          hunt_restart,
     input logic [ajr_pkg::LANE_ID_W-1:0] hunt_id,
-    input logic                            hunt_id_valid,
+    input logic                          hunt_id_valid,
 
     // Aligned beats to the deskew buffer
-    output logic                                 beat_valid,
-    output logic [CFG.P-1:0][ajr_pkg::SYM_W-1:0] beat_data,
-    output logic                                 beat_marker,
-    output logic [        ajr_pkg::SEQ_W-1:0]    beat_seq,
-    output logic                                 beat_good,
+    output logic                                          beat_valid,
+    output logic [         CFG.P-1:0][ajr_pkg::SYM_W-1:0] beat_data,
+    output logic                                          beat_marker,
+    output logic [ajr_pkg::SEQ_W-1:0]                     beat_seq,
+    output logic                                          beat_good,
 
     // Lane state
-    output logic                              good_now,
-    output logic                              marker_lock,
-    output logic [ajr_pkg::LANE_ID_W-1:0]    marker_id,
-    output logic                              cdr_lock,
-    output logic                              failed,
-    output logic                              failed_event,
-    output logic                              lock_loss_event,
-    output logic                              pd_valid,
-    output ajr_pkg::ajr_pd_pos_t [CFG.K-1:0] pd,
-    output ajr_pkg::ajr_lane_stat_t           lane_stat,
-    output ajr_pkg::ajr_lane_event_t          lane_event
+    output logic                                              good_now,
+    output logic                                              marker_lock,
+    output logic                     [ajr_pkg::LANE_ID_W-1:0] marker_id,
+    output logic                                              cdr_lock,
+    output logic                                              failed,
+    output logic                                              failed_event,
+    output logic                                              lock_loss_event,
+    output logic                                              pd_valid,
+    output ajr_pkg::ajr_pd_pos_t     [             CFG.K-1:0] pd,
+    output ajr_pkg::ajr_lane_stat_t                           lane_stat,
+    output ajr_pkg::ajr_lane_event_t                          lane_event
 );
 
   import ajr_pkg::*;
@@ -208,6 +212,9 @@ module ajr_lane #(
   );
 
   // Health monitor
+  logic good_marker;
+  logic crc_error;
+  logic id_mismatch;
   logic quality_ok;
   logic [MSE_W-1:0] mse;
   logic bad_marker;
@@ -223,7 +230,10 @@ module ajr_lane #(
       .signal_detect(adc_valid),
       .cdr_lock(cdr_lock),
       .marker_lock(marker_lock),
+      .good_marker(good_marker),
       .bad_marker(bad_marker),
+      .mapped(mapped),
+      .hold_failed(hold_failed),
       .mse_thresh(mse_thresh),
       .mse_window_log2(mse_window_log2),
       .burst_thresh(burst_thresh),
@@ -236,9 +246,6 @@ module ajr_lane #(
 
   // Marker lock and alignment
   logic force_unlock;
-  logic good_marker;
-  logic crc_error;
-  logic id_mismatch;
 
   assign force_unlock = soft_reset || !adc_valid || !quality_ok;
 
@@ -268,8 +275,8 @@ module ajr_lane #(
   );
 
   // Lane good state
-  assign healthy = cdr_lock && !failed && !soft_reset && adc_valid;
-  assign good_now = healthy && marker_lock && quality_ok;
+  assign healthy   = cdr_lock && !failed && !soft_reset && adc_valid;
+  assign good_now  = healthy && marker_lock && quality_ok && !hold_failed;
   assign beat_good = good_now;
 
   // Status and counted events

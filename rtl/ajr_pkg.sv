@@ -290,6 +290,7 @@ package ajr_pkg;
     logic [PHYS_W-1:0]      pref_master;
     logic [3:0]             transfer_shift;
     logic [15:0]            repair_timeout;
+    logic                   repair_release;
     logic [MSE_W-1:0]       mse_thresh;
     logic [3:0]             mse_window_log2;
     logic [7:0]             burst_err_thresh;

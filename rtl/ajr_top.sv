@@ -44,19 +44,366 @@ module ajr_top #(
     input  remap_rsp_t                  lm_rsp
 );
 
-  // Units not yet built hold their outputs idle
-  assign pi_code = '0;
-  assign ref_pi_code = '0;
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tdata = '0;
-  assign m_axis_tuser = '1;
-  assign pready = 1'b0;
-  assign prdata = '0;
-  assign pslverr = 1'b0;
-  assign irq = 1'b0;
-  assign lm_status = '0;
-  assign lm_req_valid = 1'b0;
-  assign lm_req = '0;
-  assign lm_rsp_ready = 1'b0;
+  import ajr_pkg::*;
+
+  // Reset
+  logic rst_sync_n;
+
+  ajr_reset_sync u_reset_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_sync(rst_sync_n)
+  );
+
+  // Register block
+  ajr_apb_req_t apb_req;
+  ajr_apb_rsp_t apb_rsp;
+  ajr_glob_cfg_t glob_cfg;
+  ajr_glob_stat_t glob_stat;
+  logic [NUM_IRQ-1:0] irq_event;
+  ajr_lane_cfg_t [NUM_PHYS-1:0] lane_cfg;
+  ajr_lane_stat_t [NUM_PHYS-1:0] lane_stat;
+  ajr_lane_event_t [NUM_PHYS-1:0] lane_event;
+
+  always_comb begin
+    apb_req = '0;
+    apb_req.psel = psel;
+    apb_req.penable = penable;
+    apb_req.pwrite = pwrite;
+    apb_req.paddr = paddr;
+    apb_req.pwdata = pwdata;
+    apb_req.pstrb = pstrb;
+    apb_req.pprot = pprot;
+  end
+
+  assign pready  = apb_rsp.pready;
+  assign prdata  = apb_rsp.prdata;
+  assign pslverr = apb_rsp.pslverr;
+
+  ajr_csr #(
+      .CFG(CFG)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .apb_req(apb_req),
+      .apb_rsp(apb_rsp),
+      .glob_cfg(glob_cfg),
+      .glob_stat(glob_stat),
+      .irq_event(irq_event),
+      .lane_cfg(lane_cfg),
+      .lane_stat(lane_stat),
+      .lane_event(lane_event),
+      .irq(irq)
+  );
+
+  // Lanes
+  logic [NUM_PHYS-1:0] mapped;
+  logic [NUM_PHYS-1:0] hold_failed;
+  logic signed [STEP_W-1:0] freq;
+  logic freq_valid;
+  logic signed [STEP_W-1:0] common_step;
+  logic signed [STEP_W-1:0] transfer;
+  logic signed [NUM_PHYS-1:0][STEP_W-1:0] lane_step;
+  logic signed [NUM_PHYS-1:0][INTEG_W-1:0] lane_integrator;
+  logic [NUM_PHYS-1:0] lane_tracking;
+  logic [NUM_PHYS-1:0] lane_healthy;
+  logic [NUM_PHYS-1:0] hunt_restart;
+  logic [NUM_PHYS-1:0][LANE_ID_W-1:0] hunt_id;
+  logic [NUM_PHYS-1:0] hunt_id_valid;
+  logic [NUM_PHYS-1:0] beat_valid;
+  logic [NUM_PHYS-1:0][CFG.P-1:0][SYM_W-1:0] beat_data;
+  logic [NUM_PHYS-1:0] beat_marker;
+  logic [NUM_PHYS-1:0][SEQ_W-1:0] beat_seq;
+  logic [NUM_PHYS-1:0] beat_good;
+  logic [NUM_PHYS-1:0] good_now;
+  logic [NUM_PHYS-1:0] marker_lock;
+  logic [NUM_PHYS-1:0][LANE_ID_W-1:0] marker_id;
+  logic [NUM_PHYS-1:0] cdr_lock;
+  logic [NUM_PHYS-1:0] failed;
+  logic [NUM_PHYS-1:0] failed_event;
+  logic [NUM_PHYS-1:0] lock_loss_event;
+  logic [NUM_PHYS-1:0] pd_valid;
+  ajr_pd_pos_t [NUM_PHYS-1:0][CFG.K-1:0] pd;
+  ajr_lane_stat_t [NUM_PHYS-1:0] lane_core_stat;
+  ajr_lane_event_t [NUM_PHYS-1:0] lane_core_event;
+
+  for (genvar p = 0; p < NUM_PHYS; p++) begin : g_lane
+    ajr_lane #(
+        .CFG(CFG)
+    ) u_lane (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .adc_valid(adc_valid[p]),
+        .adc_data(adc_data[p]),
+        .pi_code(pi_code[p]),
+        .lane_cfg(lane_cfg[p]),
+        .mse_thresh(glob_cfg.mse_thresh),
+        .mse_window_log2(glob_cfg.mse_window_log2),
+        .burst_thresh(glob_cfg.burst_err_thresh),
+        .bad_marker_thresh(glob_cfg.bad_marker_thresh),
+        .freq(freq),
+        .freq_valid(freq_valid),
+        .common_step(common_step),
+        .transfer(transfer),
+        .step(lane_step[p]),
+        .integrator(lane_integrator[p]),
+        .tracking(lane_tracking[p]),
+        .healthy(lane_healthy[p]),
+        .mapped(mapped[p]),
+        .hold_failed(hold_failed[p]),
+        .hunt_restart(hunt_restart[p]),
+        .hunt_id(hunt_id[p]),
+        .hunt_id_valid(hunt_id_valid[p]),
+        .beat_valid(beat_valid[p]),
+        .beat_data(beat_data[p]),
+        .beat_marker(beat_marker[p]),
+        .beat_seq(beat_seq[p]),
+        .beat_good(beat_good[p]),
+        .good_now(good_now[p]),
+        .marker_lock(marker_lock[p]),
+        .marker_id(marker_id[p]),
+        .cdr_lock(cdr_lock[p]),
+        .failed(failed[p]),
+        .failed_event(failed_event[p]),
+        .lock_loss_event(lock_loss_event[p]),
+        .pd_valid(pd_valid[p]),
+        .pd(pd[p]),
+        .lane_stat(lane_core_stat[p]),
+        .lane_event(lane_core_event[p])
+    );
+  end
+
+  // Frequency sharing
+  logic [PHYS_W-1:0] master;
+  logic master_valid;
+  logic master_change;
+
+  ajr_freq_share #(
+      .CFG(CFG)
+  ) u_freq_share (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .enable(glob_cfg.freq_share_en),
+      .pref_master(glob_cfg.pref_master),
+      .transfer_shift(glob_cfg.transfer_shift),
+      .healthy(lane_healthy),
+      .tracking(lane_tracking),
+      .integrator(lane_integrator),
+      .step(lane_step),
+      .freq(freq),
+      .freq_valid(freq_valid),
+      .transfer(transfer),
+      .common_step(common_step),
+      .master(master),
+      .master_valid(master_valid),
+      .master_change(master_change),
+      .ref_pi_code(ref_pi_code)
+  );
+
+  // Lane manager
+  logic [7:0][PHYS_W-1:0] map_active;
+  logic [3:0] lanes_active;
+  logic [NUM_PHYS-1:0] reserved;
+  logic [NUM_PHYS-1:0] held;
+  logic [NUM_PHYS-1:0] failed_or_held;
+  logic [NUM_PHYS-1:0] aligned;
+  logic [NUM_PHYS-1:0] repair_event;
+  logic [NUM_PHYS-1:0] soft_reset;
+  lane_status_t [NUM_PHYS-1:0] lane_status;
+  logic [NUM_IRQ-1:0] lane_mgr_irq;
+
+  always_comb begin
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      soft_reset[p] = lane_cfg[p].soft_reset;
+      lane_status[p] = '0;
+      lane_status[p].signal_detect = adc_valid[p];
+      lane_status[p].cdr_lock = cdr_lock[p];
+      lane_status[p].marker_lock = marker_lock[p];
+      lane_status[p].marker_id = marker_id[p];
+      lane_status[p].aligned = aligned[p];
+      lane_status[p].failed = failed[p];
+      lane_status[p].master = master_valid && master == PHYS_W'(p);
+    end
+  end
+
+  ajr_lane_mgr #(
+      .CFG(CFG),
+      .lane_status_t(lane_status_t),
+      .remap_req_t(remap_req_t),
+      .remap_rsp_t(remap_rsp_t)
+  ) u_lane_mgr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .map_shadow(glob_cfg.map_shadow),
+      .lanes_shadow(glob_cfg.lanes_shadow),
+      .commit(glob_cfg.commit),
+      .repair_en(glob_cfg.repair_en),
+      .repair_timeout(glob_cfg.repair_timeout),
+      .repair_release(glob_cfg.repair_release),
+      .lane_status(lane_status),
+      .lane_reset(soft_reset),
+      .map_active(map_active),
+      .lanes_active(lanes_active),
+      .commit_pending(glob_stat.commit_pending),
+      .commit_result(glob_stat.commit_result),
+      .mapped(mapped),
+      .repair_outstanding(glob_stat.repair_outstanding),
+      .repair_pending(glob_stat.repair_pending),
+      .repair_req(glob_stat.repair_req),
+      .reserved(reserved),
+      .held(held),
+      .hold_failed(hold_failed),
+      .hunt_restart(hunt_restart),
+      .hunt_id(hunt_id),
+      .hunt_id_valid(hunt_id_valid),
+      .repair_event(repair_event),
+      .rsp_dropped_count(glob_stat.rsp_dropped),
+      .irq_event(lane_mgr_irq),
+      .lm_status(lm_status),
+      .lm_req_valid(lm_req_valid),
+      .lm_req_ready(lm_req_ready),
+      .lm_req(lm_req),
+      .lm_rsp_valid(lm_rsp_valid),
+      .lm_rsp_ready(lm_rsp_ready),
+      .lm_rsp(lm_rsp)
+  );
+
+  // A lane whose repair is open or held counts as failed at the output
+  assign failed_or_held = failed | hold_failed;
+
+  // Deskew buffers
+  logic [NUM_PHYS-1:0][CFG.P-1:0][SYM_W-1:0] rd_data;
+  // The crossbar erases by the group's marker beat and each lane's good tag,
+  // so the per-lane marker and sequence tags are read only by the deskew
+  // unit's own checks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PHYS-1:0] rd_marker;
+  logic [NUM_PHYS-1:0][SEQ_W-1:0] rd_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PHYS-1:0] rd_good;
+  logic [NUM_PHYS-1:0] skew_error;
+  logic [NUM_PHYS-1:0][7:0] delay;
+  logic group_up;
+  logic marker_beat;
+  logic [NUM_PHYS-1:0] align_drop;
+  logic [NUM_PHYS-1:0] skew_event;
+  logic group_down;
+
+  ajr_deskew #(
+      .CFG(CFG)
+  ) u_deskew (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .bond_en(glob_cfg.bond_en),
+      .wr_valid(beat_valid),
+      .wr_data(beat_data),
+      .wr_marker(beat_marker),
+      .wr_seq(beat_seq),
+      .wr_good(beat_good),
+      .lane_reset(soft_reset),
+      .mapped(mapped),
+      .rd_data(rd_data),
+      .rd_marker(rd_marker),
+      .rd_seq(rd_seq),
+      .rd_good(rd_good),
+      .aligned(aligned),
+      .skew_error(skew_error),
+      .delay(delay),
+      .group_up(group_up),
+      .marker_beat(marker_beat),
+      .read_phase(glob_stat.read_phase),
+      .expected_seq(glob_stat.expected_seq),
+      .align_drop(align_drop),
+      .skew_event(skew_event),
+      .group_down(group_down)
+  );
+
+  // Crossbar and output stage
+  logic [NUM_PHYS-1:0] erased_beat;
+
+  ajr_xbar #(
+      .CFG(CFG)
+  ) u_xbar (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .map_active(map_active[CFG.NUM_LANES-1:0]),
+      .lanes_active(lanes_active),
+      .rd_data(rd_data),
+      .rd_good(rd_good),
+      .aligned(aligned),
+      .good_now(good_now),
+      .failed(failed_or_held),
+      .marker_id(marker_id),
+      .group_up(group_up),
+      .marker_beat(marker_beat),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tuser(m_axis_tuser),
+      .erased_beat(erased_beat)
+  );
+
+  // Eye histogram
+  ajr_eye_hist #(
+      .CFG(CFG)
+  ) u_eye_hist (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .start(glob_cfg.eye_start),
+      .lane(glob_cfg.eye_lane),
+      .window(glob_cfg.eye_window),
+      .pd_valid(pd_valid),
+      .pd(pd),
+      .eye_bins(glob_stat.eye_bins),
+      .busy(glob_stat.eye_busy),
+      .done(glob_stat.eye_done)
+  );
+
+  // Status into the register block
+  assign glob_stat.map_active = map_active;
+  assign glob_stat.lanes_active = lanes_active;
+  assign glob_stat.group_up = group_up;
+  assign glob_stat.freq = freq;
+  assign glob_stat.freq_valid = freq_valid;
+  assign glob_stat.master = master;
+  assign glob_stat.master_valid = master_valid;
+
+  always_comb begin
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      lane_stat[p] = lane_core_stat[p];
+      lane_stat[p].aligned = aligned[p];
+      lane_stat[p].skew_error = skew_error[p];
+      lane_stat[p].reserved = reserved[p] || held[p];
+      lane_stat[p].master = master_valid && master == PHYS_W'(p);
+      lane_stat[p].deskew_delay = delay[p];
+      lane_stat[p].hunt_id = hunt_id[p];
+      lane_stat[p].hunt_id_valid = hunt_id_valid[p];
+      lane_event[p] = lane_core_event[p];
+      lane_event[p].align_error = align_drop[p];
+      lane_event[p].erased_beat = erased_beat[p];
+      lane_event[p].repair = repair_event[p];
+    end
+  end
+
+  // Interrupt causes
+  logic eye_done_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      eye_done_q <= 1'b0;
+    end else begin
+      eye_done_q <= glob_stat.eye_done;
+    end
+  end
+
+  always_comb begin
+    irq_event = lane_mgr_irq;
+    irq_event[IRQ_LANE_FAILED] = |failed_event;
+    irq_event[IRQ_SKEW_ERR] = |skew_event;
+    irq_event[IRQ_ALIGN_DROP] = |align_drop;
+    irq_event[IRQ_LOCK_LOSS] = |lock_loss_event;
+    irq_event[IRQ_EYE_DONE] = glob_stat.eye_done && !eye_done_q;
+    irq_event[IRQ_GROUP_DOWN] = group_down;
+    irq_event[IRQ_MASTER_CHANGE] = master_change;
+  end
 
 endmodule

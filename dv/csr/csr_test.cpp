@@ -127,6 +127,7 @@ void test_reset_values(Harness& h) {
   h.expect_read(AJR_HEALTH_MSE, AJR_HEALTH_MSE_RESET, "HEALTH_MSE");
   h.expect_read(AJR_HEALTH_CFG, AJR_HEALTH_CFG_RESET, "HEALTH_CFG");
   h.expect_read(AJR_EYE_CTRL, 0, "EYE_CTRL");
+  h.expect_read(AJR_REPAIR_RELEASE, 0, "REPAIR_RELEASE");
   h.expect_read(AJR_EYE_WINDOW, AJR_EYE_WINDOW_RESET, "EYE_WINDOW");
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
     h.expect_read(AJR_LANE_REG(lane, AJR_LANE_CTRL), AJR_LANE_CTRL_RESET, "LANE_CTRL");
@@ -177,7 +178,7 @@ void test_status_fields(Harness& h) {
 }
 
 void test_errors(Harness& h) {
-  const uint32_t unmapped[] = {0x04C, 0x05C, 0x0FC, 0x200, 0x0FFC,
+  const uint32_t unmapped[] = {0x05C, 0x0FC, 0x200, 0x0FFC,
                                AJR_LANE_REG(kNumPhys, 0), AJR_LANE_REG(kNumPhys + 3, 0x10),
                                0xFFFC, AJR_LANE_REG(0, 0x020), AJR_LANE_REG(0, 0x03C),
                                AJR_LANE_REG(0, AJR_SHADOW_TAP(kNumTaps)),

@@ -10,3 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*ajr_pkg.sv"
 
 // Package functions take the whole configuration and read a few fields.
 lint_off -rule UNUSEDSIGNAL -file "*ajr_pkg.sv" -match "*function variable*'cfg'*"
+
+// The synchronized reset is the asynchronous reset of every unit, and the
+// assertions of those units name it in their disable iff.
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.sync_q*"
