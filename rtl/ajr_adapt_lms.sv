@@ -20,8 +20,8 @@ module ajr_adapt_lms #(
 
   localparam int unsigned K = CFG.K;
 
-  // Error signs: -1, 0 or +1
-  logic signed [K-1:0][1:0] err_sign;
+  // Error signs: -1, 0 or +1. An unpacked array keeps each element signed.
+  logic signed [1:0] err_sign[K];
 
   for (genvar k = 0; k < K; k++) begin : g_err_sign
     assign err_sign[k] = (pd[k].err == '0) ? 2'sd0 : (pd[k].err[ERR_W-1] ? -2'sd1 : 2'sd1);
