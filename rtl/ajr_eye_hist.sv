@@ -29,6 +29,7 @@ module ajr_eye_hist #(
   localparam int unsigned K = CFG.K;
   localparam int unsigned BIN_W = $clog2(EYE_BINS);
   localparam int unsigned HIT_W = $clog2(K + 1);
+  localparam int unsigned LANE_INDEX_W = $clog2(NUM_PHYS);
 
   // Window control
   logic [PHYS_W-1:0] lane_sel;
@@ -53,6 +54,11 @@ module ajr_eye_hist #(
   logic [K-1:0][BIN_W-1:0] sample_bin;
   logic sample_valid;
   logic sample_live;
+  logic lane_exists;
+  logic [LANE_INDEX_W-1:0] lane_index;
+
+  assign lane_exists = lane_sel < PHYS_W'(NUM_PHYS);
+  assign lane_index  = lane_exists ? lane_sel[LANE_INDEX_W-1:0] : '0;
 
   // Beats of the window move down the pipeline whether or not the lane is valid, so
   // that done comes a fixed time after the window
@@ -62,14 +68,16 @@ module ajr_eye_hist #(
       sample_live  <= 1'b0;
     end else begin
       sample_valid <= collect && !start;
-      sample_live  <= lane_sel < PHYS_W'(NUM_PHYS) && pd_valid[lane_sel];
+      sample_live  <= lane_exists && pd_valid[lane_index];
     end
   end
 
   // The bin index is v >>> 2 offset by 32, which is the top six bits with the sign inverted
   for (genvar i = 0; i < K; i++) begin : g_sample
     always_ff @(posedge clk) begin
-      sample_bin[i] <= {~pd[lane_sel][i].value[EQ_W-1], pd[lane_sel][i].value[EQ_W-2:EQ_W-BIN_W]};
+      sample_bin[i] <= {
+        ~pd[lane_index][i].value[EQ_W-1], pd[lane_index][i].value[EQ_W-2:EQ_W-BIN_W]
+      };
     end
   end
 
