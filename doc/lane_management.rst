@@ -190,7 +190,9 @@ Timeout              ``REPAIR_TIMEOUT`` beats after the request was first
 ==================== =========================================================
 
 A response that arrives in the same cycle as the timeout wins over it, and a
-completion in the timeout cycle also wins. One repair is outstanding at a
+completion in the timeout cycle also wins. After a refusal the lane is still
+failed, so the manager asks again as soon as the rules above allow. Software
+that wants the retries to stop clears ``REPAIR_EN``. One repair is outstanding at a
 time, so a second failure waits until the first repair ends. Clearing
 ``REPAIR_EN`` stops new requests but lets an outstanding repair finish.
 Only logical lanes below the active count are repaired.
@@ -286,6 +288,25 @@ Common step and reference phase
 master is a candidate, and F otherwise, clamped to ±4 codes. The reference
 phase accumulator adds ``common_step`` in every beat, and ``ref_pi_code`` is
 its integer part modulo 64. Only ``rst_n`` resets the accumulator.
+
+Synthesis
+---------
+
+Each unit was synthesized alone in the default build for the ASAP7 slow
+corner with the project's constraints (``make synth SYNTH_TOP=<unit>
+SYNTH_KEEP=``). Those constraints put 1.0 ns of input delay on every input
+and 1.0 ns of output delay on every output, so the paths that run straight
+from an input to an output (``transfer`` and ``hold_failed``) get about one
+nanosecond, which is pessimistic because both ends are registers of other
+units in the chip.
+
+============== ====== ========= ============ ===========================
+Unit           Cells  Registers Slack (ps)   Worst path
+============== ====== ========= ============ ===========================
+ajr_health     2,247  325       +1,007       MSE accumulator to ``mse``
+ajr_freq_share 774    101       +368         ``healthy`` to ``freq``
+ajr_lane_mgr   2,363  293       +177         lane status to the map
+============== ====== ========= ============ ===========================
 
 Ports beyond the unit interfaces
 --------------------------------

@@ -179,8 +179,15 @@ module ajr_lane_mgr_repair #(
   // The failed lane of a repair keeps its failure until the repair ends (and
   // a held lane until its release), so it can never turn good while the
   // partner may still stop sending on it
+  // A released lane keeps its hold until its restarted hunt has dropped the
+  // old lock, because the partner may have changed it while it was held
+  logic [NUM_PHYS-1:0] relock_wait;
+  logic [NUM_PHYS-1:0] relock_wait_next;
+
+  assign relock_wait_next = (relock_wait & marker_lock) | (release_held ? held : '0);
+
   always_comb begin
-    hold_failed = held_next;
+    hold_failed = held_next | relock_wait_next;
     if (outstanding_next) begin
       hold_failed[start?need_phys : failed_phys] = 1'b1;
     end
@@ -270,6 +277,7 @@ module ajr_lane_mgr_repair #(
       pending       <= 1'b0;
       reserved      <= '0;
       held          <= '0;
+      relock_wait   <= '0;
       hunt_restart  <= '0;
       hunt_id       <= '0;
       hunt_id_valid <= '0;
@@ -278,6 +286,7 @@ module ajr_lane_mgr_repair #(
       pending      <= repair_en && need && (state == REPAIR_IDLE) && (held == '0) && !spare_found;
       reserved     <= reserved_next;
       held         <= held_next;
+      relock_wait  <= relock_wait_next;
       hunt_restart <= release_held ? held : '0;
       if (take_accept) begin
         hunt_restart[spare_phys] <= 1'b1;

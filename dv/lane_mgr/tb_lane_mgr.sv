@@ -378,6 +378,7 @@ module tb_lane_mgr #(
   bit m_outstanding;
   bit m_reserved[NUM_PHYS];
   bit m_held[NUM_PHYS];
+  bit m_relock[NUM_PHYS];
   bit m_dup_seen[NUM_PHYS];
   bit m_hunt_restart[NUM_PHYS];
   int m_hunt_id;
@@ -394,6 +395,7 @@ module tb_lane_mgr #(
       m_view[p] = '{0, 0, 0, 0, 0, 0, 1};
       m_reserved[p] = 0;
       m_held[p] = 0;
+      m_relock[p] = 0;
       m_dup_seen[p] = 0;
       m_hunt_restart[p] = 0;
       m_hunt_valid[p] = 0;
@@ -609,7 +611,10 @@ module tb_lane_mgr #(
     m_outstanding = out_next;
     for (int p = 0; p < NUM_PHYS; p++) begin
       bit hold;
-      hold = held_next[p] || (out_next && p == (start ? need_p : m_p));
+      bit relock;
+      relock = (m_relock[p] && m_view[p].lock) || (repair_release && m_held[p]);
+      hold = held_next[p] || relock || (out_next && p == (start ? need_p : m_p));
+      m_relock[p] = relock;
       if (seen_hold[p] != hold)
         fail($sformatf("hold_failed[%0d] %b, model %b", p, seen_hold[p], hold));
     end
@@ -1085,6 +1090,27 @@ module tb_lane_mgr #(
       while (!irq_event[IRQ_REPAIR_DONE] && cycle < WATCHDOG) beat();
       if (entry(int'(map_active[0])) != NUM_LANES) fail("repair after release did not complete");
       restore_world();
+
+      // Again, but the failed lane heals while it is held. The partner idled
+      // it with the late accept, so it must stay failed until the restarted
+      // hunt has dropped its old lock.
+      lm_mode = LM_ACCEPT;
+      lm_delay_min = 500;
+      lm_delay_max = 500;
+      repair_timeout = 16'd300;
+      fail_lane(0);
+      while (!irq_event[IRQ_REPAIR_TIMEOUT] && cycle < WATCHDOG) beat();
+      heal[0] = 1;
+      while (lm_inbox.size() > 0) beat();
+      beats(3);
+      if (carries[0] != NONE) fail("late accept did not idle the old lane");
+      repair_en = 0;
+      repair_release = 1;
+      beats(stale_beats + 10);
+      if (locked[0]) fail("released lane kept its old lock");
+      if (fail_flag[0]) fail("released lane did not heal");
+      repair_en = 0;
+      restore_world();
     end
   endtask
 
@@ -1266,7 +1292,6 @@ module tb_lane_mgr #(
 
   // Software maps a lane by hand in the same cycle as the repair completes
   task automatic case_commit_meets_completion();
-    case_races();
     int map_values[8];
     int done_at;
     $display("case: commit checked in the cycle a repair completes");
@@ -1433,6 +1458,7 @@ module tb_lane_mgr #(
       case_recover_first();
       case_duplicate_spare();
       case_commit_meets_completion();
+      case_races();
     end
     case_random();
     beats(5);
