@@ -222,7 +222,10 @@ held (``held`` and ``hold_failed``), a commit that maps either of them to a
 new entry is rejected as a reserved lane, and no request is raised while
 any lane is held. Software releases them with ``repair_release`` once the
 link manager has confirmed that nothing naming them is left in flight. The
-release restarts both lanes' hunts without an expected ID.
+release restarts both lanes' hunts without an expected ID, and each lane
+keeps its held failure until the manager has seen its marker lock low. The
+partner may have changed a held lane, and without this wait the lane could
+turn good for a cycle or two on its old lock.
 
 Duplicate IDs
 ~~~~~~~~~~~~~

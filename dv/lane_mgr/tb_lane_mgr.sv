@@ -1318,8 +1318,132 @@ module tb_lane_mgr #(
     restore_world();
   endtask
 
+  // The counterexamples of the repair protocol chapter, C1 to C7. C4 is
+  // the second half of case_duplicate_spare.
+  task automatic case_protocol();
+    int map_values[8];
+    int spare;
+    int dropped_before;
+    if (NUM_LANES < 2) return;
+    spare = NUM_LANES;
+
+    $display("case C1: software maps a lane a marker period after the partner idled it");
+    identity(map_values);
+    map_values[1] = NONE;
+    do_commit(map_values, NUM_LANES);
+    expect_result(COMMIT_OK, "C1 unmap");
+    partner_send(1, NONE);
+    beats(stale_beats + 5);
+    identity(map_values);
+    do_commit(map_values, NUM_LANES);
+    expect_result(COMMIT_OK, "C1 map again");
+    beats(lock_beats + 20);
+    if (locked[1]) fail("C1: idle lane relocked");
+    restore_world();
+
+    $display("case C2: late accept of a request taken after its timeout");
+    lm_mode = LM_ACCEPT;
+    lm_ready_percent = 0;
+    lm_delay_min = 5;
+    lm_delay_max = 5;
+    repair_timeout = 16'd100;
+    fail_lane(0);
+    while (!irq_event[IRQ_REPAIR_TIMEOUT] && cycle < WATCHDOG) beat();
+    heal[0] = 1;
+    lm_ready_percent = 100;
+    while ((lm_req_valid || lm_inbox.size() > 0) && cycle < WATCHDOG) beat();
+    beats(3);
+    if (carries[0] != NONE || carries[spare] != 0) fail("C2: late accept did not move the partner");
+    beats(stale_beats + lock_beats + align_beats + 10);
+    if (!fail_flag[0]) fail("C2: held lane recovered before its release");
+    repair_en = 0;
+    repair_release = 1;
+    beats(2);
+    restore_world();
+
+    $display("case C3: commit that gives the lane under repair to another logical lane");
+    identity(map_values);
+    map_values[0] = 1;
+    map_values[1] = 0;
+    do_commit(map_values, NUM_LANES);
+    expect_result(COMMIT_OK, "C3 swap");
+    lm_mode = LM_ACCEPT;
+    lm_delay_min = 200;
+    lm_delay_max = 200;
+    fail_lane(0);
+    while (!(repair_outstanding && !lm_req_valid) && cycle < WATCHDOG) beat();
+    identity(map_values);
+    do_commit(map_values, NUM_LANES);
+    expect_result(COMMIT_RESERVED, "C3 commit that moves the lane under repair");
+    heal[0] = 1;
+    beats(600);
+    repair_en = 0;
+    restore_world();
+
+    $display("case C5: repeated refusal arriving around the retry");
+    identity(map_values);
+    for (int l = 1; l < 8; l++) map_values[l] = NONE;
+    do_commit(map_values, NUM_LANES);
+    lm_mode = LM_REFUSE;
+    lm_repeat_percent = 100;
+    dropped_before = dropped_responses;
+    fail_lane(0);
+    while (!irq_event[IRQ_REPAIR_REFUSED] && cycle < WATCHDOG) beat();
+    lm_mode = LM_ACCEPT;
+    lm_repeat_percent = 0;
+    beat();
+    while (!irq_event[IRQ_REPAIR_DONE] && !irq_event[IRQ_REPAIR_REFUSED] && cycle < WATCHDOG)
+      beat();
+    if (!irq_event[IRQ_REPAIR_DONE]) fail("C5: the copy of the refusal ended the retry");
+    if (dropped_responses == dropped_before) fail("C5: the copy was not dropped");
+    repair_en = 0;
+    restore_world();
+
+    $display("case C6: nothing is raised while lanes are held");
+    identity(map_values);
+    for (int l = 1; l < 8; l++) map_values[l] = NONE;
+    do_commit(map_values, NUM_LANES);
+    lm_mode = LM_REFUSE;
+    fail_lane(0);
+    while (!irq_event[IRQ_REPAIR_REFUSED] && cycle < WATCHDOG) beat();
+    // The retry goes to physical lane 2 and is never taken
+    cdr[1] = 0;
+    lm_ready_percent = 0;
+    repair_timeout = 16'd80;
+    while (!irq_event[IRQ_REPAIR_TIMEOUT] && cycle < WATCHDOG) beat();
+    cdr[1] = 1;
+    begin
+      ajr_remap_rsp_t copy;
+      copy = '0;
+      copy.logical = 0;
+      copy.failed_phys = 0;
+      copy.spare_phys = 1;
+      lm_extra.push_back(copy);
+    end
+    beats(60);
+    if (repair_outstanding) fail("C6: a repair was raised while lanes were held");
+    lm_ready_percent = 100;
+    lm_mode = LM_SILENT;
+    repair_en = 0;
+    restore_world();
+
+    $display("case C7: the old lane loses its lock at completion");
+    lm_mode = LM_ACCEPT;
+    fail_lane(0);
+    heal[0] = 1;
+    while (!irq_event[IRQ_REPAIR_DONE] && cycle < WATCHDOG) beat();
+    identity(map_values);
+    do_commit(map_values, NUM_LANES);
+    expect_result(COMMIT_OK, "C7 map the old lane again");
+    beats(lock_beats + align_beats + 20);
+    if (locked[0]) fail("C7: old lane kept or regained a lock");
+    repair_en = 0;
+    restore_world();
+  endtask
+
   // Events of the simultaneous-events table, aimed at one cycle
   task automatic case_races();
+    case_protocol();
     int map_values[8];
     $display(
         "case: commit checked in the cycle a request is raised, response in the timeout cycle");
