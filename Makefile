@@ -59,16 +59,21 @@ check-tools:
 	  else echo "MISSING: $$tool is not on PATH"; missing=1; fi; \
 	done; exit $$missing
 
-lint:
-	@status=0; \
-	for build in $(BUILDS); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
-	  echo "== lint $$top (Verilator)"; \
-	  $(VERILATOR) --lint-only -Wall --top-module $$top $(VERILATOR_WAIVERS) -f $$list || status=1; \
-	  echo "== lint $$top (slang)"; \
-	  $(SLANG) --quiet -Werror --top $$top -f $(SLANG_WAIVERS) -f $$list || status=1; \
-	done; \
-	if ((status)); then echo "lint: FAILED"; else echo "lint: clean"; fi; exit $$status
+# Each build is linted by both tools as separate targets, so make -j runs
+# them side by side. The shipped build takes Verilator several minutes.
+BUILD_TOPS := $(foreach build,$(BUILDS),$(firstword $(subst :, ,$(build))))
+list_of = $(word 2,$(subst :, ,$(filter $(1):%,$(BUILDS))))
+
+lint: $(addprefix lint-verilator-,$(BUILD_TOPS)) $(addprefix lint-slang-,$(BUILD_TOPS))
+	@echo "lint: clean"
+
+lint-verilator-%:
+	@echo "== lint $* (Verilator)"
+	$(VERILATOR) --lint-only -Wall --top-module $* $(VERILATOR_WAIVERS) -f $(call list_of,$*)
+
+lint-slang-%:
+	@echo "== lint $* (slang)"
+	$(SLANG) --quiet -Werror --top $* -f $(SLANG_WAIVERS) -f $(call list_of,$*)
 
 test:
 	dv/run_tests.sh ci
