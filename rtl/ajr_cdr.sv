@@ -169,8 +169,26 @@ module ajr_cdr #(
   logic [ACC_W-1:0] phase;
   logic [ACC_W-1:0] phase_next;
 
-  assign phase_next = phase + ACC_W'(step_next);
+  // The three candidate sums are formed beside the clamp's compare, so the clamp only selects
+  // one of them. Without this the accumulation adds a carry chain after the clamp.
+  logic [ACC_W-1:0] phase_total;
+  logic [ACC_W-1:0] phase_max;
+  logic [ACC_W-1:0] phase_min;
+
+  assign phase_total = phase + ACC_W'(total);
+  assign phase_max = phase + ACC_W'(STEP_MAX);
+  assign phase_min = phase + ACC_W'(STEP_MIN);
   assign pi_code = phase[ACC_W-1:STEP_FRAC];
+
+  always_comb begin
+    if (total > TOTAL_MAX) begin
+      phase_next = phase_max;
+    end else if (total < TOTAL_MIN) begin
+      phase_next = phase_min;
+    end else begin
+      phase_next = phase_total;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,12 +341,31 @@ module ajr_cdr #(
     end
   end
 
-  // F + Ip, a beat ahead
+  // F + Ip, a beat ahead. F is added to each candidate of the integrator beside its own
+  // selection, so the saturation and the trial choice do not precede a second carry chain.
+  logic signed [BASE_W-1:0] base_next;
+
+  always_comb begin
+    if (track_now && !tracking) begin
+      base_next = BASE_W'(freq);
+    end else if (acq_next == ACQ_SEARCH && tracking && track_now) begin
+      base_next = BASE_W'(freq) + BASE_W'(trial_frequency(trial_next));
+    end else if (integ_sum > INTEG_SUM_W'(INTEG_MAX)) begin
+      base_next = BASE_W'(freq) + BASE_W'(INTEG_MAX);
+    end else if (integ_sum < INTEG_SUM_W'(INTEG_MIN)) begin
+      base_next = BASE_W'(freq) + BASE_W'(INTEG_MIN);
+    end else begin
+      base_next = BASE_W'(freq) + BASE_W'(integ_sum);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base <= '0;
+    end else if (soft_reset) begin
+      base <= BASE_W'(freq);
     end else begin
-      base <= BASE_W'(freq) + BASE_W'(integ_next);
+      base <= base_next;
     end
   end
 
