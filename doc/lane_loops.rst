@@ -215,6 +215,17 @@ KP = 5 it slips, while KP = 3 gives 0.055 UI and KI = 11 gives 0.018 UI
 (timing_jitter settings, 25 dB). A channel whose detector gain differs much
 from the default one needs the gains retuned.
 
+Timing
+------
+
+The units were synthesized on their own at the ASAP7 slow corner for the
+3.0117 ns period, with every input taken straight from a flop (0.1 ns input
+delay) and no layout. ``ajr_adapt`` met the period with 0.18 ns to spare.
+The one stage of ``ajr_cdr`` from the slicer's register through the detector
+tree, the proportional term, the clamp and the accumulator missed it by
+0.15 ns, almost all of it in the detector tree. This is open, and ``make
+synth`` of the whole lane has not been run for these units.
+
 Timing-loop testbench
 ---------------------
 
