@@ -137,8 +137,13 @@ at δ = 200 ppm every phase must move by 2.048 codes per beat (downward, since a
 fast partner must be sampled earlier and earlier).
 
 The PHY retimes each lane's ADC word into ``clk`` through a FIFO that absorbs a
-drift of ±32 UI (2,048 codes) between that lane's phase and the common phase,
-counted from reset. The block keeps every lane inside that bound. Lanes that
+drift of ±32 UI (2,048 codes) between that lane's phase and the common phase.
+Before the common frequency is valid ``clk`` is not yet locked to the partner,
+so a lane that acquires on its own drifts against the common phase by as much
+as its frequency offset accumulates (a few hundred UI in a cold lock at
+200 ppm), and the PHY re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is
+set. From the beat in which F becomes valid the block keeps every lane within
+±32 UI of the difference it had in that beat, except for whole-UI slips. Lanes that
 are not tracking (signal detect low, lane in reset, clock recovery disabled)
 advance by exactly the common step, so they hold their position against the
 common phase. Tracking lanes differ from it only by their own loop's phase
