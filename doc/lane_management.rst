@@ -197,11 +197,11 @@ time, so a second failure waits until the first repair ends. Clearing
 ``REPAIR_EN`` stops new requests but lets an outstanding repair finish.
 Only logical lanes below the active count are repaired.
 
-A lane that relocks with its own ID after a failure clears its own failed
-state through the health monitor, which cancels a pending repair. A failed
-lane that relocks with another ID is not repaired by the hardware. The
-crossbar keeps it erased, because its ID does not match, until software
-commits a new map.
+A logical lane keeps needing a repair until its own physical lane is good
+again with ID l. So a failed lane that recovers with its own ID cancels a
+pending repair, while one that recovers with another ID (its health monitor
+clears the failure on any marker lock) still gets its repair. The need is
+dropped when the map entry changes or the lane leaves the active count.
 
 Holding a failure
 ~~~~~~~~~~~~~~~~~

@@ -126,19 +126,22 @@ module ajr_lane_mgr #(
 
   // Repair engine
 
-  logic                 complete;
-  logic [LOGICAL_W-1:0] complete_logical;
-  logic [   PHYS_W-1:0] complete_spare;
-  logic                 outstanding_next;
-  logic [LOGICAL_W-1:0] outstanding_logical_next;
-  logic [ NUM_PHYS-1:0] reserved_next;
-  logic [ NUM_PHYS-1:0] held_next;
-  logic [LANE_ID_W-1:0] hunt_id_shared;
-  logic                 event_done;
-  logic                 event_refused;
-  logic                 event_timeout;
-  logic                 event_no_spare;
-  logic                 event_dropped;
+  logic [CFG.NUM_LANES-1:0] entry_changed;
+
+
+  logic                     complete;
+  logic [    LOGICAL_W-1:0] complete_logical;
+  logic [       PHYS_W-1:0] complete_spare;
+  logic                     outstanding_next;
+  logic [    LOGICAL_W-1:0] outstanding_logical_next;
+  logic [     NUM_PHYS-1:0] reserved_next;
+  logic [     NUM_PHYS-1:0] held_next;
+  logic [    LANE_ID_W-1:0] hunt_id_shared;
+  logic                     event_done;
+  logic                     event_refused;
+  logic                     event_timeout;
+  logic                     event_no_spare;
+  logic                     event_dropped;
 
 
 
@@ -153,6 +156,7 @@ module ajr_lane_mgr #(
       .repair_timeout(repair_timeout),
       .map_current(map),
       .lanes_active(lanes_active),
+      .entry_changed(entry_changed),
       .mapped(mapped),
       .release_held(repair_release),
       .healthy(healthy),
@@ -231,6 +235,12 @@ module ajr_lane_mgr #(
 
   assign commit_accept = check_valid && (check_result == COMMIT_OK);
   assign map_next = commit_accept ? check_map : map_repaired;
+
+  always_comb begin
+    for (int l = 0; l < int'(CFG.NUM_LANES); l++) begin
+      entry_changed[l] = (map_next[l] != map[l]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

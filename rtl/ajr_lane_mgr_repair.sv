@@ -20,6 +20,7 @@ module ajr_lane_mgr_repair #(
     // Map and lanes as the owner holds them
     input logic [CFG.NUM_LANES-1:0][ajr_pkg::PHYS_W-1:0] map_current,
     input logic [              3:0]                      lanes_active,
+    input logic [CFG.NUM_LANES-1:0]                      entry_changed,
     input logic [     NUM_PHYS-1:0]                      mapped,
 
     input logic [NUM_PHYS-1:0]                         healthy,
@@ -70,26 +71,51 @@ module ajr_lane_mgr_repair #(
     REPAIR_WAIT_LOCK = 2'd3
   } repair_state_e;
 
-  repair_state_e                 state;
-  logic          [LOGICAL_W-1:0] logical;
-  logic          [   PHYS_W-1:0] failed_phys;
-  logic          [   PHYS_W-1:0] spare_phys;
-  logic          [         15:0] timer;
-  logic                          fresh;
+  repair_state_e                     state;
+  logic          [    LOGICAL_W-1:0] logical;
+  logic          [       PHYS_W-1:0] failed_phys;
+  logic          [       PHYS_W-1:0] spare_phys;
+  logic          [             15:0] timer;
+  logic                              fresh;
 
-  // Failed mapped lane, lowest logical lane first
+  // Logical lanes that need a repair. A need is kept until the lane's own
+  // physical lane is good again with ID l, because a recovery with another
+  // ID still leaves l without its words.
 
-  logic                          need;
-  logic          [LOGICAL_W-1:0] need_logical;
-  logic          [   PHYS_W-1:0] need_phys;
+  logic          [CFG.NUM_LANES-1:0] need_kept;
+  logic          [CFG.NUM_LANES-1:0] need_lanes;
+
+  always_comb begin
+    for (int l = 0; l < int'(CFG.NUM_LANES); l++) begin
+      logic entry_valid;
+      logic back;
+      entry_valid = 32'(l) < 32'(lanes_active) && 32'(map_current[l]) < NUM_PHYS;
+      back = good[map_current[l]] && !failed_now[map_current[l]] &&
+             marker_id[map_current[l]] == LANE_ID_W'(l);
+      need_lanes[l] = entry_valid && (failed_now[map_current[l]] || (need_kept[l] && !back));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_kept <= '0;
+    end else begin
+      need_kept <= need_lanes & ~entry_changed;
+    end
+  end
+
+  // Lowest logical lane first
+
+  logic                 need;
+  logic [LOGICAL_W-1:0] need_logical;
+  logic [   PHYS_W-1:0] need_phys;
 
   always_comb begin
     need = 1'b0;
     need_logical = '0;
     need_phys = '0;
     for (int l = int'(CFG.NUM_LANES) - 1; l >= 0; l--) begin
-      if (32'(l) < 32'(lanes_active) && 32'(map_current[l]) < NUM_PHYS &&
-          failed_now[map_current[l]]) begin
+      if (need_lanes[l]) begin
         need = 1'b1;
         need_logical = LOGICAL_W'(l);
         need_phys = map_current[l];

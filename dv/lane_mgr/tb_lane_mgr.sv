@@ -379,6 +379,7 @@ module tb_lane_mgr #(
   bit m_reserved[NUM_PHYS];
   bit m_held[NUM_PHYS];
   bit m_relock[NUM_PHYS];
+  bit m_kept[NUM_LANES];
   bit m_dup_seen[NUM_PHYS];
   bit m_hunt_restart[NUM_PHYS];
   int m_hunt_id;
@@ -389,7 +390,10 @@ module tb_lane_mgr #(
   bit m_rsp_ready;
 
   function automatic void model_reset();
-    for (int l = 0; l < int'(NUM_LANES); l++) m_map[l] = l;
+    for (int l = 0; l < int'(NUM_LANES); l++) begin
+      m_map[l]  = l;
+      m_kept[l] = 0;
+    end
     m_count = NUM_LANES;
     for (int p = 0; p < NUM_PHYS; p++) begin
       m_view[p] = '{0, 0, 0, 0, 0, 0, 1};
@@ -447,6 +451,7 @@ module tb_lane_mgr #(
 
   function automatic void model_step();  // Inputs of this cycle
     bit need;
+    bit need_lane[NUM_LANES];
     int need_l;
     int need_p;
     int spare;
@@ -481,12 +486,23 @@ module tb_lane_mgr #(
       presented[p].reset = lane_reset[p];
     end
 
-    // Failed mapped lane, lowest logical lane first
+    // Logical lanes that need a repair, a need being kept until the lane's
+    // own physical lane is good again with its ID
+    for (int l = 0; l < int'(NUM_LANES); l++) begin
+      int p;
+      bit back;
+      p = m_map[l];
+      need_lane[l] = 0;
+      if (l < m_count && p != NONE && p < NUM_PHYS) begin
+        back = v_good(p) && !presented[p].failed && m_view[p].id == l;
+        need_lane[l] = presented[p].failed || (m_kept[l] && !back);
+      end
+    end
     need   = 0;
     need_l = 0;
     need_p = 0;
     for (int l = int'(NUM_LANES) - 1; l >= 0; l--) begin
-      if (l < m_count && m_map[l] != NONE && presented[m_map[l]].failed) begin
+      if (need_lane[l]) begin
         need   = 1;
         need_l = l;
         need_p = m_map[l];
@@ -624,6 +640,11 @@ module tb_lane_mgr #(
     m_commit_pending = commit;
     if (m_cap_valid) m_result = check;
 
+    for (int l = 0; l < int'(NUM_LANES); l++) begin
+      int next_entry;
+      next_entry = accept_commit ? m_cap_map[l] : map_repaired[l];
+      m_kept[l]  = need_lane[l] && next_entry == m_map[l];
+    end
     if (accept_commit) begin
       for (int l = 0; l < int'(NUM_LANES); l++) m_map[l] = m_cap_map[l];
       m_count = m_cap_count;
@@ -1234,6 +1255,29 @@ module tb_lane_mgr #(
     beats(50);
     if (repair_outstanding || lm_req_valid) fail("repair started after the lane recovered");
     restore_world();
+
+    // A recovery with another ID does not end the need
+    if (NUM_LANES >= 2) begin
+      $display("case: failed lane recovers with another ID");
+      sd[NUM_LANES] = 0;
+      beats(5);
+      fail_lane(0);
+      beats(30);
+      rogue[0] = 1;
+      partner_send(0, 1);
+      beats(stale_beats + 2);
+      heal[0] = 1;
+      beats(stale_beats + lock_beats + align_beats + 10);
+      if (fail_flag[0] || !locked[0] || lock_id[0] != 1) fail("lane 0 did not relock with ID 1");
+      if (!repair_pending) fail("need ended by a recovery with another ID");
+      partner_send(0, 0);
+      sd[NUM_LANES] = 1;
+      while (!irq_event[IRQ_REPAIR_DONE] && cycle < WATCHDOG) beat();
+      if (entry(int'(map_active[0])) != NUM_LANES)
+        fail("repair after a wrong-ID recovery did not complete");
+      restore_world();
+      rogue[0] = 0;
+    end
   endtask
 
   task automatic case_duplicate_spare();
