@@ -69,6 +69,10 @@ module tb_freq_share #(
     return low + int'(rand32() % int'(high - low + 1));
   endfunction
 
+  function automatic int chance_sign();
+    return (rand32() % 2) ? 1 : -1;
+  endfunction
+
   int errors = 0;
   longint unsigned cycle = 0;
   bit passed = 0;
@@ -222,6 +226,9 @@ module tb_freq_share #(
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
       integrator[p] = INTEG_W'(plant_integ[p]);
       step[p] = STEP_W'(clamp(int'(freq) + plant_integ[p] + rand_range(-300, 300), FOUR_CODES));
+      // Out-of-range steps now and then, which the common step must clamp
+      if (rand_range(0, 499) == 0)
+        step[p] = STEP_W'(chance_sign() * (FOUR_CODES + rand_range(1, ONE_CODE)));
     end
   endfunction
 
@@ -276,8 +283,9 @@ module tb_freq_share #(
   // Directed cases
 
   task automatic case_election();
-        $display("case: election and preferred master");
-    if (NUM_PHYS < 3) return;pref_master = PHYS_NONE;
+    $display("case: election and preferred master");
+    if (NUM_PHYS < 3) return;
+    pref_master = PHYS_NONE;
     healthy = '0;
     tracking = '1;
     beats(3);
