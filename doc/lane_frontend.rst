@@ -220,7 +220,8 @@ raises ``busy``. The next ``window`` beats are counted: in each of them, if
 three beats after the last beat of the window, or one beat after the start
 for a window of zero. A lane number at or above NUM_PHYS counts nothing. A new
 start in any state clears the bins and restarts, and ``done`` stays high
-until the next start.
+until the next start. The counts leave on the port ``eye_bins``, because
+``bins`` is a SystemVerilog keyword.
 
 Tests
 -----
