@@ -88,6 +88,7 @@ module ajr_lane_mgr #(
 
   logic [NUM_PHYS-1:0]                healthy;
   logic [NUM_PHYS-1:0]                good;
+  logic [NUM_PHYS-1:0]                relocked_own;
   logic [NUM_PHYS-1:0]                failed_now;
   logic [NUM_PHYS-1:0]                marker_lock;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] marker_id;
@@ -97,6 +98,8 @@ module ajr_lane_mgr #(
       healthy[p] = status[p].signal_detect && status[p].cdr_lock && !status[p].failed &&
                    !in_reset[p];
       good[p] = healthy[p] && status[p].marker_lock && status[p].aligned;
+      relocked_own[p] = status[p].signal_detect && status[p].cdr_lock && !in_reset[p] &&
+                        status[p].marker_lock && status[p].aligned;
       failed_now[p] = lane_status[p].failed;
       marker_lock[p] = status[p].marker_lock;
       marker_id[p] = status[p].marker_id;
@@ -161,6 +164,7 @@ module ajr_lane_mgr #(
       .release_held(repair_release),
       .healthy(healthy),
       .good(good),
+      .relocked_own(relocked_own),
       .failed_now(failed_now),
       .marker_lock(marker_lock),
       .marker_id(marker_id),

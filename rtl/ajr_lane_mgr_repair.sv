@@ -25,6 +25,7 @@ module ajr_lane_mgr_repair #(
 
     input logic [NUM_PHYS-1:0]                         healthy,
     input logic [NUM_PHYS-1:0]                         good,
+    input logic [NUM_PHYS-1:0]                         relocked_own,
     input logic [NUM_PHYS-1:0]                         failed_now,
     input logic [NUM_PHYS-1:0]                         marker_lock,
     input logic [NUM_PHYS-1:0][ajr_pkg::LANE_ID_W-1:0] marker_id,
@@ -78,29 +79,36 @@ module ajr_lane_mgr_repair #(
   logic          [             15:0] timer;
   logic                              fresh;
 
-  // Logical lanes that need a repair. A need is kept until the lane's own
-  // physical lane is good again with ID l, because a recovery with another
-  // ID still leaves l without its words.
+  // Logical lanes that need a repair, which is when their physical lane is
+  // failed. A failure stays held until the lane has relocked with ID l and
+  // aligned, because a recovery with another ID still leaves l without its
+  // words.
 
-  logic          [CFG.NUM_LANES-1:0] need_kept;
   logic          [CFG.NUM_LANES-1:0] need_lanes;
+  logic          [CFG.NUM_LANES-1:0] keep;
+  logic          [CFG.NUM_LANES-1:0] keep_now;
+  logic          [     NUM_PHYS-1:0] keep_hold;
 
   always_comb begin
+    keep_hold = '0;
     for (int l = 0; l < int'(CFG.NUM_LANES); l++) begin
       logic entry_valid;
       logic back;
       entry_valid = 32'(l) < 32'(lanes_active) && 32'(map_current[l]) < NUM_PHYS;
-      back = good[map_current[l]] && !failed_now[map_current[l]] &&
-             marker_id[map_current[l]] == LANE_ID_W'(l);
-      need_lanes[l] = entry_valid && (failed_now[map_current[l]] || (need_kept[l] && !back));
+      back = relocked_own[map_current[l]] && marker_id[map_current[l]] == LANE_ID_W'(l);
+      need_lanes[l] = entry_valid && failed_now[map_current[l]];
+      keep_now[l] = entry_valid && (keep[l] || failed_now[map_current[l]]) && !back;
+      if (keep_now[l]) begin
+        keep_hold[map_current[l]] = 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      need_kept <= '0;
+      keep <= '0;
     end else begin
-      need_kept <= need_lanes & ~entry_changed;
+      keep <= keep_now & ~entry_changed;
     end
   end
 
@@ -213,7 +221,7 @@ module ajr_lane_mgr_repair #(
   assign relock_wait_next = (relock_wait & marker_lock) | (release_held ? held : '0);
 
   always_comb begin
-    hold_failed = held_next | relock_wait_next;
+    hold_failed = held_next | relock_wait_next | keep_hold;
     if (outstanding_next) begin
       hold_failed[start?need_phys : failed_phys] = 1'b1;
     end

@@ -452,6 +452,8 @@ module tb_lane_mgr #(
   function automatic void model_step();  // Inputs of this cycle
     bit need;
     bit need_lane[NUM_LANES];
+    bit keep_now[NUM_LANES];
+    bit keep_hold[NUM_PHYS];
     int need_l;
     int need_p;
     int spare;
@@ -486,16 +488,21 @@ module tb_lane_mgr #(
       presented[p].reset = lane_reset[p];
     end
 
-    // Logical lanes that need a repair, a need being kept until the lane's
-    // own physical lane is good again with its ID
+    // Logical lanes that need a repair. A failure is held until the lane
+    // has relocked with its own ID and aligned.
+    for (int p = 0; p < NUM_PHYS; p++) keep_hold[p] = 0;
     for (int l = 0; l < int'(NUM_LANES); l++) begin
       int p;
       bit back;
       p = m_map[l];
       need_lane[l] = 0;
+      keep_now[l] = 0;
       if (l < m_count && p != NONE && p < NUM_PHYS) begin
-        back = v_good(p) && !presented[p].failed && m_view[p].id == l;
-        need_lane[l] = presented[p].failed || (m_kept[l] && !back);
+        back = m_view[p].sd && m_view[p].cdr && !m_view[p].reset && m_view[p].lock &&
+            m_view[p].aligned && m_view[p].id == l;
+        need_lane[l] = presented[p].failed;
+        keep_now[l] = (m_kept[l] || presented[p].failed) && !back;
+        if (keep_now[l]) keep_hold[p] = 1;
       end
     end
     need   = 0;
@@ -629,7 +636,7 @@ module tb_lane_mgr #(
       bit hold;
       bit relock;
       relock = (m_relock[p] && m_view[p].lock) || (repair_release && m_held[p]);
-      hold = held_next[p] || relock || (out_next && p == (start ? need_p : m_p));
+      hold = held_next[p] || relock || keep_hold[p] || (out_next && p == (start ? need_p : m_p));
       m_relock[p] = relock;
       if (seen_hold[p] != hold)
         fail($sformatf("hold_failed[%0d] %b, model %b", p, seen_hold[p], hold));
@@ -643,7 +650,7 @@ module tb_lane_mgr #(
     for (int l = 0; l < int'(NUM_LANES); l++) begin
       int next_entry;
       next_entry = accept_commit ? m_cap_map[l] : map_repaired[l];
-      m_kept[l]  = need_lane[l] && next_entry == m_map[l];
+      m_kept[l]  = keep_now[l] && next_entry == m_map[l];
     end
     if (accept_commit) begin
       for (int l = 0; l < int'(NUM_LANES); l++) m_map[l] = m_cap_map[l];
@@ -1129,7 +1136,7 @@ module tb_lane_mgr #(
       repair_release = 1;
       beats(stale_beats + 10);
       if (locked[0]) fail("released lane kept its old lock");
-      if (fail_flag[0]) fail("released lane did not heal");
+      if (!fail_flag[0]) fail("released lane healed without relocking with its own ID");
       repair_en = 0;
       restore_world();
     end
@@ -1268,7 +1275,8 @@ module tb_lane_mgr #(
       beats(stale_beats + 2);
       heal[0] = 1;
       beats(stale_beats + lock_beats + align_beats + 10);
-      if (fail_flag[0] || !locked[0] || lock_id[0] != 1) fail("lane 0 did not relock with ID 1");
+      if (!locked[0] || lock_id[0] != 1) fail("lane 0 did not relock with ID 1");
+      if (!fail_flag[0]) fail("failure cleared by a relock with another ID");
       if (!repair_pending) fail("need ended by a recovery with another ID");
       partner_send(0, 0);
       sd[NUM_LANES] = 1;
