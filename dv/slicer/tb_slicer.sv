@@ -88,6 +88,7 @@ module tb_slicer #(
   int unsigned tag_changes = 0;
   int unsigned clean_checked = 0;
   int unsigned level_histogram[4];
+  int unsigned saturated_errors = 0;
   logic last_checked_tag = 1'b0;
 
   function automatic int sample_at(int index);
@@ -217,6 +218,7 @@ module tb_slicer #(
             errors++;
           end
           level_histogram[pd[i].level]++;
+          if (pd[i].err == 8'sd127 || pd[i].err == -8'sd128) saturated_errors++;
           // With noise, only count wrong decisions: the rule itself is checked above
           if (beat.clean && noise_sigma > 0.0) begin
             if (int'(pd[i].level) != beat.sent[i]) noisy_wrong++;
@@ -391,14 +393,19 @@ module tb_slicer #(
       $display("ERROR: only %0d clean positions checked", clean_checked);
       errors++;
     end
+    if (saturated_errors == 0) begin
+      $display("ERROR: no saturated slicer error seen");
+      errors++;
+    end
     for (int a = 0; a < 4; a++) begin
       if (level_histogram[a] == 0) begin
         $display("ERROR: level %0d never decided", a);
         errors++;
       end
     end
-    $display("P=%0d taps=%0d K=%0d: %0d beats, %0d tag changes, %0d clean positions", P, NUM_TAPS,
-             K, checked_beats, tag_changes, clean_checked);
+    $display(
+        "P=%0d taps=%0d K=%0d: %0d beats, %0d tag changes, %0d clean positions, %0d saturated errors",
+        P, NUM_TAPS, K, checked_beats, tag_changes, clean_checked, saturated_errors);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
