@@ -99,7 +99,7 @@ module ajr_lane_mgr #(
                    !in_reset[p];
       good[p] = healthy[p] && status[p].marker_lock && status[p].aligned;
       relocked_own[p] = status[p].signal_detect && status[p].cdr_lock && !in_reset[p] &&
-                        status[p].marker_lock && status[p].aligned;
+                        status[p].marker_lock;
       failed_now[p] = lane_status[p].failed;
       marker_lock[p] = status[p].marker_lock;
       marker_id[p] = status[p].marker_id;

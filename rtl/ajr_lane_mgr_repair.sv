@@ -80,9 +80,10 @@ module ajr_lane_mgr_repair #(
   logic                              fresh;
 
   // Logical lanes that need a repair, which is when their physical lane is
-  // failed. A failure stays held until the lane has relocked with ID l and
-  // aligned, because a recovery with another ID still leaves l without its
-  // words.
+  // failed. A failure stays held until the lane has relocked with ID l,
+  // because a recovery with another ID still leaves l without its words.
+  // Alignment cannot be asked for here, because the deskew unit only joins a
+  // lane that is no longer failed.
 
   logic          [CFG.NUM_LANES-1:0] need_lanes;
   logic          [CFG.NUM_LANES-1:0] keep;

@@ -213,7 +213,8 @@ module tb_lane_mgr #(
         end else begin
           stale_timer[p] = 0;
         end
-        if (locked[p] && !aligned[p]) begin
+        // The deskew unit joins a lane only on a good marker
+        if (locked[p] && !aligned[p] && !fail_flag[p]) begin
           align_timer[p]++;
           if (align_timer[p] >= align_beats) aligned[p] = 1;
         end
@@ -489,7 +490,7 @@ module tb_lane_mgr #(
     end
 
     // Logical lanes that need a repair. A failure is held until the lane
-    // has relocked with its own ID and aligned.
+    // has relocked with its own ID.
     for (int p = 0; p < NUM_PHYS; p++) keep_hold[p] = 0;
     for (int l = 0; l < int'(NUM_LANES); l++) begin
       int p;
@@ -499,7 +500,7 @@ module tb_lane_mgr #(
       keep_now[l] = 0;
       if (l < m_count && p != NONE && p < NUM_PHYS) begin
         back = m_view[p].sd && m_view[p].cdr && !m_view[p].reset && m_view[p].lock &&
-            m_view[p].aligned && m_view[p].id == l;
+            m_view[p].id == l;
         need_lane[l] = presented[p].failed;
         keep_now[l] = (m_kept[l] || presented[p].failed) && !back;
         if (keep_now[l]) keep_hold[p] = 1;
