@@ -114,6 +114,31 @@ module ajr_mlse
   end
 
 `ifndef SYNTHESIS
+  // Banks that each beat in flight reads, for the stability check
+  localparam int unsigned READ_STAGES = STEPS / CFG.ACS_PER_STAGE;
+
+  logic [READ_STAGES:1][1:0] reads;
+  logic [          1:0]      bank_in_use;
+
+  assign reads[1] = {|window_tag_q, !(&window_tag_q)};
+
+  for (genvar stage = 2; stage <= READ_STAGES; stage++) begin : g_reads
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reads[stage] <= '0;
+      end else begin
+        reads[stage] <= reads[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    bank_in_use = '0;
+    for (int stage = 1; stage <= READ_STAGES; stage++) begin
+      bank_in_use = bank_in_use | (valid_q[stage] ? reads[stage] : 2'b00);
+    end
+  end
+
   // The checks take the reset as a synchronous disable.
   // verilator lint_off SYNCASYNCNET
   a_window_tag :
@@ -137,6 +162,16 @@ module ajr_mlse
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
 
   // verilator lint_on TICKCOUNT
+
+  // A bank must hold still while a beat that reads it is in flight
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_check
+    a_bank_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        bank_in_use[bank]
+    ) && bank_in_use[bank] |-> $stable(
+        expected[bank]
+    ));
+  end
 
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> out_data == '0);

@@ -23,7 +23,7 @@ module ajr_mlse_bm
 
   always_comb begin
     for (int i = 0; i < NUM_EXPECTED; i++) begin
-      difference[i] = DIFF_W'(sample) - DIFF_W'(expected[tag][i]);
+      difference[i] = DIFF_W'(sample) - DIFF_W'($signed(expected[tag][i]));
       magnitude[i] = difference[i][DIFF_W-1] ? -difference[i] : difference[i];
       error[i] = (magnitude[i] > ERR_MAX) ? ERR_MAX[ERR_MAG_W-1:0] : magnitude[i][ERR_MAG_W-1:0];
       metric[i] = error[i] * error[i];

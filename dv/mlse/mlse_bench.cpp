@@ -103,8 +103,9 @@ class Bench {
   public:
     Bench(const Options& options, VerilatedContext* context)
         : options_(options), rng_(options.seed), dut_(new Vajr_mlse_tb{context}) {
+        // rst_n starts high so that hold_reset gives a real falling edge
         dut_->clk = 0;
-        dut_->rst_n = 0;
+        dut_->rst_n = 1;
         dut_->soft_reset = 0;
         dut_->in_valid = 0;
         dut_->in_tag = 0;
@@ -446,9 +447,15 @@ void Bench::phase_high_snr(int beats) {
             std::printf("symbol %zu: block %d, full-length %d, sent %d\n", n, decided_[n],
                         full[n + history], stream_level_[n]);
         }
-        // Symbol 0 follows a sample that the channel sent before the reset
-        // but the detector holds as zero, so it is left out of the data check.
-        if (n > 0 && decided_[n] != stream_level_[n]) data_errors++;
+        // Symbol 0 shares its sample with a symbol that the channel sent
+        // before the reset but the detector holds as zero, and an error there
+        // can run on for a few symbols. The first overlap's worth of symbols
+        // is left out of the data check, and still compared with the
+        // full-length Viterbi above.
+        if (n >= static_cast<size_t>(geometry_.overlap) && decided_[n] != stream_level_[n]) {
+            data_errors++;
+            std::printf("symbol %zu: decided %d, sent %d\n", n, decided_[n], stream_level_[n]);
+        }
     }
     std::printf("high SNR: %lld symbols, %lld differ from the full-length Viterbi, %lld from the data\n",
                 compared, path_differences, data_errors);
@@ -546,8 +553,8 @@ void Bench::phase_ser() {
         long long compared = 0;
         long long rtl_errors = 0;
         long long double_errors = 0;
-        // Symbol 0 is left out as in the high-SNR check
-        for (size_t n = 1; n < decided_.size(); n++) {
+        // The first symbols after the reset are left out as in the high-SNR check
+        for (size_t n = geometry_.overlap; n < decided_.size(); n++) {
             if (decided_[n] < 0) continue;
             compared++;
             if (decided_[n] != stream_level_[n]) rtl_errors++;
