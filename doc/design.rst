@@ -128,7 +128,10 @@ ajr_slicer
   in: ``in_valid``, ``in_data[P][FE_W]``, ``active_sel``, ``banks``.
   out: ``pd_valid``, ``pd_tag``, ``pd[K]`` of ``ajr_pd_pos_t`` (decision and
   previous decision, errors, equalized value, and the signs of the front-end
-  samples under each tap for LMS).
+  samples under each tap for LMS). The second stage reads
+  ``banks[pd_tag].expected`` one beat after the beat entered, so a bank must
+  stay unchanged for one beat after the last beat that entered with its tag,
+  which the swap guard covers.
 
 ajr_adapt
   in: ``lms_en``, ``level_adapt_en``, ``lms_shift``, ``swap_interval``,
@@ -196,7 +199,7 @@ ajr_lane_mgr
 
 ajr_eye_hist
   in: ``start``, ``lane``, ``window``, per lane ``pd_valid`` and ``pd``.
-  out: ``bins[64]``, ``busy``, ``done``. Bin i counts equalized values v with
+  out: ``eye_bins[64]``, ``busy``, ``done``. Bin i counts equalized values v with
   v >>> 2 equal to i - 32.
 
 ajr_csr

@@ -485,7 +485,7 @@ Offset Name            Type Reset       Fields
                                         [15:12] marker ID
 0x008  FE_OFFSET       RW   0x0         [7:0] signed offset, ADC units
 0x00C  FE_TRIM         RW   0x80        [7:0] gain trim, 128 = 1.0
-0x010  AGC_CFG         RW   0x0000041E  [7:0] mean-absolute target,
+0x010  AGC_CFG         RW   0x00000423  [7:0] mean-absolute target,
                                         [11:8] loop shift
 0x014  AGC_GAIN        RO   0x80        [9:0] AGC gain, 128 = 1.0
 0x018  CDR_CFG         RW   0x00100A04  [3:0] Kp shift, [11:8] Ki shift,
