@@ -114,7 +114,8 @@ The manager registers every lane's status once (signal detect, CDR lock,
 marker lock and ID, aligned, failed, master, soft reset) and acts on that
 copy, so it reacts to a status change one cycle after the change is
 presented. The one exception is the failed bit that starts a repair, which
-is read as presented, for the reason given under "Holding a failure". The same copy goes out on ``lm_status``. A lane is healthy when
+is read as presented, for the reason given under "Holding a failure".
+The same copy goes out on ``lm_status``. A lane is healthy when
 it has signal detect and CDR lock and is neither failed nor in soft reset,
 and good when it is also marker-locked and aligned.
 
@@ -197,11 +198,9 @@ time, so a second failure waits until the first repair ends. Clearing
 ``REPAIR_EN`` stops new requests but lets an outstanding repair finish.
 Only logical lanes below the active count are repaired.
 
-A logical lane keeps needing a repair until its own physical lane is good
-again with ID l. So a failed lane that recovers with its own ID cancels a
-pending repair, while one that recovers with another ID (its health monitor
-clears the failure on any marker lock) still gets its repair. The need is
-dropped when the map entry changes or the lane leaves the active count.
+A failed lane that relocks with its own ID cancels a pending repair, and one
+that relocks with another ID is still repaired, as "Holding a failure"
+explains.
 
 Holding a failure
 ~~~~~~~~~~~~~~~~~
@@ -216,6 +215,16 @@ keeps a held lane failed. The decision reads p's failed bit as presented in
 that same cycle, not the registered copy, so a recovery in the previous
 cycle cannot slip in between the decision and the hold.
 
+``hold_failed`` is also driven on the physical lane of every logical lane
+that has needed a repair, until that lane is marker-locked again with ID l
+(with signal detect and CDR lock, out of soft reset). A failed lane that
+recovers with its own ID is released at once, its health monitor clears the
+failure at its next clean window, and a pending repair goes away. A lane
+that relocks with another ID stays failed, so logical lane l is still
+repaired. We do not wait for alignment here, because the deskew unit only
+joins a lane that is no longer failed. The hold ends as well when the map
+entry changes or the lane leaves the active count.
+
 A timeout leaves the same risk for longer, because the link manager may
 still accept the old request at any time. After a timeout both p and s are
 held (``held`` and ``hold_failed``), a commit that maps either of them to a
@@ -226,6 +235,18 @@ release restarts both lanes' hunts without an expected ID, and each lane
 keeps its held failure until the manager has seen its marker lock low. The
 partner may have changed a held lane, and without this wait the lane could
 turn good for a cycle or two on its old lock.
+
+Request tag
+~~~~~~~~~~~
+
+The repair protocol chapter asks for a one-bit tag in every request and
+response. The link-manager structs have no field for it yet, so requests
+and responses are matched on (l, p, s) alone. This is safe as long as the
+link manager sends both copies of a repeated answer before it takes the next
+request, as that chapter requires of it, because the response port has no
+queue: the second copy then reaches the manager while the retry is still on
+the request port, and it is dropped. A response port with buffering between
+the link manager and the block would need the tag.
 
 Duplicate IDs
 ~~~~~~~~~~~~~
@@ -301,14 +322,18 @@ SYNTH_KEEP=``). Those constraints put 1.0 ns of input delay on every input
 and 1.0 ns of output delay on every output, so the paths that run straight
 from an input to an output (``transfer`` and ``hold_failed``) get about one
 nanosecond, which is pessimistic because both ends are registers of other
-units in the chip.
+units in the chip. The layout estimate of the lane manager's
+``hold_failed`` output is +13 ps under those constraints, the smallest
+margin of the three units.
 
 ============== ====== ========= ============ ===========================
 Unit           Cells  Registers Slack (ps)   Worst path
 ============== ====== ========= ============ ===========================
 ajr_health     2,247  325       +1,007       MSE accumulator to ``mse``
 ajr_freq_share 774    101       +368         ``healthy`` to ``freq``
-ajr_lane_mgr   2,363  293       +177         lane status to the map
+ajr_lane_mgr   2,791  308       +37          lane status through the
+                                                commit check to the hold
+                                                of a repair need
 ============== ====== ========= ============ ===========================
 
 Ports beyond the unit interfaces
@@ -369,10 +394,15 @@ lane_mgr         ci    Commits and every rejection reason, repairs that are
                        stale and repeated responses that differ in one field,
                        a commit onto the reserved spare, no spare and a spare
                        that becomes eligible later, a failed lane that
-                       recovers first, duplicate-ID spares, a commit checked
+                                              recovers first with its own ID and one that relocks
+                       with another ID, duplicate-ID spares, a commit checked
                        in the cycle a repair completes and in the cycle a
-                       request is raised, a response in the timeout cycle, and
-                       200,000 random beats against the model
+                       request is raised, a response in the timeout cycle,
+                       the counterexamples C1 to C7 of the repair protocol
+                       chapter (C4 is the duplicate-ID case, and C5 is run
+                       with the link manager's copies arriving before the
+                       retry is taken), and 200,000 random beats against the
+                       model
 lane_mgr_l2,     ci    The same in the 2 + 1 and 1 + 1 builds (cases that need
 lane_mgr_l1            three lanes are left out)
 lane_mgr_long    long  4,000,000 random beats
@@ -383,4 +413,8 @@ map is one-to-one, that a reserved lane is never mapped, that a request
 holds until it is taken, and that no logical lane is unflagged on a
 physical lane that carries another lane's words. For the last check the
 bench's lanes keep a stale lock for a few beats after the partner changes
-what they carry, as a real marker unit does until the next marker.
+what they carry, as a real marker unit does until the next marker. The
+bench's lanes lock within 40 beats and align 10 beats later instead of
+two marker periods, and they stand in for the health monitor, the marker
+unit and the deskew unit, so the timing of a whole repair is measured only
+by the top-level tests.
