@@ -238,20 +238,26 @@ Synthesis
 ---------
 
 One MLSE lane at the shipped configuration (P = 160, overlap 8) was
-synthesized on its own at the ASAP7 slow corner with the project's
-synthesis script and the top-level constraints, at the 3.0117 ns period.
-Slack is by ideal clocks, with wires estimated by fan-out, before any
-repair.
+synthesized on its own at the ASAP7 slow corner through the project's
+synthesis script, with ``ajr_mlse`` as the top, the top-level constraints
+and the 3.0117 ns period. No make target runs this, because ``make synth``
+takes the whole block. Slack is by ideal clocks, with wires estimated by
+fan-out, before any repair.
 
-============== ========= ========= ========== =====================
+============== ========= ========= ========== ===========================
 ACS_PER_STAGE  Cells     Registers Worst      Worst path
                                    slack (ps)
-============== ========= ========= ========== =====================
+============== ========= ========= ========== ===========================
 2              926,997   92,740    -221       two add-compare-select
                                               steps and the survivor
                                               select
-1              RESULT_A1_CELLS     RESULT_A1_SLACK
-============== ========= ========= ========== =====================
+1              987,274   127,092   +152       banks input (1.0 ns input
+                                              delay) to a branch metric
+============== ========= ========= ========== ===========================
+
+With one step per stage no add-compare-select path is among the 200 worst
+endpoints. The worst paths start at ``banks`` with the full input delay of
+the top-level ports, while inside the lane the banks come from registers.
 
 At two steps per stage the path runs through two 14-bit additions, two
 compares and two selects whose winner fans out to the metric and survivor
