@@ -394,7 +394,7 @@ lane_mgr         ci    Commits and every rejection reason, repairs that are
                        stale and repeated responses that differ in one field,
                        a commit onto the reserved spare, no spare and a spare
                        that becomes eligible later, a failed lane that
-                                              recovers first with its own ID and one that relocks
+                       recovers first with its own ID and one that relocks
                        with another ID, duplicate-ID spares, a commit checked
                        in the cycle a repair completes and in the cycle a
                        request is raised, a response in the timeout cycle,
