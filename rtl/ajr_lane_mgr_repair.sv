@@ -2,8 +2,9 @@
 // When a mapped lane fails we reserve the lowest eligible spare and send
 // (l, p, s) to the link manager. On an accept we restart the spare's hunt for
 // ID l, and once the spare has relocked with that ID and aligned we hand the
-// owner the move of map[l]. A refusal, a timeout or no spare at all ends in an
-// interrupt, and only one repair is ever outstanding.
+// owner the move of map[l]. A refusal or a missing spare ends in an
+// interrupt, a timeout also holds both lanes until software releases them,
+// and only one repair is ever outstanding.
 module ajr_lane_mgr_repair #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     parameter type remap_req_t = ajr_pkg::ajr_remap_req_t,
