@@ -185,6 +185,19 @@ mlse_p160_a1        long  160            1        8
 mlse_ser            long  160            2        8
 =================== ===== ============== ======== ==========================
 
+Three deliberate test bugs were applied by hand to a copy of the RTL and run
+at P = 32 with two steps per stage and seed 1, to show that the testbench
+sees them. They are not part of the design or of any build.
+
+=================================================== ================================
+Deliberate test bug                                 Result
+=================================================== ================================
+Every sample of a block takes the tag of the        Decision mismatch at cycle 47
+current beat
+The soft reset leaves the history in place          Decision mismatch at cycle 2,578
+Error magnitude saturated at 62 instead of 63       Decision mismatch at cycle 29
+=================================================== ================================
+
 Symbol error rate
 -----------------
 
