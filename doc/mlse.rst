@@ -33,11 +33,14 @@ samples with their bank tags. The marker aligner absorbs the fixed shift.
 For P = 32 and an overlap of 8 the window of beat b is 48 samples, of which
 16 come from beat b - 1::
 
-  stream symbol     32b-16      32b-8        32b          32b+8        32b+24  32b+31
-                    |-----------|------------|------------|------------|-------|
-  block 0           [ pre 8     | decided 16              | post 8     ]
-  block 1                                    [ pre 8      | decided 16         | post 8 ]
-  output symbols                 0 ........................................... 31
+  stream symbol   32b-16  32b-8   32b     32b+8   32b+16  32b+24
+                  |-------|-------|-------|-------|-------|-------|
+  block 0         [ pre   | decided       | post  ]
+  block 1                         [ pre   | decided       | post  ]
+  output symbols          0 ........................... 31
+
+Each segment is 8 symbols, so output symbols 0 to 31 are stream symbols
+32b - 8 to 32b + 23.
 
 With in_valid low the history is kept, so the valid beats form one continuous
 stream. After ``rst_n`` or ``soft_reset`` the history is zero samples with
