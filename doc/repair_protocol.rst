@@ -71,10 +71,10 @@ Starting a repair
 5. If no spare is eligible, the repair stays pending. It starts as soon as
    a spare becomes eligible, for example when an unmapped failed lane
    recovers.
-6. From the cycle in which the request is decided until the repair ends, p
-   is kept failed. Without this, p could recover while the partner is
-   already stopping l on p, and a stale lock on p would let l leave
-   unflagged (case C2 below).
+6. From the cycle in which the request is decided up to and including the
+   cycle in which the repair ends, p is kept failed. Without this, p could
+   recover while the partner is already stopping l on p, and a stale lock
+   on p would let l leave unflagged (cases C2 and C8 below).
 7. A pending repair, one with no request raised, is cancelled when p
    recovers first, meaning it relocks with its own ID l, aligns and is
    healthy. Its failed state is cleared.
@@ -164,7 +164,9 @@ Commit check and repair request decision   The request is decided first, so
                                            reserved
 Commit check and repair completion         The completion moves its entry
                                            first, then the commit is checked
-                                           against the updated map
+                                           against the updated map. The old
+                                           lane is still kept failed in that
+                                           cycle (rule 6)
 Response and timeout                       The response wins
 Completion and timeout                     The completion wins
 Response and a new lane failure            The response is handled, and the
@@ -175,7 +177,15 @@ Response and a new lane failure            The response is handled, and the
 The models
 ----------
 
-``model/repair_messages.m`` models the messages of the 2 + 1 build. Each
+There are two models, both of the 2 + 1 build. The message model takes
+each party's step as atomic and lets them interleave in every order. The
+cycle model takes one clock cycle per step and follows the lane manager's
+pipeline.
+
+Message model
+~~~~~~~~~~~~~
+
+``model/repair_messages.m`` models the messages. Each
 rule of the model is one atomic step of one party:
 
 * the lane manager raises a request, takes or drops a response, completes
@@ -199,8 +209,8 @@ Each message also carries a bit that only the model sees, set when it
 belongs to the outstanding request. It lets the model check that a response
 is never applied to a request it does not answer.
 
-Checked properties
-~~~~~~~~~~~~~~~~~~
+Checked properties of the message model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ========================================== =====================================
 Property                                   How it is checked
@@ -235,8 +245,8 @@ same group read phase, and a physical lane that changes content drops its
 alignment at its next marker. The deskew proof covers the order within a
 lane.
 
-What the model leaves out
-~~~~~~~~~~~~~~~~~~~~~~~~~
+What the message model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The two good markers of a lock, the join to the group and the alignment
   are one step, and a skew error or lost alignment is a drop of lock.
@@ -247,14 +257,13 @@ What the model leaves out
   is the deskew unit's job.
 * The active lane count, and the interrupt and counter side effects.
 * Cycle timing: registered status, the commit's two-cycle check, and the
-  timeout counter.
+  timeout counter. The cycle model covers these.
 
 Scopes
 ~~~~~~
 
-With everything switched on, the model did not finish within five minutes
-(more than 6 million states). ``make model`` therefore runs it in three
-scopes, selected by constants at the top of the file:
+``make model`` runs the message model in three scopes, selected by
+constants at the top of the file:
 
 ========== =====================================================================
 Scope      Environment
@@ -271,25 +280,79 @@ No scope has software commits together with timeouts and repeated answers.
 Cases that need both (a commit during a timed-out repair, for example) are
 left to the lane manager's testbench.
 
+Cycle model
+~~~~~~~~~~~
+
+``model/repair_cycles.m`` steps the repair engine and the commit checker
+one clock cycle at a time, as the lane management chapter describes them:
+
+* The lane manager acts on a registered copy of every lane's status, one
+  cycle late. The failed bit that starts a repair is read as presented.
+* A commit request captures the shadow map, and the captured map is checked
+  in the next cycle, after the repair engine has taken its step, against
+  the reservation, the held lanes and the map that step leaves.
+* The request port holds its request until it is taken. A response is
+  taken only in the wait state, and it wins over the timeout in the same
+  cycle, as a completion does.
+* ``hunt_restart``, ``hunt_id_valid`` and ``hunt_id`` are registered, and
+  the marker unit drops lock in the cycle after it sees ``hunt_restart``.
+  Completion needs the spare's registered lock to have been seen low after
+  the accept (the ``fresh`` flag).
+* ``hold_failed`` is formed in the same cycle from the repair's next state,
+  and the health monitor does not clear a held lane's failure. A mapped
+  lane needs marker lock, as presented, to recover.
+* Every physical lane can fail, recover, lock to what the partner sends (the
+  expected ID, if set) and drop lock, and a lane that sees another lane's
+  ID drops lock at once.
+
+In one cycle the environment gives one input: a lane event, a link manager
+action (take the request, accept with the partner keeping or idling l on p,
+or refuse), a commit request of a map with both logical lanes mapped, or
+the timeout counter at its limit. A response and a new failure on any lane
+can also come in the same cycle. The release of held lanes is a step of its
+own, taken when nothing names the held lanes.
+
+It checks the same three invariants as the message model and the response
+pairing assertion. It also asserts that the link manager never holds two
+requests, which rule 4 should guarantee.
+
+What the cycle model leaves out, to stay within five minutes:
+
+* Repeated responses and the request tag (the message model has them).
+* Partner moves outside repairs, and commits that leave a logical lane
+  unmapped or name a missing lane. One commit is made per run.
+* The timeout counter. The limit is an input that can come in any cycle of
+  an outstanding repair, so the model does not check the timeout's length.
+* The active lane count, the deskew buffers and the lock confirmation: a
+  lock and its alignment are one event.
+
 Results
 ~~~~~~~
 
-These are the figures of one ``make model`` run. Each run is exhaustive
-within its scope.
+These are the figures of one ``make model`` run on a shared machine, with
+two threads per model. Each run is exhaustive within its scope.
 
 ========== ============ ============== =======
-Scope      States       Rules fired    Time
+Model      States       Rules fired    Time
 ========== ============ ============== =======
-links      150,384      965,856        9 s
-spares     60,816       398,472        3 s
-software   353,584      8,715,720      44 s
+links      150,384      965,856        6 s
+spares     60,816       398,472        2 s
+software   353,584      8,715,720      24 s
+cycles     571,884      9,718,908      56 s
 ========== ============ ============== =======
+
+The whole run, with the eight fault copies below, took about three minutes.
+The times vary by a factor of two or more with the load on the machine. With
+commits, planned switches, timeouts and repeated answers all switched on,
+the message model had not finished after five minutes and more than six
+million states, which is why it runs in scopes.
 
 Counterexamples
 ---------------
 
-Each case below was found by an earlier version of the model, which lacked
-the rule named. Each is a case for the lane manager's testbench in the
+Each case below was found by an earlier version of a model, which lacked
+the rule named. C1 to C7 come from the message model and C8 from the cycle
+model. Each is a case for the lane manager's testbench in the
 2 + 1 build, unless it names another start. The scoreboard must find no
 unflagged word of another lane in every case, and the expected result
 states the rest.
@@ -374,6 +437,21 @@ C7. The old lane keeps its lock after a completion
    logical 0 stays erased on it.
    *Seen:* Physical 0 kept its stale lock with ID 0, recovered, and logical
    0 left unflagged. Fault copy: ``fault_old_lane_keeps_lock``.
+
+C8. A stale commit checked in the completion cycle (cycle model)
+   *Stimulus:* Physical 0 fails while still locked with ID 0. (0, 0, 2) is
+   taken and accepted, and the partner stops sending on physical 0.
+   Physical 2 locks with ID 0. Software requests a commit of the old map
+   (0, 1), so the check falls in the completion cycle. In that same cycle
+   the health monitor would clear physical 0's failure.
+   *Expected:* The completion moves map[0] to 2 and the commit then puts it
+   back on physical 0, which is allowed. Physical 0 is still kept failed in
+   that cycle (rule 6), its hunt restart lands in the next, and logical 0
+   stays erased.
+   *Seen:* The hold ended with the repair, physical 0 recovered in the
+   completion cycle with its stale lock, and logical 0 left unflagged for
+   the cycles until the hunt restart landed.
+   Fault copy: ``fault_old_lane_freed_at_completion``.
 
 Decisions
 ---------

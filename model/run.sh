@@ -73,16 +73,20 @@ check() {
     fi
 }
 
-# scopes: software or the slow link manager switched off, and one lane with two spares
+# message model scopes: software or the slow link manager switched off, and
+# one lane with two spares; the cycle model runs as it is
 messages=$here/repair_messages.m
 make_copy "$messages" links "  SOFTWARE: true;" "  SOFTWARE: false;" || status=1
 make_copy "$messages" software "  SLOW_LINK: true;" "  SLOW_LINK: false;" || status=1
 
 make_copy "$build/links.m" spares "  MAPPED_AT_START: NUM_LOG;" "  MAPPED_AT_START: 1;" || status=1
 
+cp "$here/repair_cycles.m" "$build/cycles.m"
+
 check links ""
 check spares ""
 check software ""
+check cycles ""
 
 # deliberate protocol faults, each in the scope that reaches it
 data="no unflagged word from another lane"
@@ -113,5 +117,7 @@ fault spares fault_request_while_lanes_held \
     "    & !(exists q: phys_t do quarantined[q] endexists)" "" "$pairing"
 fault software fault_old_lane_keeps_lock \
     "    drop_lock(map[l]);" "" "$data"
+fault cycles fault_old_lane_freed_at_completion \
+    "    old_lane_held := relocked;" "    old_lane_held := false;" "$data"
 
 exit $status
