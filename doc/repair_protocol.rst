@@ -341,7 +341,9 @@ software   353,584      8,715,720      24 s
 cycles     571,884      9,718,908      56 s
 ========== ============ ============== =======
 
-The whole run, with the eight fault copies below, took about three minutes.
+``make model`` fails when a model reports an error, runs past five
+minutes, or cannot be built, and when a fault copy below passes. The whole
+run, with the eight fault copies, took about three minutes.
 The times vary by a factor of two or more with the load on the machine. With
 commits, planned switches, timeouts and repeated answers all switched on,
 the message model had not finished after five minutes and more than six

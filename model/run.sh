@@ -1,9 +1,6 @@
 #!/bin/sh
-# Check the lane repair models with rumur. Exits non-zero if any check fails.
-#
-# Each model runs in its scopes and must finish with no error. Each deliberate
-# protocol fault below is applied to a copy, and the copy must fail with the
-# property named; a fault that goes unnoticed fails the run.
+# Lane repair models. The deliberate faults at the end are applied to copies,
+# and each copy must fail with the property named.
 
 set -u
 
