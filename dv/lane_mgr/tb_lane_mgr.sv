@@ -1496,7 +1496,6 @@ module tb_lane_mgr #(
 
   // Events of the simultaneous-events table, aimed at one cycle
   task automatic case_races();
-    case_protocol();
     int map_values[8];
     $display(
         "case: commit checked in the cycle a request is raised, response in the timeout cycle");
@@ -1636,6 +1635,7 @@ module tb_lane_mgr #(
       case_duplicate_spare();
       case_commit_meets_completion();
       case_races();
+      case_protocol();
     end
     case_random();
     beats(5);
