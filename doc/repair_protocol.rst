@@ -11,12 +11,14 @@ order and must never let a logical lane leave unflagged while its physical
 lane carries another lane's words, whatever order their messages arrive in.
 
 The hazard behind every rule below is the same one. A marker unit learns
-what its lane carries only from the next marker, so after the partner
-changes what it sends on a physical lane, that lane keeps its old lock ID
-for up to one marker period (4,096 beats). If the lane is mapped during
-that window, the crossbar's ID check passes and the wrong words leave as
-good data. So the partner may change only lanes that the receiver cannot
-map before their next marker, and the rules make sure of that.
+what its lane carries only from its markers, so after the partner changes
+what it sends on a physical lane, that lane keeps its old lock ID until the
+next marker (4,096 beats) when another lane arrives, and until the fourth
+bad marker when nothing arrives. If the lane is mapped to the logical lane
+of its old ID during that window, the crossbar's ID check passes and the
+wrong words leave as good data. So the partner may change only lanes that
+the receiver cannot map with a stale lock, and the rules make sure of
+that.
 
 We checked the protocol with explicit-state models in Murphi. The rules
 are written so that a designer can implement them and a verifier can test
@@ -77,7 +79,9 @@ Starting a repair
    on p would let l leave unflagged (cases C2 and C8 below).
 7. A pending repair, one with no request raised, is cancelled when p
    recovers first, meaning it relocks with its own ID l, aligns and is
-   healthy. Its failed state is cleared.
+   healthy. Its failed state is cleared. A lane that recovers with another
+   ID is no longer failed either, but it stays erased by the crossbar's ID
+   check until software commits a new map.
 
 Request and response
 ~~~~~~~~~~~~~~~~~~~~
@@ -134,16 +138,17 @@ Obligations of the other parties
 
 The lane manager cannot see the partner, so the protocol is safe only if
 the link manager, the partner and software keep these rules. The models
-assume them, and each one was needed to pass.
+build them into their environment. Case C1 shows that E2 is needed, and
+the others were not tried without.
 
 == ==========================================================================
 E1 The partner changes what it sends on a physical lane only to carry out
    an accepted repair (l onto s, and possibly nothing more on p), or on a
    lane that is unmapped, not reserved and not held (a planned switch, or
    idling a lane).
-E2 Software does not map a lane that the partner changed under E1 until a
-   marker period has passed since the change (or the lane's hunt has been
-   restarted by a soft reset), so that its lock ID is not stale (case C1).
+E2 Software does not map a lane that the partner changed under E1 until
+   the lane shows a marker lock taken after the change, or has had a soft
+   reset after the change, so that its lock ID is not stale (case C1).
 E3 The link manager answers each request once, accept or refuse. It may
    answer late, also after the lane manager has timed out, and it may send
    an answer twice, but both copies go out before it takes the next request.
@@ -239,11 +244,11 @@ model takes as free to fire at any time in an outstanding repair. Deadlock
 detection is off, because a state in which only the environment can move is
 normal.
 
-Order is not a separate property in the model. A logical lane's read source
-changes only by a completion or a commit, between two lanes aligned to the
-same group read phase, and a physical lane that changes content drops its
-alignment at its next marker. The deskew proof covers the order within a
-lane.
+Order is not a separate property in the model. A logical lane's read
+source changes only by a completion or a commit, between two lanes aligned
+to the same group read phase, and a lane whose content changed cannot be
+mapped with its old lock and alignment (rules 10, 11, 14 and E2). The order
+of words within a lane is left to the deskew proof.
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -366,13 +371,13 @@ deliberate test faults. They are never part of the design.
 C1. Software maps a lane right after the partner idled it
    *Stimulus:* Commit map[1] = none. The partner stops sending on physical
    lane 1. Before lane 1's next marker, commit map[1] = 1 again.
-   *Expected:* Software waits a marker period first (E2), and logical lane
-   1 stays erased until lane 1 has seen the change.
+   *Expected:* Software waits for a lock taken after the change, or resets
+   the lane first (E2), and logical lane 1 stays erased until then.
    *Seen:* Lane 1 kept its lock with ID 1, and logical lane 1 left
    unflagged with no data behind it.
-   *Resolution:* E2. No hardware check can see the change before the next
-   marker. The test checks that a commit made a marker period after the
-   change is clean. Fault copy: ``fault_software_maps_moved_lane``.
+   *Resolution:* E2. No hardware check can see the change before the lane's
+   lock drops. The test checks that a commit made after a soft reset of
+   lane 1 is clean. Fault copy: ``fault_software_maps_moved_lane``.
 
 C2. Late accept after a timeout
    *Stimulus:* Physical lane 0 fails and request (0, 0, 2) goes out. The
