@@ -56,6 +56,9 @@ Level         8     signed
 α             8     unsigned, 8 fractional bits
 Expected      9     signed, L[a] + α·L[b]
 Slicer error  8     signed, saturated
+MLSE error    7     signed, saturated at ±63 before squaring
+Branch metric 12    unsigned
+Path metric   14    unsigned, wrapping
 Phase step    22    signed, codes with 16 fractional bits
 Integrator    24    signed, codes per beat with 16 fractional bits
 ============= ===== =================================================
@@ -84,7 +87,7 @@ ajr_slicer      Timing branch: K positions straight from the front      2
                 end, tentative decisions and errors
 ajr_adapt       Shadow and two datapath banks, sign-sign LMS, swaps,    n/a
                 training sequence
-ajr_mlse        4-state 1+αD sliding-block Viterbi, Gray decoding       20
+ajr_mlse        4-state 1+αD sliding-block Viterbi, Gray decoding       36
 ajr_cdr         Mueller-Muller detector, loop filter, clamp, phase      1
                 accumulator, lock detector
 ajr_marker      Marker search, lock, aligner, tags                      3
@@ -93,7 +96,9 @@ ajr_health      MSE, fast quality detector, failure declaration         n/a
 
 The MLSE latency is ``ajr_mlse_latency(CFG)``: the 32 trellis steps of a
 block at ACS_PER_STAGE steps per stage, plus four stages for branch metrics,
-best-state selection and decoding. Swaps are spaced by ``ajr_swap_guard(CFG)``
+best-state selection and decoding. The shipped build runs one step per stage,
+because two steps missed the period by 221 ps at the slow corner while one
+step leaves 152 ps (see the MLSE chapter). Swaps are spaced by ``ajr_swap_guard(CFG)``
 beats, which covers the FFE and the MLSE with two beats to spare.
 
 Timing loop round trip
@@ -236,5 +241,5 @@ Repair                       first marker within 4,096 beats of the
 Deskew storage               9 x 256 beats x about 335 bits
 FFE                          9 x 160 x 12 multipliers of 8 x 8 bits
 MLSE                         9 x 10 blocks x 32 add-compare-select steps
-                             per beat, two per stage
+                             per beat, one per stage
 ============================ ==============================================

@@ -26,7 +26,7 @@ NUM_PRE          3       Pre-cursor taps. Tap NUM_PRE is the main tap.
 K                16      Phase-detector positions per beat.
 MLSE_BLOCK       16      Decided symbols per trellis block.
 MLSE_OVERLAP     8       Trellis overlap on each side of a block.
-ACS_PER_STAGE    2       Add-compare-select steps per pipeline stage.
+ACS_PER_STAGE    1       Add-compare-select steps per pipeline stage.
 MARKER_PERIOD    4096    Beats from one marker to the next.
 SKEW_BEATS       64      Largest skew between any two lanes, in beats.
 SKEW_MARGIN      8       Extra deskew window, in beats.
@@ -382,7 +382,9 @@ Software loads a bank by setting ``SW_OWN``, which stops LMS writing the
 shadow and holds off LMS swaps, writing the shadow registers, and writing
 ``BANK_CTRL.COMMIT``. The swap happens at the first beat that the spacing
 allows, ``BANK_CTRL.SWAP_PENDING`` reads 1 until then, and software then
-clears ``SW_OWN``. A software write to a shadow register in the same cycle as
+clears ``SW_OWN``. Software must see ``SWAP_PENDING`` clear before it writes the shadow
+again, because a pending commit swaps in the shadow as it stands when the
+spacing allows. A software write to a shadow register in the same cycle as
 an LMS update of that register wins.
 
 Simultaneous events

@@ -26,7 +26,7 @@ package ajr_pkg;
       K: 16,
       MLSE_BLOCK: 16,
       MLSE_OVERLAP: 8,
-      ACS_PER_STAGE: 2,
+      ACS_PER_STAGE: 1,
       MARKER_PERIOD: 4096,
       SKEW_BEATS: 64,
       SKEW_MARGIN: 8,

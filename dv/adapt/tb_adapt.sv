@@ -498,9 +498,13 @@ module tb_adapt
     soft_reset = 1'b0;
     bank_commit = 1'b0;
     bank_wr = '0;
-    bank_sw_own = 1'b1;
     pd_valid = 1'b1;
+    // A commit from the phase before may still wait for the guard, and it
+    // must land before software starts writing
+    for (int i = 0; i < 3 * int'(GUARD) && swap_pending; i++) @(negedge clk);
+    bank_sw_own = 1'b1;
     repeat (4) @(negedge clk);
+    active_before = active_sel;
     for (int i = 0; i < 6 * int'(GUARD); i++) begin
       @(negedge clk);
       bank_wr = '0;
