@@ -291,6 +291,7 @@ class LinkManager {
   struct Pending {
     Response rsp;
     int64_t due;
+    bool answers_request;  // false for a stale response
   };
   Policy policy_ = Policy::accept;
   int delay_ = 20;

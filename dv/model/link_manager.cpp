@@ -13,13 +13,12 @@ void LinkManager::request(const RemapRequest& req, int64_t now) {
   if (stale_) {
     // A response to a request that is not outstanding, sent first
     Response old{true, (req.logical + 1) % 8, req.failed, req.spare};
-    queue_.push_back({old, now + 1});
+    queue_.push_back({old, now + 1, false});
     stale_ = false;
   }
   if (policy_ == Policy::silent) return;
   Response rsp{policy_ == Policy::accept, req.logical, req.failed, req.spare};
-  queue_.push_back({rsp, now + delay_});
-  if (rsp.accept) moves_.push_back(req);
+  queue_.push_back({rsp, now + delay_, true});
 }
 
 bool LinkManager::response(int64_t now, Response& rsp) {
@@ -28,8 +27,13 @@ bool LinkManager::response(int64_t now, Response& rsp) {
   return true;
 }
 
+// The partner moves a lane only once the block has taken the accept
 void LinkManager::taken() {
-  if (!queue_.empty()) queue_.pop_front();
+  if (queue_.empty()) return;
+  const Pending& front = queue_.front();
+  if (front.answers_request && front.rsp.accept)
+    moves_.push_back({front.rsp.logical, front.rsp.failed, front.rsp.spare});
+  queue_.pop_front();
 }
 
 bool LinkManager::accepted(RemapRequest& req) {

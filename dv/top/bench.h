@@ -55,7 +55,7 @@ constexpr uint16_t ID = 0x000, BUILD = 0x004, CTRL = 0x008, MAP_SHADOW = 0x00C,
                    LANES_ACTIVE = 0x01C, IRQ_STATUS = 0x020, IRQ_ENABLE = 0x024,
                    GROUP_STATUS = 0x028, FREQ_STATUS = 0x02C, FREQ_CTRL = 0x030,
                    MASTER_STATUS = 0x034, REPAIR_STATUS = 0x038, REPAIR_TIMEOUT = 0x03C,
-                   RSP_DROPPED = 0x048, HEALTH_MSE = 0x040, HEALTH_CFG = 0x044, EYE_CTRL = 0x050,
+                   RSP_DROPPED = 0x048, REPAIR_RELEASE = 0x04C, HEALTH_MSE = 0x040, HEALTH_CFG = 0x044, EYE_CTRL = 0x050,
                    EYE_WINDOW = 0x054, EYE_STATUS = 0x058, EYE_BIN = 0x100;
 constexpr uint16_t LANE_CTRL = 0x000, LANE_STATUS = 0x004, FE_OFFSET = 0x008, FE_TRIM = 0x00C,
                    AGC_CFG = 0x010, AGC_GAIN = 0x014, CDR_CFG = 0x018, CDR_STATUS = 0x01C,
@@ -88,6 +88,8 @@ struct BenchOptions {
   bool program_taps = true;
   bool strict = true;  // every unflagged symbol must be right
   bool verbose = false;
+  int64_t trace = 0;  // beats between register snapshots during bring-up, 0 for none
+  long lane_ctrl = -1;  // LANE_CTRL written at bring-up, -1 keeps the reset value
 };
 
 template <class Dut>
@@ -107,6 +109,7 @@ class Bench {
     if (options.random_phase)
       for (int p = 0; p < cfg.phys(); ++p) channel_->set_skew(p, 0, double(rng_() % 1000) / 1000.0);
     must_erase_.assign(cfg.lanes, false);
+    excused_.assign(cfg.lanes, false);
     streak_.assign(cfg.lanes, 0);
     clean_.assign(cfg.lanes, 0);
     erased_.assign(cfg.lanes, 0);
@@ -140,12 +143,17 @@ class Bench {
   int64_t marker_reads() const { return marker_reads_; }
   void cover(const std::string& point) { ++cover_[point]; }
   void set_must_erase(int logical, bool erase) { must_erase_[logical] = erase; }
+  // A slip without slicer errors may leave unflagged until the group's next
+  // marker read, so wrong beats of this lane are only counted until then
+  void excuse_until_marker_read(int logical) { excused_[logical] = true; }
+  int64_t excused_beats() const { return excused_beats_; }
   void set_active_count(int count) { active_count_ = count; }
   void set_strict(bool strict) { options_.strict = strict; }
   void allow_group_down(bool allow) { allow_group_down_ = allow; }
   // -1 follows the channel's signal detect
   void force_signal_detect(int phys, int value) { adc_override_[phys] = value; }
   int64_t pi_phase(int phys) const { return phi_[phys].phase(); }
+  int64_t trace_interval() const { return options_.trace; }
   int64_t ref_phase() const { return ref_phi_.phase(); }
 
   void fail(const char* format, ...) {
@@ -289,6 +297,7 @@ class Bench {
     for (int p = 0; p < cfg_.phys(); ++p) {
       uint32_t agc = read(reg::lane(p, reg::AGC_CFG));
       write(reg::lane(p, reg::AGC_CFG), (agc & ~0xFFu) | uint32_t(std::min(gain_target, 255)));
+      if (options_.lane_ctrl >= 0) write(reg::lane(p, reg::LANE_CTRL), uint32_t(options_.lane_ctrl));
       if (!options_.program_taps) continue;
       write(reg::lane(p, reg::BANK_CTRL), 1);
       for (int j = 0; j < cfg_.taps; ++j) {
@@ -370,6 +379,7 @@ class Bench {
       if (!clean) fail("outputs not at their reset values while in reset");
     }
     if (resetting) {
+      since_reset_ = 0;
       for (int p = 0; p < phys; ++p) phi_[p].reset();
       ref_phi_.reset();
       group_up_ = false;
@@ -399,7 +409,9 @@ class Bench {
     }
 
     // Link-manager port
-    if (!dut_->lm_rsp_ready) fail("lm_rsp_ready low outside reset");
+    if (since_reset_ == 0 && dut_->lm_rsp_ready) fail("lm_rsp_ready high in the first cycle out of reset");
+    if (since_reset_ > 0 && !dut_->lm_rsp_ready) fail("lm_rsp_ready low outside reset");
+    ++since_reset_;
     if (dut_->lm_rsp_valid && dut_->lm_rsp_ready) {
       link_manager_.taken();
       cover(pending_rsp_.accept ? "remap response accept" : "remap response refuse");
@@ -443,6 +455,7 @@ class Bench {
           if (!partner_->is_marker(next_beat_))
             fail("TVALID low where the partner sent payload beat %lld", (long long)next_beat_);
           ++next_beat_;
+          for (int l = 0; l < lanes; ++l) excused_[l] = false;
         } else if (low_run_ == 2) {
           if (!allow_group_down_) fail("TVALID low for two beats in a row: group went down");
           group_up_ = false;
@@ -490,7 +503,11 @@ class Bench {
         wrong += int(get_bits(dut_->m_axis_tdata, base + 2 * k, 2)) != expected[k];
       symbols_checked_ += cfg_.p;
       symbol_errors_ += wrong;
-      if (wrong) {
+      if (wrong && excused_[l]) {
+        streak_[l] = 0;
+        ++excused_beats_;
+        cover("shifted beat before the marker read");
+      } else if (wrong) {
         streak_[l] = 0;
         if (options_.strict || wrong > cfg_.p / 4)
           fail("lane %d: unflagged beat %lld has %d of %d symbols wrong", l, (long long)next_beat_, wrong,
@@ -533,7 +550,9 @@ class Bench {
   int64_t next_beat_ = 0;
   int64_t marker_reads_ = 0;
   int active_count_ = 0;
-  std::vector<bool> must_erase_;
+  std::vector<bool> must_erase_, excused_;
+  int64_t excused_beats_ = 0;
+  int64_t since_reset_ = 0;
   std::vector<int64_t> streak_, clean_, erased_;
   int64_t symbol_errors_ = 0, symbols_checked_ = 0;
   std::map<std::string, int64_t> cover_;

@@ -59,6 +59,7 @@ inline std::vector<RegSpec> global_registers(const BuildConfig& cfg) {
       {reg::REPAIR_STATUS, 'R', 0x0, 0},
       {reg::REPAIR_TIMEOUT, 'W', 0x4000, 0xFFFF},
       {reg::RSP_DROPPED, 'R', 0x0, 0},
+      {reg::REPAIR_RELEASE, 'O', 0x0, 0},
       {reg::HEALTH_MSE, 'W', 0x400, 0xFFFF},
       {reg::HEALTH_CFG, 'W', 0x40408, 0x000F0F0F},
       {reg::EYE_CTRL, 'W', 0x0, 0xF0},
@@ -133,7 +134,7 @@ void test_registers(Bench<Dut>& bench, const TestArgs&) {
   }
 
   // Unmapped addresses: error on read and on write, nothing changes
-  std::vector<uint16_t> unmapped = {0x04C, 0x05C, 0x060, 0x0FC, 0x200, 0x800, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x05C, 0x060, 0x0FC, 0x200, 0x800, 0xFFC};
   for (int p = 0; p < cfg.phys(); ++p) {
     for (uint16_t o : {0x020, 0x03C, 0x0DC, 0x0EC, 0x100, 0x1FC}) unmapped.push_back(reg::lane(p, uint16_t(o)));
     for (int i = cfg.taps; i < 16; ++i) unmapped.push_back(reg::lane(p, uint16_t(reg::SHADOW_TAP + 4 * i)));
@@ -190,8 +191,19 @@ void test_registers(Bench<Dut>& bench, const TestArgs&) {
   if (bench.read(reg::MAP_SHADOW) != expect) bench.fail("a write with no strobes changed MAP_SHADOW");
   bench.write(reg::MAP_SHADOW, before);
 
+  // Address bits 1 and 0 are ignored
+  for (uint16_t low = 1; low < 4; ++low) {
+    auto got = bench.apb(false, uint16_t(reg::ID + low));
+    if (got.error || got.data != 0x414A5258)
+      bench.fail("read of 0x%04X: data 0x%08X error %d, expected ID", reg::ID + low, got.data, got.error);
+  }
+  bench.write(uint16_t(reg::MAP_SHADOW + 2), 0x0F0F0F0F);
+  if (bench.read(reg::MAP_SHADOW) != 0x0F0F0F0F) bench.fail("write to MAP_SHADOW + 2 missed MAP_SHADOW");
+  bench.write(reg::MAP_SHADOW, before);
+
   // Write-only registers read zero
   if (bench.read(reg::COMMIT) != 0) bench.fail("COMMIT does not read zero");
+  if (bench.read(reg::REPAIR_RELEASE) != 0) bench.fail("REPAIR_RELEASE does not read zero");
   if (bench.read(reg::lane(0, reg::CNT_CTRL)) != 0) bench.fail("CNT_CTRL does not read zero");
 
   // W1C and irq: an accepted commit of the identity map sets bit 0
@@ -242,19 +254,92 @@ void reset_with_access(Bench<Dut>& bench) {
   if (r.wait_states > 4) bench.fail("APB read after reset waited %d cycles", r.wait_states);
 }
 
+// Sampling phase against the partner's symbol grid, in UI, -0.5 to 0.5
+template <class Dut>
+double phase_error(Bench<Dut>& bench, int phys) {
+  double u = bench.channel().sampling_position(phys, bench.cycle(), double(bench.pi_phase(phys)), 0);
+  return u - std::round(u);
+}
+
+// Lane state as software sees it over APB, for narrowing a failed bring-up
+template <class Dut>
+void report_lane(Bench<Dut>& bench, int p) {
+  const BuildConfig& cfg = bench.cfg();
+  uint32_t status = bench.read(reg::lane(p, reg::LANE_STATUS));
+  uint32_t gain = bench.read(reg::lane(p, reg::AGC_GAIN));
+  uint32_t cdr = bench.read(reg::lane(p, reg::CDR_STATUS));
+  uint32_t mse = bench.read(reg::lane(p, reg::MSE));
+  uint32_t bad = bench.read(reg::lane(p, reg::CNT_BAD_MARKER));
+  uint32_t crc = bench.read(reg::lane(p, reg::CNT_CRC_ERR));
+  uint32_t loss = bench.read(reg::lane(p, reg::CNT_LOCK_LOSS));
+  uint32_t hunt = bench.read(reg::lane(p, reg::HUNT));
+  uint32_t delay = bench.read(reg::lane(p, reg::DESKEW));
+  uint32_t alpha = bench.read(reg::lane(p, reg::ACTIVE_ALPHA));
+  uint32_t levels = bench.read(reg::lane(p, reg::ACTIVE_LEVELS));
+  int32_t integrator = int32_t(cdr << 0) >> 8;
+  std::string taps;
+  for (int j = 0; j < cfg.taps; ++j) {
+    int8_t t = int8_t(bench.read(reg::lane(p, uint16_t(reg::ACTIVE_TAP + 4 * j))) & 0xFF);
+    taps += (j ? " " : "") + std::to_string(t);
+  }
+  bench.note("lane %d: LANE_STATUS 0x%04X (sd %d cdr %d marker %d aligned %d failed %d good %d train %u id %d) "
+             "AGC_GAIN %u CDR code %u integrator %d (%.4f codes/beat) MSE %u phase %lld codes, "
+             "sampling %.3f UI off the symbol centre, taps %s, bad markers %u, CRC errors %u, lock losses %u, "
+             "HUNT 0x%X, DESKEW %u, alpha %u, levels %d %d %d %d",
+             p, status, int(status & 1), int(status >> 1 & 1), int(status >> 2 & 1), int(status >> 3 & 1),
+             int(status >> 4 & 1), int(status >> 6 & 1), (status >> 9) & 7, reg::status_id(status), gain,
+             cdr & 0x3F, integrator, integrator / 65536.0, mse, (long long)bench.pi_phase(p), phase_error(bench, p),
+             taps.c_str(), bad, crc, loss, hunt, delay, alpha, int(int8_t(levels)), int(int8_t(levels >> 8)),
+             int(int8_t(levels >> 16)), int(int8_t(levels >> 24)));
+}
+
+// Eye histogram of one lane: bins with a count, as value range and count
+template <class Dut>
+void report_eye(Bench<Dut>& bench, int p, int window = 256) {
+  bench.write(reg::EYE_WINDOW, uint32_t(window));
+  bench.write(reg::EYE_CTRL, 1u | uint32_t(p) << 4);
+  bool done = bench.wait_until([&] { return (bench.read(reg::EYE_STATUS) & 2) != 0; }, window + 200);
+  if (!done) {
+    bench.note("eye scan of lane %d did not finish", p);
+    return;
+  }
+  std::string bins;
+  for (int i = 0; i < 64; ++i) {
+    uint32_t count = bench.read(uint16_t(reg::EYE_BIN + 4 * i)) & 0xFFFF;
+    if (count) bins += " [" + std::to_string(4 * (i - 32)) + "]" + std::to_string(count);
+  }
+  bench.note("eye of lane %d over %d beats (bin low edge, count):%s", p, window, bins.c_str());
+}
+
 // Reset, bring-up and the wait for every active lane to run clean
 template <class Dut>
 bool link_up(Bench<Dut>& bench, int64_t max_beats, int64_t streak = 1000) {
   reset_with_access(bench);
   bench.bring_up();
   int64_t start = bench.cycle();
-  bool ok = bench.wait_all_clean(streak, max_beats);
+  bool ok;
+  int64_t trace = bench.trace_interval();
+  if (trace > 0) {
+    // Periodic register snapshots while waiting
+    ok = false;
+    while (!ok && bench.cycle() - start < max_beats) {
+      ok = bench.wait_all_clean(streak, std::min(trace, max_beats - (bench.cycle() - start)));
+      if (!ok)
+        for (int p = 0; p < bench.cfg().phys(); ++p) report_lane(bench, p);
+    }
+  } else {
+    ok = bench.wait_all_clean(streak, max_beats);
+  }
   if (!ok) {
     for (int p = 0; p < bench.cfg().phys(); ++p) {
       LaneStatus s = bench.status(p);
       bench.note("lane %d: signal %d cdr %d marker %d id %d aligned %d failed %d master %d", p, s.signal_detect,
                  s.cdr_lock, s.marker_lock, s.marker_id, s.aligned, s.failed, s.master);
+      report_lane(bench, p);
     }
+    bench.note("GROUP_STATUS 0x%08X FREQ_STATUS 0x%08X MASTER_STATUS 0x%08X", bench.read(reg::GROUP_STATUS),
+               bench.read(reg::FREQ_STATUS), bench.read(reg::MASTER_STATUS));
+    report_eye(bench, 0);
     bench.fail("bonded output not clean on every lane within %lld beats", (long long)max_beats);
   } else {
     bench.note("every lane clean for %lld beats, %lld beats after bring-up", (long long)streak,
@@ -412,7 +497,14 @@ void test_phase_jump(Bench<Dut>& bench, const TestArgs& args) {
   fault.jump_beat = bench.cycle() + 50;
   fault.jump_ui = 1.0;
   fault.jump_ramp_beats = args.variant == "step" ? 0 : 8;
+  // A clean one-symbol step gives no slicer errors, so it may only be caught
+  // at the next marker read
+  if (args.variant == "step") {
+    bench.run(50);
+    bench.excuse_until_marker_read(lane);
+  }
   bench.run(cfg.marker_period * 3);
+  if (args.variant == "step") bench.note("%lld shifted beats before the marker read", (long long)bench.excused_beats());
   for (int l = 1; l < cfg.lanes; ++l)
     if (bench.clean_streak(l) < cfg.marker_period * 2) bench.fail("lane %d disturbed by lane 0's phase jump", l);
 }
@@ -553,21 +645,47 @@ void test_repair_cases(Bench<Dut>& bench, const TestArgs& args) {
     bench.fail("no remap request after lane 0 lost its signal");
     return;
   }
-  const RemapRequest& req = lm.requests().front();
+  RemapRequest req = lm.requests().front();
   if (req.logical != 0 || req.failed != 0 || req.spare != spare)
     bench.fail("request (%d, %d, %d), expected (0, 0, %d)", req.logical, req.failed, req.spare, spare);
 
-  if (v == "refused" || v == "timeout") {
-    uint32_t bit = v == "refused" ? (1u << 3) : (1u << 4);
-    bool seen = bench.wait_until([&] { return (bench.read(reg::IRQ_STATUS) & bit) != 0; }, 6000);
-    if (!seen) bench.fail("%s repair not reported in IRQ_STATUS", v.c_str());
-    bench.run(20);
+  if (v == "refused") {
+    // A refusal leaves lane 0 failed, so the request is raised again until
+    // software clears REPAIR_EN
+    bool seen = bench.wait_until([&] { return (bench.read(reg::IRQ_STATUS) & (1u << 3)) != 0; }, 6000);
+    if (!seen) bench.fail("refused repair not reported in IRQ_STATUS");
+    if (!bench.wait_until([&] { return lm.requests().size() >= 2; }, 2000))
+      bench.fail("no new request after the refusal while lane 0 stays failed");
+    bench.write(reg::CTRL, 0x5);
+    bench.run(200);
+    size_t requests = lm.requests().size();
+    bench.run(2000);
+    if (lm.requests().size() != requests) bench.fail("requests raised with REPAIR_EN clear");
     if (bench.read(reg::lane(spare, reg::LANE_STATUS)) & reg::ST_RESERVED) bench.fail("spare still reserved");
     if (bench.read(reg::REPAIR_STATUS) & 1) bench.fail("repair still outstanding");
-    bench.run(2000);
     if (bench.clean_streak(0) != 0) bench.fail("failed lane 0 delivers clean beats");
     for (int l = 1; l < cfg.lanes; ++l)
       if (bench.clean_streak(l) < 2000) bench.fail("lane %d disturbed", l);
+    return;
+  }
+
+  if (v == "timeout") {
+    bool seen = bench.wait_until([&] { return (bench.read(reg::IRQ_STATUS) & (1u << 4)) != 0; }, 6000);
+    if (!seen) bench.fail("repair timeout not reported in IRQ_STATUS");
+    bench.run(20);
+    if (bench.read(reg::REPAIR_STATUS) & 1) bench.fail("repair still outstanding after the timeout");
+    // Both lanes are held: no new request until software releases them
+    bench.run(2000);
+    if (lm.requests().size() != 1) bench.fail("%zu requests while the lanes are held", lm.requests().size());
+    if (bench.clean_streak(0) != 0) bench.fail("failed lane 0 delivers clean beats");
+    for (int l = 1; l < cfg.lanes; ++l)
+      if (bench.clean_streak(l) < 2000) bench.fail("lane %d disturbed", l);
+    bench.write(reg::REPAIR_RELEASE, 1);
+    if (!bench.wait_until([&] { return lm.requests().size() >= 2; }, 20000))
+      bench.fail("no new request after the held lanes were released");
+    else if (lm.requests()[1].logical != 0 || lm.requests()[1].failed != 0 || lm.requests()[1].spare != spare)
+      bench.fail("request after the release (%d, %d, %d), expected (0, 0, %d)", lm.requests()[1].logical,
+                 lm.requests()[1].failed, lm.requests()[1].spare, spare);
     return;
   }
 
@@ -841,6 +959,8 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
   options.snr_db = args.snr_db;
   options.ppm = args.ppm;
   options.watchdog = std::stoll(plusarg(argc, argv, "watchdog", "200000"));
+  options.trace = std::stoll(plusarg(argc, argv, "trace", "0"));
+  options.lane_ctrl = std::stol(plusarg(argc, argv, "lane_ctrl", "-1"), nullptr, 0);
 
   using TestFn = void (*)(Bench<Dut>&, const TestArgs&);
   std::map<std::string, TestFn> tests = {
