@@ -1,8 +1,9 @@
 // Lane clock recovery: Mueller-Muller phase detector, second-order loop filter, the one clamp
 // on the phase step, the phase accumulator and the lock detector.
-// The detector sum, the proportional term, the clamp and the accumulation share one stage, and
-// F + Ip is registered a beat ahead so it is only an addend there. The integrator and the lock
-// filter work on the registered detector sum one beat later, off the loop's critical path.
+// The detector sum, the proportional term, the clamp and the accumulation share one stage.
+// F + Ip is registered a beat ahead so it is only an addend there, and the proportional sum is
+// one flat carry-save sum of the position terms. The integrator and the lock filter work on the
+// registered detector sum one beat later, off the loop's critical path.
 // The accumulator is reset only by rst_n and moves every beat: by the lane's own step while it
 // tracks and by the common step otherwise.
 module ajr_cdr #(
@@ -115,21 +116,68 @@ module ajr_cdr #(
     return index[0] ? magnitude : -magnitude;
   endfunction
 
-  // Phase detector. The proportional path takes three times the sum, formed in the same tree,
-  // because the best proportional gain for the default channel lies halfway between two shifts.
+  // Phase detector sum for the integrator and the lock filter
   logic signed [PD_W-1:0] pd_sum;
-  logic signed [PD_W+1:0] pd_triple;
 
   always_comb begin
     pd_sum = '0;
-    pd_triple = '0;
     if (pd_valid) begin
       for (int k = 0; k < K; k++) begin
         pd_sum = pd_sum + PD_W'(level_term(pd[k].level_prev, pd[k].err)) -
             PD_W'(level_term(pd[k].level, pd[k].err_prev));
-        pd_triple = pd_triple + 3 * ((PD_W + 2)'(level_term(pd[k].level_prev, pd[k].err)) -
-                                     (PD_W + 2)'(level_term(pd[k].level, pd[k].err_prev)));
       end
+    end
+  end
+
+  // Proportional sum. The loop takes three times the detector sum, because the best
+  // proportional gain for the default channel lies halfway between two shifts. We form every
+  // term 3·v·err as ±(err + err·2^j), with j = 3 on the outer levels and j = 1 on the inner
+  // ones, and a negative term as the complement of both parts plus a one for each. All parts
+  // then go into one flat sum, which synthesis builds as a single carry-save tree with one
+  // carry chain. Neither the level multiple nor its negation needs a carry chain of its own.
+  localparam int unsigned TRIPLE_W = PD_W + 2;
+  localparam int unsigned TERMS = 2 * K;
+  localparam int unsigned PARTS = 3 * TERMS;
+
+  logic signed [ERR_W-1:0] term_err[TERMS];
+  logic [1:0] term_level[TERMS];
+  logic term_subtract[TERMS];
+  logic [TRIPLE_W-1:0] parts[PARTS];
+  logic signed [TRIPLE_W-1:0] pd_triple;
+
+  always_comb begin
+    for (int k = 0; k < K; k++) begin
+      term_err[2*k] = pd[k].err;
+      term_level[2*k] = pd[k].level_prev;
+      term_subtract[2*k] = 1'b0;
+      term_err[2*k+1] = pd[k].err_prev;
+      term_level[2*k+1] = pd[k].level;
+      term_subtract[2*k+1] = 1'b1;
+    end
+  end
+
+  // The first part's one fills the empty low bit of the shifted part, and the shifted part's
+  // one is a part of its own
+  always_comb begin
+    for (int t = 0; t < TERMS; t++) begin
+      logic [TRIPLE_W-1:0] value;
+      logic [TRIPLE_W-1:0] mask;
+      logic negative;
+      logic outer;
+      value = pd_valid ? TRIPLE_W'(term_err[t]) : '0;
+      negative = pd_valid && (term_level[t][1] == term_subtract[t]);
+      outer = term_level[t][1] == term_level[t][0];
+      mask = {TRIPLE_W{negative}};
+      parts[3*t] = value ^ mask;
+      parts[3*t+1] = (outer ? ((value ^ mask) << 3) : ((value ^ mask) << 1)) | TRIPLE_W'(negative);
+      parts[3*t+2] = outer ? (TRIPLE_W'(negative) << 3) : (TRIPLE_W'(negative) << 1);
+    end
+  end
+
+  always_comb begin
+    pd_triple = '0;
+    for (int part = 0; part < PARTS; part++) begin
+      pd_triple = pd_triple + parts[part];
     end
   end
 
