@@ -418,3 +418,18 @@ bench's lanes lock within 40 beats and align 10 beats later instead of
 two marker periods, and they stand in for the health monitor, the marker
 unit and the deskew unit, so the timing of a whole repair is measured only
 by the top-level tests.
+
+Line and branch coverage of the three units, from the lane_mgr, health and
+freq_share tests alone in the runner's coverage build
+(``COVERAGE=1 dv/run_tests.sh ci``), is below. The only lines missed are the
+``default`` arms of the two state machines, which no reachable state enters.
+
+====================== ============ ==============
+File                   Lines        Branches
+====================== ============ ==============
+ajr_health.sv          103 / 104    35 / 35
+ajr_freq_share.sv      78 / 78      31 / 31
+ajr_lane_mgr.sv        92 / 92      52 / 53
+ajr_lane_mgr_commit.sv 53 / 53      32 / 32
+ajr_lane_mgr_repair.sv 130 / 131    56 / 56
+====================== ============ ==============
