@@ -421,8 +421,11 @@ by the top-level tests.
 
 Line and branch coverage of the three units, from the lane_mgr, health and
 freq_share tests alone in the runner's coverage build
-(``COVERAGE=1 dv/run_tests.sh ci``), is below. The only lines missed are the
+(``COVERAGE=1 dv/run_tests.sh ci``), is below. The lines missed are the
 ``default`` arms of the two state machines, which no reachable state enters.
+The branch missed in ``ajr_lane_mgr.sv`` fills the map entries at and above
+NUM_LANES, which only the small builds take, and their tests were not part
+of this run.
 
 ====================== ============ ==============
 File                   Lines        Branches
