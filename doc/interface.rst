@@ -93,8 +93,9 @@ Struct              Fields
 =================== ==========================================================
 ajr_lane_status_t   signal_detect, cdr_lock, marker_lock, marker_id[3:0],
                     aligned, failed, master
-ajr_remap_req_t     logical[2:0], failed_phys[3:0], spare_phys[3:0]
-ajr_remap_rsp_t     accept, logical[2:0], failed_phys[3:0], spare_phys[3:0]
+ajr_remap_req_t     tag, logical[2:0], failed_phys[3:0], spare_phys[3:0]
+ajr_remap_rsp_t     tag, accept, logical[2:0], failed_phys[3:0],
+                    spare_phys[3:0]
 =================== ==========================================================
 
 Symbols and PAM4 levels
@@ -333,6 +334,11 @@ finds no eligible spare keeps a pending repair that starts when one becomes
 eligible, and the pending repair is cancelled when the failed lane itself
 recovers with its own ID. ``REPAIR_TIMEOUT`` beats after the request without
 completion the reservation ends with ``IRQ_REPAIR_TIMEOUT``.
+
+The request's ``tag`` flips with every new request, so a retry of the same
+(l, p, s) after a refusal carries the other tag, and a response must echo the
+tag of the request it answers. A response whose tag, l, p or s differs from
+the outstanding request is dropped and counted in ``RSP_DROPPED``.
 
 ``lm_req`` holds its value while ``lm_req_valid`` is high and not accepted.
 ``lm_rsp_ready`` rises one cycle after the block leaves reset and stays high.

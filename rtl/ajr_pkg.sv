@@ -165,12 +165,14 @@ package ajr_pkg;
   } ajr_lane_status_t;
 
   typedef struct packed {
+    logic                 tag;
     logic [LOGICAL_W-1:0] logical;
     logic [PHYS_W-1:0]    failed_phys;
     logic [PHYS_W-1:0]    spare_phys;
   } ajr_remap_req_t;
 
   typedef struct packed {
+    logic                 tag;
     logic                 accept;
     logic [LOGICAL_W-1:0] logical;
     logic [PHYS_W-1:0]    failed_phys;
