@@ -167,7 +167,8 @@ ajr_marker
 
 ajr_health
   in: ``pd_valid``, ``pd[K]``, ``signal_detect``, ``cdr_lock``,
-  ``marker_lock``, ``bad_marker``, ``mse_thresh``, ``mse_window_log2``,
+  ``marker_lock``, ``good_marker``, ``bad_marker``, ``mapped``,
+  ``hold_failed``, ``mse_thresh``, ``mse_window_log2``,
   ``burst_thresh``, ``bad_marker_thresh``.
   out: ``mse``, ``quality_ok`` (fast detector), ``failed``,
   ``failed_event``.
@@ -196,11 +197,12 @@ ajr_xbar
 
 ajr_lane_mgr
   in: global shadow map, lane count, ``commit``, ``repair_en``,
-  ``repair_timeout``, per lane status, link-manager request ready and
-  response.
+  ``repair_timeout``, ``repair_release``, per lane status and
+  ``lane_reset``, link-manager request ready and response.
   out: ``map_active``, ``lanes_active``, commit result, per lane
-  ``hunt_restart``, ``hunt_id``, ``reserved``, repair status, link-manager
-  request and status, interrupt events.
+  ``mapped``, ``hunt_restart``, ``hunt_id``, ``reserved``, ``held``,
+  ``hold_failed``, ``repair_event``, repair status, ``rsp_dropped_count``,
+  link-manager request and status, and ``irq_event`` with its causes.
 
 ajr_eye_hist
   in: ``start``, ``lane``, ``window``, per lane ``pd_valid`` and ``pd``.

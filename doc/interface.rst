@@ -306,7 +306,8 @@ reason in ``LANES_ACTIVE.RESULT`` and ``IRQ_COMMIT_ERR``, when:
 1. an entry for a lane below NUM_LANES names a physical lane at or above
    NUM_PHYS other than 0xF (no lane),
 2. two such entries name the same physical lane,
-3. an entry names a lane reserved by an outstanding repair,
+3. an entry names a lane reserved by an outstanding repair or held after a
+   timeout, or changes the entry of the logical lane under repair,
 4. two physical lanes of the new map are marker-locked with the same ID,
 5. the lane count is zero or above NUM_LANES.
 
@@ -333,7 +334,12 @@ dropped and counted. One repair is outstanding at a time. A failed lane that
 finds no eligible spare keeps a pending repair that starts when one becomes
 eligible, and the pending repair is cancelled when the failed lane itself
 recovers with its own ID. ``REPAIR_TIMEOUT`` beats after the request without
-completion the reservation ends with ``IRQ_REPAIR_TIMEOUT``.
+completion the reservation ends with ``IRQ_REPAIR_TIMEOUT``. Because the link
+manager may still act on a request that timed out, both lanes of that repair
+are then held: they stay failed, no new request is raised and a commit that
+names either of them is rejected with RESULT 3, until software writes
+``REPAIR_RELEASE``. A released lane stays failed until its restarted hunt has
+dropped the old lock.
 
 The request's ``tag`` flips with every new request, so a retry of the same
 (l, p, s) after a refusal carries the other tag, and a response must echo the
@@ -456,6 +462,7 @@ Offset Name            Type Reset       Fields
 0x044  HEALTH_CFG      RW   0x00040408  [3:0] MSE window log2 (beats),
                                         [11:8] BURST_THRESH,
                                         [19:16] bad-marker threshold
+                                        (zero turns that check off)
 0x048  RSP_DROPPED     RO   0x0         [15:0] dropped remap responses,
                                         saturating
 0x04C  REPAIR_RELEASE  WO   0x0         [0] write 1 to release the lanes held

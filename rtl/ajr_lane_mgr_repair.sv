@@ -79,6 +79,7 @@ module ajr_lane_mgr_repair #(
   logic          [       PHYS_W-1:0] spare_phys;
   logic          [             15:0] timer;
   logic                              fresh;
+  logic                              tag;
 
   // Logical lanes that need a repair, which is when their physical lane is
   // failed. A failure stays held until the lane has relocked with ID l,
@@ -166,7 +167,9 @@ module ajr_lane_mgr_repair #(
   assign start = repair_en && (state == REPAIR_IDLE) && !lm_req_valid && (held == '0) && need &&
                  spare_found;
 
-  assign response_match = lm_rsp_valid && (state == REPAIR_RESPONSE) &&
+  // The tag tells a retry of the same (l, p, s) from a repeated answer to the
+  // request before it
+  assign response_match = lm_rsp_valid && (state == REPAIR_RESPONSE) && (lm_rsp.tag == tag) &&
                           (lm_rsp.logical == logical) && (lm_rsp.failed_phys == failed_phys) &&
                           (lm_rsp.spare_phys == spare_phys);
   assign take_accept = response_match && lm_rsp.accept;
@@ -227,6 +230,11 @@ module ajr_lane_mgr_repair #(
     if (outstanding_next) begin
       hold_failed[start?need_phys : failed_phys] = 1'b1;
     end
+    // The old lane stays failed through the completion cycle, where a stale
+    // commit could otherwise map it back while its hold drops
+    if (relocked) begin
+      hold_failed[failed_phys] = 1'b1;
+    end
   end
 
   always_comb begin
@@ -246,6 +254,7 @@ module ajr_lane_mgr_repair #(
       spare_phys  <= '0;
       timer       <= '0;
       fresh       <= 1'b0;
+      tag         <= 1'b0;
     end else begin
       if (state != REPAIR_IDLE) begin
         timer <= timer + 16'd1;
@@ -262,6 +271,7 @@ module ajr_lane_mgr_repair #(
             failed_phys <= need_phys;
             spare_phys  <= spare_pick;
             timer       <= '0;
+            tag         <= !tag;
           end
         end
         REPAIR_REQUEST: begin
@@ -297,6 +307,7 @@ module ajr_lane_mgr_repair #(
       lm_req       <= '0;
     end else if (start) begin
       lm_req_valid       <= 1'b1;
+      lm_req.tag         <= !tag;
       lm_req.logical     <= need_logical;
       lm_req.failed_phys <= need_phys;
       lm_req.spare_phys  <= spare_pick;
@@ -339,6 +350,7 @@ module ajr_lane_mgr_repair #(
     end
   end
 
+  assign request.tag = tag;
   assign request.logical = logical;
   assign request.failed_phys = failed_phys;
   assign request.spare_phys = spare_phys;

@@ -321,6 +321,7 @@ module tb_lane_mgr #(
       if (item.silent) return;
       lm_rsp_valid = 1;
       lm_rsp.accept = item.accept;
+      lm_rsp.tag = item.req.tag;
       lm_rsp.logical = item.req.logical;
       lm_rsp.failed_phys = item.req.failed_phys;
       lm_rsp.spare_phys = item.req.spare_phys;
@@ -362,6 +363,7 @@ module tb_lane_mgr #(
   lane_view_t m_view[NUM_PHYS];
   repair_state_e m_state;
   int m_l;
+  bit m_tag;
   int m_p;
   int m_s;
   int m_timer;
@@ -408,6 +410,7 @@ module tb_lane_mgr #(
     end
     m_state = R_IDLE;
     m_l = 0;
+    m_tag = 0;
     m_p = 0;
     m_s = 0;
     m_timer = 0;
@@ -526,7 +529,8 @@ module tb_lane_mgr #(
     any_held = 0;
     for (int p = 0; p < NUM_PHYS; p++) if (m_held[p]) any_held = 1;
     start = repair_en && m_state == R_IDLE && !m_req_valid && !any_held && need && spare != NONE;
-    match = lm_rsp_valid && m_state == R_RESPONSE && int'(lm_rsp.logical) == m_l &&
+    match = lm_rsp_valid && m_state == R_RESPONSE && lm_rsp.tag == m_tag &&
+        int'(lm_rsp.logical) == m_l &&
         int'(lm_rsp.failed_phys) == m_p && int'(lm_rsp.spare_phys) == m_s;
     take_accept = match && lm_rsp.accept;
     take_refuse = match && !lm_rsp.accept;
@@ -637,7 +641,9 @@ module tb_lane_mgr #(
       bit hold;
       bit relock;
       relock = (m_relock[p] && m_view[p].lock) || (repair_release && m_held[p]);
-      hold = held_next[p] || relock || keep_hold[p] || (out_next && p == (start ? need_p : m_p));
+      // The old lane stays failed through its completion cycle (case C8)
+      hold = held_next[p] || relock || keep_hold[p] || (out_next && p == (start ? need_p : m_p)) ||
+          (relocked && p == m_p);
       m_relock[p] = relock;
       if (seen_hold[p] != hold)
         fail($sformatf("hold_failed[%0d] %b, model %b", p, seen_hold[p], hold));
@@ -677,6 +683,7 @@ module tb_lane_mgr #(
       R_IDLE:
       if (start) begin
         m_state = R_REQUEST;
+        m_tag = !m_tag;
         m_l = need_l;
         m_p = need_p;
         m_s = spare;
@@ -1185,6 +1192,7 @@ module tb_lane_mgr #(
     beats(5);
     // Responses that differ from the request in one field only
     stale = '0;
+    stale.tag = lm_req.tag;
     stale.accept = 1;
     stale.logical = lm_req.logical;
     stale.failed_phys = lm_req.failed_phys;
@@ -1195,6 +1203,9 @@ module tb_lane_mgr #(
     lm_extra.push_back(stale);
     stale.failed_phys = lm_req.failed_phys;
     stale.logical = 3'((int'(lm_req.logical) + 1) % 8);
+    lm_extra.push_back(stale);
+    stale.logical = lm_req.logical;
+    stale.tag = !lm_req.tag;
     lm_extra.push_back(stale);
     beats(5);
     // The right fields but refused, before the request was even answered
