@@ -6,8 +6,8 @@ through it: operations that meet on the same state, full windows, errors and
 resets in mid-operation, and the budgets recomputed. A second reading of the
 plan against the requirements added the cases marked S1 to S5. Each row gives
 the failing case, its severity, the fix in the design, and the test or run
-that covers it. "Open" in the last column means the covering test does not
-exist yet or does not pass, and the README's known-issues list says so.
+that covers it. "Open" in the last column means that the covering test does
+not exist yet or does not pass, and the README's known-issues list says so.
 
 .. list-table::
    :header-rows: 1
@@ -27,14 +27,17 @@ exist yet or does not pass, and the README's known-issues list says so.
      - Every beat carries its bank tag from the FFE product stage to the
        last branch metric, units read the bank of the tag, and swaps are
        spaced by the equalizer-to-detector latency.
-     - Open
+     - Unit tests ffe_* (swaps every few beats, each beat on its own
+       bank), mlse_* (blocks straddling swaps), adapt_* (swap
+       spacing). Top-level ``top_marker_on_swap``: open
    * - R2
      - Software loads α, then the taps, then the levels, and an LMS swap in
        between makes the new α live with the old taps.
      - High
      - Software takes the shadow (``SW_OWN``), which holds off LMS writes
        and swaps until its commit.
-     - Open
+     - ``adapt_*`` (software takes the shadow and commits while LMS
+       runs, same-cycle write). Top-level bank loads: open
    * - R3
      - A timing loop of 7 to 9 beats cannot reach 0.02 UI RMS under
        0.2 UIpp of 2 MHz jitter (0.027 UI at 7 beats).
@@ -42,7 +45,8 @@ exist yet or does not pass, and the README's known-issues list says so.
      - A 5-beat round trip: front end in the input stage, a two-stage timing
        branch fed straight from the front end, and a last stage that only
        sums, clamps and accumulates.
-     - Open
+     - ``timing_round_trip`` (5 beats), ``timing_jitter`` (0.016 UI
+       at 25 dB). At 20 dB the figure is 0.022 UI: open
    * - R4
      - With a free-running clock at +200 ppm each lane receives 160.032
        symbols per beat, which the plan's PHY model hid.
@@ -50,21 +54,24 @@ exist yet or does not pass, and the README's known-issues list says so.
      - ``clk`` is the recovered word clock, frequency-locked to the partner
        through the common phase, and the PHY's retiming is bounded, as the
        interface specification states.
-     - Open
+     - The timing testbench's channel follows the PHY contract,
+       ``timing_jitter`` at ±200 ppm
    * - R5
      - A spare held dark keeps its phase while the live lanes rotate, so it
        drifts out of the deskew window after about 320,000 beats.
      - High
      - Every lane's accumulator advances in every beat and state, and a lane
        that is not tracking advances by the common step.
-     - Open
+     - ``cdr_*`` (non-tracking lanes advance by the common step,
+       accumulator kept through soft reset). ``top_dark_spare``: open
    * - R6
      - A spare locked to another ID takes over 16,000 beats to drop lock and
        relock with the repaired lane's ID.
      - High
      - On accept the spare's hunt restarts with the expected ID, and a
        good-CRC marker with another ID drops lock at once.
-     - Open
+     - ``marker_*`` (ID mismatch drops lock at once, hunt with an
+       expected ID), ``lane_mgr`` cases. ``top_repair``: open
    * - R7
      - Two repairs target the same free spare and a slow link manager
        accepts both, so one logical lane's words leave as another's.
@@ -73,7 +80,9 @@ exist yet or does not pass, and the README's known-issues list says so.
        timeout, responses echo the request and stale ones are dropped, one
        repair is outstanding at a time, and commits that map a reserved lane
        are rejected.
-     - Open
+     - ``lane_mgr`` cases (second failure with a slow link manager,
+       stale and repeated responses, commit of the reserved spare)
+       and ``make model``
    * - R8
      - A cycle slip or a loss of signal is detected only after the bad beats
        have left the buffer.
@@ -81,41 +90,47 @@ exist yet or does not pass, and the README's known-issues list says so.
      - A fast quality detector lowers the lane's good state at once and
        DMIN covers the worst detection latency, so the read-time check
        erases every beat written after the event.
-     - Open
+     - ``health`` (fast detector latency), ``bond_lane_loss``.
+       ``top_loss_of_signal``: open
    * - R9
      - Two add-compare-select steps per stage may not fit 3.01 ns.
      - High
      - Pairwise compares, and the steps per stage are a build field (two by
        default, one if the slow-corner synthesis needs it).
-     - Open
+     - Synthesis of one MLSE lane: two steps per stage miss by 221
+       ps, one step leaves 152 ps, so the shipped build uses one
    * - R10
      - Moving the master's integrator into F without touching the other
        lanes makes them see a frequency ramp.
      - Medium
      - The amount moved into F is subtracted in the same beat from every
        tracking lane's integrator.
-     - Open
+     - ``freq_share`` (transfer and its clamp), ``cdr_*`` (transfer
+       subtracted). ``top_master_fail_step``: open
    * - R11
      - At exactly 64 beats of skew a lane whose marker is not at offset 0
        lands 65 beats from another and is a skew error for good.
      - Medium
      - Window half-width W = 64 + 8 beats, φR = a + W + DMIN, and a buffer
        of at least 2W + DMIN + 1 beats (256 are built).
-     - Open
+     - ``bond_skew_64_*`` at offsets 0 and P - 1 in both directions.
+       ``top_skew_64``: open
    * - R12
      - With only the main tap fixed, a sampling shift of 0.1 UI is absorbed
        by the taps next to it and phase and taps wander together.
      - Medium
      - The first pre-cursor tap is also held at a programmed value outside
        LMS.
-     - Open
+     - ``adapt_*`` (first pre-cursor and main tap never move under
+       LMS). A long adaptation run at the SER operating point: open
    * - R13
      - Asserting the global reset moves a PI code from 40 to 0 at once.
      - Low
      - No hardware fix, because nothing can slew while the block is held in
        reset. The 4-code rule holds in every beat outside ``rst_n`` and the
        PHY is reset with the block.
-     - Open
+     - ``timing_cold_lock`` (``rst_n`` in mid-traffic with the step
+       check from the first beat after it)
    * - S1
      - F settles short of the true frequency by less than one transfer step
        and the remainder stays in the master's integrator, so ``clk`` and
@@ -125,7 +140,8 @@ exist yet or does not pass, and the README's known-issues list says so.
      - The common step, which moves ``ref_pi_code`` and every lane that is
        not tracking, is the master's total step, so the common phase follows
        the live lanes without drift.
-     - Open
+     - ``freq_share`` (common step is the master's step).
+       ``top_dark_spare``: open
    * - S2
      - After a partner restart every lane relocks at a new marker phase but
        the group, whose φR never moves, reports every lane as a skew error
@@ -134,7 +150,9 @@ exist yet or does not pass, and the README's known-issues list says so.
      - The group is taken down when no mapped lane has been aligned for two
        marker periods and re-forms at the next marker, and F is invalidated
        after 8,192 beats without a healthy lane.
-     - Open
+     - ``deskew_window`` and ``bond_regroup`` (group down after two
+       idle periods, formed anew), ``freq_share`` (F cleared after
+       8,192 dark beats). ``top_partner_restart``: open
    * - S3
      - A lane that fails while no spare is eligible is never repaired, and
        after a brief loss of light on every lane the failed lanes stay
@@ -143,7 +161,8 @@ exist yet or does not pass, and the README's known-issues list says so.
      - A failed mapped lane keeps a pending repair that starts when a spare
        becomes eligible, and is cancelled when the lane itself recovers with
        its own ID.
-     - Open
+     - ``lane_mgr`` cases (no eligible spare then one appears, failed
+       lane recovers first) and ``make model``
    * - S4
      - A dead input that alternates between the inner levels gives small
        slicer errors and a zero phase detector, so the fast detector sees a
@@ -151,7 +170,7 @@ exist yet or does not pass, and the README's known-issues list says so.
      - High
      - The fast detector also fires after three beats without an
        outer-level decision at any timing position.
-     - Open
+     - ``health`` (dead input alternating between the inner levels)
    * - S5
      - Software commits a map that places a duplicate-ID spare on another
        logical lane, which erases that lane although its own physical lane
@@ -159,4 +178,4 @@ exist yet or does not pass, and the README's known-issues list says so.
      - Medium
      - A commit is rejected when two physical lanes of the new map are
        marker-locked with the same ID.
-     - Open
+     - ``lane_mgr`` (commit rejected with RESULT 4)
