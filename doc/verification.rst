@@ -80,8 +80,10 @@ Theory
 Link manager
   Accepts, refuses or ignores requests after a set delay, holds
   ``lm_req_ready`` low with a set probability, and can send a response to a
-  request that is not outstanding before the real one. On an accept it tells
-  the partner to send the logical lane on the spare 8 beats later.
+  request that is not outstanding before the real one. When the block takes
+  an accept that answers its request, the link manager tells the partner to
+  send the logical lane on the spare 8 beats later. A stale response moves
+  nothing.
 
 Bench and scoreboard
 --------------------
@@ -94,8 +96,9 @@ samples. It checks in every cycle:
   TUSER all ones, TDATA zero, every PI code zero, ``pready``, ``lm_req_valid``,
   ``lm_rsp_ready`` and ``irq`` low and ``lm_status`` zero.
 * Outside reset: every ``pi_code`` and ``ref_pi_code`` moves by at most 4
-  codes, every lane stays within 2,048 codes (32 UI) of the common phase,
-  ``lm_rsp_ready`` is high, and ``lm_req`` holds while it waits for ready.
+  codes, every lane stays within 2,048 codes (32 UI) of the common phase, and
+  ``lm_req`` holds while it waits for ready. ``lm_rsp_ready`` is low in the
+  first cycle after the block leaves reset and high from the next one on.
 * Every APB transfer has exactly one wait state, except one started while the
   block is still in reset.
 * TVALID low means TDATA zero and TUSER all ones. Once the group is up,
@@ -110,7 +113,11 @@ samples. It checks in every cycle:
 * A lane at or above the active count, or one the test requires erased (a
   lane in soft reset), must be flagged.
 
-In strict mode every unflagged wrong symbol fails the test. The SER test
+In strict mode every unflagged wrong symbol fails the test. The one
+exception is the slip that the interface chapter allows to leak: after the
+one-symbol step of ``top_phase_jump_step`` the wrong beats of that lane are
+only counted until the group's next marker read, and every beat after it must
+again be right or erased. The SER test
 counts symbol errors instead and fails only on a word with more than a
 quarter of its symbols wrong, which is a misaligned or foreign word.
 
@@ -142,82 +149,91 @@ would: it sets each lane's AGC target for 16 LSB per level unit, loads the
 MMSE taps of the channel into the shadow bank through ``BANK_CTRL``, and sets
 ``BOND_EN`` and ``FREQ_SHARE_EN``.
 
-======================== ===== ===================================================
-Test                     Suite What it does and checks
-======================== ===== ===================================================
-top_model                ci    Marker CRC and layout, MLSE against the theory
-                               within 0.2 dB at SER 1e-4 (2·10^6 symbols), the
-                               floating-point link error-free at 26 dB
-top_registers_l1,        ci    Reset value of every register of the map,
-top_registers                  PSLVERR and no change on unmapped addresses and
-                               read-only registers, read-back masks, byte
-                               strobes, write-only reads, W1C and ``irq``,
-                               commit error with RESULT 5, the main tap
-top_one_lane,            ci    One lane from ADC to bonded output with no
-top_one_lane_seed2             stand-ins, from random initial state, then a
-                               clean run of several thousand beats
-top_all_lanes_skew       long  Every lane of the shipped build with a random
-                               skew up to 64 beats
-top_reset_traffic        ci    Lane soft reset under traffic (lane erased, the
-                               others untouched, an APB read in the cycle after
-                               it ends), then a global reset with a read started
-                               in the first cycle after ``rst_n`` rises
-top_commit_reject        ci    Commits with two logical lanes on one physical
-                               lane, a physical lane that does not exist, lane
-                               count 0 and NUM_LANES + 1: RESULT, IRQ, active
-                               map unchanged, traffic untouched
-top_planned_switch       ci    The partner sends the last logical lane on the
-                               spare too, software commits the move, no beat of
-                               that lane is erased
-top_loss_of_signal       ci    Loss of signal on lane 0 with signal detect
-                               high for 200 beats, no unflagged wrong word
-top_phase_jump,          ci    One-UI phase jump on lane 0, ramped over 8 beats
-top_phase_jump_step            and as a step
-top_one_lane_left        ci    Every lane but one loses its signal
-top_master_fail_step     ci    A 100 ppm frequency step while the master lane
-                               loses its signal, master handed over
-top_marker_on_swap       ci    Software bank swaps every few beats across a
-                               marker, so that one lands on the marker beat
-top_skew_64,             ci    The last logical lane 64 beats behind lane 0,
-top_skew_64_late               with the marker at symbol offset 0 or P - 1
-top_repair,              ci    A mapped lane loses its signal, the lane manager
-top_repair_stale               repairs it through the link manager (with a
-                               stale response first in the second test)
-top_repair_refused,      ci    The link manager refuses, or never answers with
-top_repair_timeout             REPAIR_TIMEOUT at 2,000: interrupt, spare no
-                               longer reserved, failed lane stays erased
-top_repair_second_failure ci   A second lane fails while the first repair waits
-                               on a slow link manager: no second request, and
-                               the second repair starts once the first failed
-                               lane recovers as the spare
-top_repair_reserved_commit ci  A software commit onto the reserved spare gets
-                               RESULT 3, and the repair still completes
-top_lane_count           ci    Lane count lowered and raised under traffic:
-                               the leaving lane is erased at once, the other
-                               is never erased
-top_duplicate_id         ci    The spare carries lane 0's ID: interrupt, a
-                               commit with two ID-0 lanes gets RESULT 4, and
-                               traffic is untouched
-top_partner_restart      ci    The partner restarts its markers at a new
-                               phase: the group goes down and forms anew
-top_repair_200           long  200 randomized repair events, zero unflagged
-                               errors, worst repair time
-top_dark_spare,          long  The spare has no signal for 330,000 beats at
-top_dark_spare_minus           +200 and -200 ppm, then takes a repair
-top_ser                  long  Model SER curve, then the RTL at the model's SNR
-                               for 1e-4 plus 0.3 dB must reach SER ≤ 1e-4
-top_jitter               long  +200 ppm and 0.2 UIpp at 2 MHz for 10^7 symbols
-                               per lane: no slip (scoreboard) and RMS phase
-                               error under 0.02 UI
-top_lock_time            long  Cold lock within 30,000 beats at +200 ppm and
-                               seeded lock of a lane within 3,000 beats
-======================== ===== ===================================================
+=========================== ===== ===================================================
+Test                        Suite What it does and checks
+=========================== ===== ===================================================
+top_model                   ci    Marker CRC and layout, MLSE against the theory
+                                  within 0.2 dB at SER 1e-4 (2·10^6 symbols), the
+                                  floating-point link error-free at 26 dB
+top_registers_l1,           ci    Reset value of every register of the map,
+top_registers_l2,                 PSLVERR and no change on unmapped addresses and
+top_registers                     read-only registers, read-back masks, byte
+                                  strobes, address bits 1 and 0 ignored,
+                                  write-only reads (``REPAIR_RELEASE`` included),
+                                  W1C and ``irq``, commit error with RESULT 5,
+                                  the main tap
+top_one_lane                ci    One lane from ADC to bonded output with no
+                                  stand-ins, from random initial state, then a
+                                  clean run of several thousand beats
+top_one_lane_seed2          long  The same with another seed
+top_all_lanes_skew          long  Every lane of the shipped build with a random
+                                  skew up to 64 beats
+top_reset_traffic           long  Lane soft reset under traffic (lane erased, the
+                                  others untouched, an APB read in the cycle after
+                                  it ends), then a global reset with a read started
+                                  in the first cycle after ``rst_n`` rises
+top_commit_reject           long  Commits with two logical lanes on one physical
+                                  lane, a physical lane that does not exist, lane
+                                  count 0 and NUM_LANES + 1: RESULT, IRQ, active
+                                  map unchanged, traffic untouched
+top_planned_switch          long  The partner sends the last logical lane on the
+                                  spare too, software commits the move, no beat of
+                                  that lane is erased
+top_loss_of_signal          long  Loss of signal on lane 0 with signal detect
+                                  high for 200 beats, no unflagged wrong word
+top_phase_jump,             long  One-UI phase jump on lane 0, ramped over 8 beats
+top_phase_jump_step               and as a step
+top_one_lane_left           long  Every lane but one loses its signal
+top_master_fail_step        long  A 100 ppm frequency step while the master lane
+                                  loses its signal, master handed over
+top_marker_on_swap          long  Software bank swaps every few beats across a
+                                  marker, so that one lands on the marker beat
+top_skew_64,                long  The last logical lane 64 beats behind lane 0,
+top_skew_64_late                  with the marker at symbol offset 0 or P - 1
+top_repair,                 long  A mapped lane loses its signal, the lane manager
+top_repair_stale                  repairs it through the link manager (with a
+                                  stale response first in the second test)
+top_repair_refused          long  The link manager refuses every request: IRQ, a
+                                  new request after each refusal, none once
+                                  ``REPAIR_EN`` is cleared, then the spare is no
+                                  longer reserved and the failed lane stays erased
+top_repair_timeout          long  The link manager never answers, REPAIR_TIMEOUT
+                                  at 2,000: IRQ, no request while the lanes are
+                                  held, the failed lane stays erased, and the
+                                  request (0, 0, spare) again after
+                                  ``REPAIR_RELEASE``
+top_repair_second_failure   long  A second lane fails while the first repair waits
+                                  on a slow link manager: no second request, and
+                                  the second repair starts once the first failed
+                                  lane recovers as the spare
+top_repair_reserved_commit  long  A software commit onto the reserved spare gets
+                                  RESULT 3, and the repair still completes
+top_lane_count              long  Lane count lowered and raised under traffic:
+                                  the leaving lane is erased at once, the other
+                                  is never erased
+top_duplicate_id            long  The spare carries lane 0's ID: interrupt, a
+                                  commit with two ID-0 lanes gets RESULT 4, and
+                                  traffic is untouched
+top_partner_restart         long  The partner restarts its markers at a new
+                                  phase: the group goes down and forms anew
+top_repair_200              long  200 randomized repair events, zero unflagged
+                                  errors, worst repair time
+top_dark_spare,             long  The spare has no signal for 330,000 beats at
+top_dark_spare_minus              +200 and -200 ppm, then takes a repair
+top_ser                     long  Model SER curve, then the RTL at the model's SNR
+                                  for 1e-4 plus 0.3 dB must reach SER ≤ 1e-4
+top_jitter                  long  +200 ppm and 0.2 UIpp at 2 MHz for 10^7 symbols
+                                  per lane: no slip (scoreboard) and RMS phase
+                                  error under 0.02 UI
+top_lock_time               long  Cold lock within 30,000 beats at +200 ppm and
+                                  seeded lock of a lane within 3,000 beats
+=========================== ===== ===================================================
 
 Measured figures
 ----------------
 
 The long tests print their figure on one line. No figure has been measured
-on the RTL yet.
+on the RTL yet, because no test gets past the bring-up (cases V1 and V2).
 
 ============================= ============== ===================== ==========
 Figure                        Target         Test                  Result
@@ -247,16 +263,89 @@ at the window edges (delay DMIN and DESKEW_DEPTH - 1), and a PI step of ±4.
 Current state
 -------------
 
-Every top-level test except ``top_model`` is marked as a known issue,
-because ``ajr_top`` does not connect its units yet and holds its outputs
-idle. They were built and run against that top, and each one fails for that
-reason, at the first check that needs a live output. ``top_model`` passes.
-A first, uncommitted top level was built by hand in the two-lane build
-(Verilator took over eight minutes for it). On it the register test failed
-only on ``lm_rsp_ready``, which rose one cycle after the reset window, and
-the traffic test reached no CDR lock in 60,000 beats at 0 ppm while lane 0
-drifted more than 32 UI from the common phase. These results are for work in
-progress and are not the state of any commit.
+The tests below were run by hand against the connected top level, each
+build made once with Verilator (``--assert``, unique X values, random
+initial state) from the committed RTL, with the ARGS of each test file. The
+commit of each run is given with the case. The test files mark every failing
+test as a known issue with its case, so that ci stays green while the
+designers work on them.
+
+=========================== ======= =============================================
+Test                        Build   State
+=========================== ======= =============================================
+top_model                   p32_l1  Passes
+top_registers_l1            p32_l1  Passes
+top_registers_l2            p32_l2  Passes
+top_registers               shipped Not yet run (see below)
+top_one_lane                p32_l1  Known issue, cases V1 and V2
+every other p32_l2 test     p32_l2  Known issue, cases V1 and V2: on commit
+                                    606fb38 each one fails in its bring-up,
+                                    with a lane
+                                    more than 2,048 codes from the common
+                                    phase near beat 6,100 and no bonded
+                                    output after 60,000 beats
+other shipped-build tests   shipped Not yet run, marked with cases V1 and V2
+=========================== ======= =============================================
+
+The shipped build needs more than 5 GB and about half an hour in Verilator
+on this machine, and it had not finished when this chapter was last brought
+up to date, so ``top_registers`` has not been run on the connected top. It
+is kept in ci because it is the only register test of the full map.
+
+The whole chain stops at two stages, which we narrowed with the lane
+registers that software can read (``LANE_STATUS``, ``AGC_GAIN``,
+``CDR_STATUS``, ``MSE``, ``ACTIVE_TAP``, the marker counters and the eye
+histogram). The bench prints them for every lane when a bring-up fails, and
+every ``+trace=N`` beats during bring-up. ``+snr=`` and ``+lane_ctrl=`` change
+the channel's SNR and the ``LANE_CTRL`` value written at bring-up.
+
+Case V1: no CDR lock at 26 dB in the P = 32 builds
+  Stimulus: ``top_one_lane`` (seed 4, 0 ppm, 26 dB), on RTL commit e81b598.
+  Expected: CDR lock on both lanes well inside the 30,000 beats of a cold
+  lock, and every lane within 2,048 codes of the common phase. Seen: the
+  training state stays at 2 (timing) and CDR lock stays low for 60,000
+  beats. ``CDR_STATUS`` shows the integrator at exactly 0, +1, -1, +2, -2, +3
+  and -3 codes per beat in turn, about 1,070 beats each, so no trial is ever
+  released. In the 0 trial, which is the right one at 0 ppm, the lanes sample
+  within 0.02 UI of the symbol centre and ``MSE`` reads 9 to 12. The ±2 and
+  ±3 trials carry lane 0 2,052 codes away from the common phase at beat
+  6,118. At 32 dB and at 40 dB both lanes lock within 3,000 beats. Suspect:
+  the quiet test of the acquisition in ``ajr_cdr`` at K = 8 (K/8 is one
+  position per beat), since the timing testbench runs only P = 160. Note
+  also that a trial that runs its whole 1,024 beats at ±2 or ±3 codes per
+  beat moves the lane 2,048 to 3,072 codes, so the retiming bound of the
+  interface chapter breaks whenever no trial captures. Whether that bound
+  holds before F is valid is for the specification to say.
+
+Case V2: no marker lock once the CDR locks
+  Stimulus: ``top_one_lane`` with ``+snr=40``, on RTL commit e81b598, once
+  with the reset ``LANE_CTRL`` and once with ``+lane_ctrl=0x06`` (AGC and
+  clock recovery only, so the bank keeps the loaded taps and the default
+  levels). Expected: marker lock on both lanes two markers after CDR lock,
+  then the group. Seen: CDR lock by beat 3,000, ``MSE`` 4 to 5, sampling
+  within 0.11 UI of the symbol centre, and an eye histogram of lane 0 with
+  the seven clusters of the 1+0.6D levels. ``ACTIVE_ALPHA`` reads 154 and
+  the levels read as loaded (or adapted to -44, -15, 14 and 44). Over
+  60,000 beats (14 markers) marker lock stays low on both lanes, and
+  ``CNT_BAD_MARKER``, ``CNT_CRC_ERR``, ``HUNT``, ``DESKEW`` and
+  ``GROUP_STATUS`` all read 0. Suspect: the path from ``ajr_mlse`` to
+  ``ajr_marker`` inside ``ajr_lane`` (output valid, symbol order or Gray
+  decoding) or the marker search in the integrated lane. Both units pass
+  their own testbenches at P = 32.
+
+Every test after the bring-up (repair, skew, resets, reconfiguration) is
+therefore untested on the top level. The bench changes that the settled
+specification asked for (``REPAIR_RELEASE``, ignored address bits,
+``lm_rsp_ready`` one cycle after reset, retries after a refusal, held lanes
+after a timeout, the partner moving only on a taken accept, and the slip
+that leaks until the next marker read) have run only as far as those
+bring-ups, except the register checks, which pass.
+
+The ci suite keeps ``top_model``, the three register tests and
+``top_one_lane``. Every other top-level test is in the long suite, because
+the runner builds each test on its own, and one build of the one-lane or the
+two-lane top took 17 to 20 minutes here on a shared machine, so the whole set
+cannot fit the ci time.
 
 The floating-point receiver's loop tracks 0 and +200 ppm from a zero
 integrator, but not -200 ppm, so the model is used only at 0 ppm (the SER
