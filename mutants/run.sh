@@ -1,0 +1,213 @@
+#!/usr/bin/env bash
+# Mutant runner: mutants/run.sh [UNIT...]
+#
+# Runs the table's rows of the given units (default: the units listed in
+# mutants/units.txt), each on its own copy of the design, and writes the
+# outcome column. Environment: JOBS (mutants at once, default nproc),
+# MUTANT_REV (take the copies from this git revision instead of the working
+# tree), MUTANT_DIR (scratch folder, default build/formal-mutants/mutants).
+set -uo pipefail
+
+cd "$(dirname "$0")/.."
+root=$PWD
+table=mutants/table.csv
+work=${MUTANT_DIR:-build/formal-mutants/mutants}
+
+# Fresh copy of the repository without its build folder: copy_design DEST
+copy_design() {
+  local dest=$1
+  rm -rf "$dest"
+  mkdir -p "$dest"
+  if [[ -n ${MUTANT_REV:-} ]]; then
+    git archive "$MUTANT_REV" | tar -x -C "$dest" || return 1
+  else
+    tar -c --exclude=./build --exclude=./.git . | tar -x -C "$dest" || return 1
+  fi
+}
+
+# Verdict of one run of the test runner in a copy: verdict DIR
+# A kill is a failing test (an assertion, $error, $fatal or the cycle
+# watchdog). A build error or a wall-clock time-out is not.
+verdict() {
+  local dir=$1 file state reason
+  local killed="" broken="" slow="" passed=0
+  shopt -s nullglob
+  for file in "$dir"/build/tests/*/result; do
+    read -r state reason <"$file"
+    case $state in
+      PASS) passed=$((passed + 1)) ;;
+      KNOWN) ;;
+      FAIL)
+        case $reason in
+          "build failed"* | "build timed out"*) broken=${broken:-$(basename "$(dirname "$file")")} ;;
+          "timed out"*) slow=${slow:-$(basename "$(dirname "$file")")} ;;
+          *) killed=${killed:-"$(basename "$(dirname "$file")"): $reason"} ;;
+        esac
+        ;;
+    esac
+  done
+  if [[ -n $killed ]]; then
+    echo "killed|${killed%% (*}"
+  elif [[ -n $broken ]]; then
+    echo "no build|$broken"
+  elif [[ -n $slow ]]; then
+    echo "timeout|$slow"
+  elif ((passed == 0)); then
+    echo "error|no test ran"
+  else
+    echo "survived|$passed test(s) passed"
+  fi
+}
+
+# One mutant: --one ID
+run_one() {
+  local id=$1
+  local dest=$work/$id
+  local -a row
+  mapfile -t row < <(python3 - "$table" "$id" <<'EOF'
+import csv, sys
+rows = csv.DictReader(l for l in open(sys.argv[1]) if not l.startswith("#"))
+for row in rows:
+    if row["id"] == sys.argv[2]:
+        for key in ("file", "line", "old", "new", "test"):
+            print(row[key])
+EOF
+  )
+  local file=${row[0]} line=${row[1]} old=${row[2]} new=${row[3]} test=${row[4]}
+
+  if ! copy_design "$dest"; then
+    echo "$id|error|copy failed" >"$work/$id.outcome"
+    return
+  fi
+
+  # Apply at the drawn line, or where the same text has moved to
+  local applied
+  applied=$(python3 - "$dest/$file" "$line" "$old" "$new" <<'EOF'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+matches = [i for i, text in enumerate(lines) if text.strip() == old]
+if not matches:
+    print("line gone")
+    sys.exit()
+index = min(matches, key=lambda i: abs(i + 1 - number))
+indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + new
+open(path, "w").write("\n".join(lines))
+print(f"line {index + 1}")
+EOF
+  )
+  if [[ $applied == "line gone" ]]; then
+    echo "$id|line gone|$file no longer has the line" >"$work/$id.outcome"
+    return
+  fi
+
+  (cd "$dest" && JOBS=1 BUILD_JOBS=1 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900} dv/run_tests.sh ci "$test") \
+    >"$dest/run.log" 2>&1
+  local result
+  result=$(verdict "$dest")
+  echo "$id|${result%%|*}|${result#*|} ($applied)" >"$work/$id.outcome"
+  printf '%-4s %-9s %s\n' "$id" "${result%%|*}" "${result#*|}"
+}
+
+if [[ ${1:-} == --one ]]; then
+  run_one "$2"
+  exit 0
+fi
+
+if [[ ! -f $table ]]; then
+  echo "mutants: $table is missing"
+  exit 1
+fi
+
+if (($# > 0)); then
+  units=("$@")
+else
+  mapfile -t units < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' mutants/units.txt)
+fi
+if ((${#units[@]} == 0)); then
+  echo "mutants: no unit selected"
+  exit 1
+fi
+
+mapfile -t selected < <(python3 - "$table" "${units[@]}" <<'EOF'
+import csv, sys
+rows = csv.DictReader(l for l in open(sys.argv[1]) if not l.startswith("#"))
+for row in rows:
+    if row["unit"] in sys.argv[2:]:
+        print(row["id"] + " " + row["test"])
+EOF
+)
+if ((${#selected[@]} == 0)); then
+  echo "mutants: the table has no rows for ${units[*]}"
+  exit 1
+fi
+
+rm -rf "$work"
+mkdir -p "$work"
+jobs=${JOBS:-$(nproc)}
+((jobs < 1)) && jobs=1
+
+# Every named test must pass on the unmutated design first
+mapfile -t tests < <(printf '%s\n' "${selected[@]}" | cut -d' ' -f2 | sort -u)
+echo "mutants: units ${units[*]}, ${#selected[@]} row(s), $jobs at a time"
+baseline_failed=0
+for test in "${tests[@]}"; do
+  dest=$work/baseline-${test//[^A-Za-z0-9_]/_}
+  copy_design "$dest" || { echo "mutants: copy failed"; exit 1; }
+  if ! (cd "$dest" && JOBS=$jobs dv/run_tests.sh ci "$test") >"$dest/run.log" 2>&1; then
+    echo "mutants: the unmutated design fails $test ($dest/run.log)"
+    baseline_failed=1
+  fi
+done
+if ((baseline_failed)); then
+  echo "mutants: FAILED, fix the unit's own tests before its mutants run"
+  exit 1
+fi
+
+printf '%s\n' "${selected[@]}" | cut -d' ' -f1 | xargs -P "$jobs" -n 1 "$root/mutants/run.sh" --one
+
+# Outcome column, and the verdict
+printf '%s\n' "${selected[@]}" | cut -d' ' -f1 >"$work/selected"
+python3 - "$table" "$work" <<'EOF'
+import csv, sys
+from pathlib import Path
+table, work = Path(sys.argv[1]), Path(sys.argv[2])
+selected = set((work / "selected").read_text().split())
+text = table.read_text().split("\n")
+comments = [line for line in text if line.startswith("#")]
+rows = list(csv.DictReader(line for line in text if line and not line.startswith("#")))
+fields = list(rows[0].keys())
+counts = {}
+failed = False
+for row in rows:
+    if row["id"] not in selected:
+        continue
+    outcome_file = work / f"{row['id']}.outcome"
+    if not outcome_file.exists():
+        print(f"mutants: {row['id']} left no outcome")
+        failed = True
+        continue
+    _, outcome, detail = outcome_file.read_text().strip().split("|", 2)
+    row["outcome"] = outcome
+    counts[outcome] = counts.get(outcome, 0) + 1
+    waived = row["note"].startswith("waived")
+    if outcome == "killed" or (outcome == "survived" and waived):
+        continue
+    failed = True
+    print(f"mutants: {row['id']} {outcome} ({detail}) {row['file']}: {row['new']}")
+with table.open("w", newline="") as handle:
+    handle.write("\n".join(comments) + "\n")
+    writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
+    writer.writeheader()
+    writer.writerows(rows)
+print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
+sys.exit(1 if failed else 0)
+EOF
+status=$?
+if ((status)); then
+  echo "mutants: FAILED"
+else
+  echo "mutants: every mutant killed or waived"
+fi
+exit $status
