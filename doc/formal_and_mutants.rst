@@ -1,0 +1,244 @@
+Formal proofs and mutants
+=========================
+
+Simulation is weakest where a fault needs a rare sequence to show, so we
+prove the invariants that matter most for the bonded stream with SymbiYosys
+at small sizes: the lane map stays one-to-one, an erased lane carries zero,
+deskew keeps every lane's words in order, and no phase code moves more than
+4 codes per beat. Separately, a table of deliberate one-line RTL faults
+(mutants) measures whether each unit's own tests notice a broken line.
+
+Formal proofs
+-------------
+
+Each proof has a harness module in ``formal/`` that instantiates one unit,
+drives every input freely and checks the property with immediate assertions,
+because Yosys reads the RTL through ``read_slang`` and the proofs take only
+immediate assertions or a clocked ``assert property`` of a single expression.
+The units' own concurrent assertions sit under ``ifndef SYNTHESIS`` and are
+left out of the proofs, because the scripts read the RTL with ``SYNTHESIS``
+defined. The harness
+holds ``rst_n`` low in the first cycle. After that, reset is a free input,
+and a property is checked only in cycles where the unit has been out of reset
+long enough for the property to make sense (for a step property, the cycle
+before too).
+
+``make formal`` runs ``formal/run.sh``, which runs every ``formal/*.sby`` and
+prints one line per proof. A proof passes only when SymbiYosys reports a full
+proof. A failure, a time-out or an undecided induction fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 38 16 14
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Result
+     - Run time
+   * - ``xbar_map``
+     - ``ajr_xbar``, 8 lanes and the spare, P = 16
+     - An erased lane's TDATA field is zero. A beat with TVALID low is blank.
+       An unflagged lane carries the beat of the physical lane that its map
+       entry named in the cycle before, that lane showed the logical lane's
+       ID, and the lane is within the active count. No two unflagged lanes
+       come from one physical lane, for any map.
+     - Proved, k-induction (depth 6)
+     - 16 s
+   * - ``lane_mgr_map``
+     - ``ajr_lane_mgr`` with its commit checker and repair engine, 8 lanes
+       and the spare
+     - Under any sequence of commits, lane status, repairs, releases,
+       link-manager ready and responses (matching or stale), every used map
+       entry names a real physical lane, no two entries name the same one,
+       and the active lane count stays between 1 and 8.
+     - Proved, ABC PDR
+     - 27 s
+   * - ``deskew_order``
+     - ``ajr_deskew``, one logical lane and the spare, P = 16, markers every
+       32 beats, a 16-beat buffer, ``DMIN`` = 4, ``SKEW_BEATS`` = 2,
+       ``SKEW_MARGIN`` = 1
+     - While a lane is aligned it reads out exactly the beat that was written
+       ``delay`` + 2 beats earlier, with that beat's own good and marker
+       flags.
+     - Proved, k-induction (depth 18)
+     - 197 s
+   * - ``cdr_step``
+     - ``ajr_cdr``, P = 16 (K = 4)
+     - Between two beats out of reset, ``pi_code`` moves by at most 4 codes
+       (modulo 64), for any detector input, frequency, common step, transfer
+       and control.
+     - Proved, k-induction (depth 6)
+     - 1 s
+   * - ``freq_share_step``
+     - ``ajr_freq_share``, 8 lanes and the spare
+     - Between two beats out of reset, ``ref_pi_code`` moves by at most 4
+       codes, for any lane health, tracking, integrators and steps.
+     - Proved, k-induction (depth 6)
+     - 1 s
+
+Run times are from one run of ``formal/run.sh`` with one proof at a time.
+
+Deskew ordering
+~~~~~~~~~~~~~~~
+
+The deskew harness writes a tag into every beat, the number of the cycle in
+which the beat was written, together with the good and marker flags that the
+lane stores with it. It then checks the read side against the tag and flags.
+Because an aligned lane's delay is fixed, consecutive aligned beats carry
+consecutive tags, so its unflagged words leave in write order and none is
+lost or duplicated. The flags travel with their own word, so a beat written
+as bad is never read out as good.
+
+The check skips beats that were written before the last reset, because reset
+clears neither the RAM nor the old contents' place in it. A second assertion
+proves that this never matters for traffic: an aligned lane only reads beats
+written since the last reset, and only once its two-beat read pipeline has
+filled with the new delay. Three more assertions state invariants of the
+group and lane state that k-induction needs (a lane that is not idle belongs
+to an up group with a delay of at least ``DMIN``, a pending lane is still
+before its first group check, and the group checks markers two beats after
+its read phase). They are proved along with the rest.
+
+What the proof does not cover: a lane that drops out and rejoins with another
+delay is flagged in between, and we rely on the next group check coming a
+full marker period later to rule out a replayed word. That argument is not
+part of the proof.
+
+Sizes
+~~~~~
+
+The proofs run at small sizes. The crossbar and the lane manager run with the
+full lane count, but the beat is 16 symbols instead of 160. Deskew runs with
+two physical lanes, a 16-beat buffer and a 32-beat marker period instead of
+256 and 4,096 beats, which keeps the ratios that the unit's build checks ask
+for. With ``DMIN`` below 4 the read pipeline would not have filled by the
+first group check, so the proof does not cover smaller minimum delays.
+
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every proved property should also run as a concurrent assertion in the unit,
+so that the simulator checks it in every test.
+
+========================== ==================================================
+Proof                      Concurrent assertion in the unit
+========================== ==================================================
+``xbar_map``               ``erased_lane_is_zero`` and ``idle_beat_is_blank``
+                           in ``ajr_xbar``. The source of an unflagged lane
+                           has no concurrent assertion yet.
+``lane_mgr_map``           ``a_map_one_to_one`` and ``a_lanes_in_range`` in
+                           ``ajr_lane_mgr``
+``deskew_order``           None yet in ``ajr_deskew_lane``
+``cdr_step``               ``a_code_move`` in ``ajr_cdr``
+``freq_share_step``        ``a_ref_code_step`` in ``ajr_freq_share``
+========================== ==================================================
+
+Mutants
+-------
+
+A mutant is a deliberate test bug: one RTL line changed by one operator. It
+is applied to a copy of the repository, never to the working tree, and the
+unit's own tests are run against that copy. A mutant is killed when one of
+those tests fails through an assertion, ``$error``, ``$fatal`` or the
+testbench's cycle watchdog. A build error or a wall-clock time-out is not a
+kill.
+
+Drawing
+~~~~~~~
+
+``mutants/draw.py`` lists the statement lines of every unit in ``rtl/``
+(the package, declarations, reset branches and assertion blocks are left
+out) from a committed revision, and sorts them into control lines
+(conditions, state machines, counters, enables, handshakes) and data lines.
+Each list is shuffled with ``shuf`` using a byte stream from a fixed seed as
+its random source, and the first 15 lines of each that can take a fault are
+kept. A line's fault is the first operator in this fixed list, starting from
+the row's own place in the list, that applies to the line:
+
+== ==================== ==================================================
+#  Operator             Change
+== ==================== ==================================================
+1  ``eq_to_ne``         ``==`` becomes ``!=``
+2  ``ne_to_eq``         ``!=`` becomes ``==``
+3  ``lt_to_le``         ``<`` becomes ``<=``
+4  ``gt_to_ge``         ``>`` becomes ``>=``
+5  ``ge_to_gt``         ``>=`` becomes ``>``
+6  ``add_to_sub``       binary ``+`` becomes ``-``
+7  ``sub_to_add``       binary ``-`` becomes ``+``
+8  ``and_to_or``        ``&&`` becomes ``||``
+9  ``or_to_and``        ``||`` becomes ``&&``
+10 ``negate_condition`` ``if (c)`` becomes ``if (!(c))``
+11 ``flip_constant_bit`` the lowest bit of a constant is flipped
+12 ``index_off_by_one`` ``[i]`` becomes ``[i + 1]``
+13 ``bitand_to_bitor``  binary ``&`` becomes ``|``
+14 ``drop_not``         a ``!`` is removed
+== ==================== ==================================================
+
+Only the first match on the line is changed. The table
+``mutants/table.csv`` keeps the id, class, unit, file, line, operator, old
+text, new text, the unit's tests (a name pattern for
+``dv/run_tests.sh ci``), the outcome and a note. The table is committed
+before any run. A row leaves it only if it does not build or its line is
+gone, and a later draw only adds rows, up to 15 of each class.
+
+Running
+~~~~~~~
+
+``make mutants`` runs ``mutants/run.sh``, which takes the rows of the units
+listed in ``mutants/units.txt`` (or the units given on its command line).
+A unit is listed once its own ci tests pass. The runner first runs each
+unit's tests on an unmutated copy and stops if any fails. It then runs the
+mutants in parallel, as many as ``nproc`` gives, each on its own copy with
+the line found by its text (so a line that has moved still counts), and
+writes the outcome column. It fails on any survivor that is not waived, any
+mutant that does not build, any time-out and any line that is gone.
+
+Results
+~~~~~~~
+
+The table holds 30 rows, 15 of each class. One row (a comparison in the
+repair engine's failed-lane search) left the table because its line was
+rewritten after the draw, and a later draw added ``m31`` in its place.
+The units in ``mutants/units.txt`` are adapt, bond, cdr, csr, deskew, eye,
+ffe, freq_share, frontend, health, lane_mgr, marker, slicer and wrappers,
+whose own ci tests all passed on the committed design. mlse is left out
+because its ci tests fail on the unmutated design, and top because its tests
+are still known issues. Their four rows (``m06``, ``m19``, ``m20`` and
+``m21``) have not been run.
+
+Of the 26 rows run by ``mutants/run.sh`` (the script behind
+``make mutants``), 21 were killed and 5 survived. Two of the kills (``m24``
+and ``m26``, which route one lane's CSR field to the next lane) survived the
+CSR header test and are caught by a test added for them,
+``dv/csr/mutant_csr_lanes.test``, which writes distinct CTRL, CDR_CFG and
+counter-clear values to every lane and checks each lane's configuration. A
+full run of the 26 rows took 83 seconds with two mutants at a time.
+
+======= =========================== ==================================================
+Row     Change                      Why no test kills it
+======= =========================== ==================================================
+``m05`` ``duplicate_seen`` resets   The lane status resets too, so ``duplicate`` is
+        to all ones                 zero in the first cycle and ``duplicate_seen`` is
+                                    rewritten before the interrupt reads it.
+``m07`` ``in_reset`` resets to      The lane status resets too, so ``healthy`` and
+        zero                        ``relocked_own`` are low in the first cycle
+                                    whatever ``in_reset`` holds.
+``m09`` ``dwell`` resets to all     ``tracking`` resets low, so the not-tracking
+        ones in ``ajr_cdr``         branch clears ``dwell`` before the lock filter
+                                    reads it.
+``m27`` The slicer's rounding cast  The wider value is truncated to the declared
+        is wider                    width of ``rounded``, which gives the same bits.
+``m31`` ``need_phys`` defaults to   ``need_phys`` is read only when ``need`` is set,
+        all ones                    and the search loop has then overwritten it.
+======= =========================== ==================================================
+
+All five look equivalent to the design by the reasoning in the table, so no
+test can kill them, but none has been proved equivalent. An eqy run of
+``m05`` with the SymbiYosys strategy was still working through the
+partitions after 10 minutes, and a Yosys miter with temporal induction had
+not closed after 5 minutes, and both were stopped. Even once proved, five
+equivalent rows exceed the two waivers that the sign-off rules allow, so
+``make mutants`` fails today. Four of the five change a reset value or a
+default that is overwritten before use, a kind of line that later draws
+should leave out.
