@@ -164,8 +164,8 @@ module ajr_cdr #(
       logic [TRIPLE_W-1:0] mask;
       logic negative;
       logic outer;
-      value = pd_valid ? TRIPLE_W'(term_err[t]) : '0;
-      negative = pd_valid && (term_level[t][1] == term_subtract[t]);
+      value = TRIPLE_W'(term_err[t]);
+      negative = term_level[t][1] == term_subtract[t];
       outer = term_level[t][1] == term_level[t][0];
       mask = {TRIPLE_W{negative}};
       parts[3*t] = value ^ mask;
@@ -200,8 +200,12 @@ module ajr_cdr #(
   logic signed [TOTAL_W-1:0] total;
   logic signed [STEP_W-1:0] step_next;
 
-  assign kp_term = (KP_W'(pd_triple) <<< (KP_BASE - 1)) >>> kp_shift;
-  assign total   = tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : TOTAL_W'(common_step);
+  // The valid gate acts on the shifted sum, so pd_valid does not fan out into the tree
+  logic signed [KP_W-1:0] kp_shifted;
+
+  assign kp_shifted = (KP_W'(pd_triple) <<< (KP_BASE - 1)) >>> kp_shift;
+  assign kp_term = pd_valid ? kp_shifted : '0;
+  assign total = tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : TOTAL_W'(common_step);
 
   always_comb begin
     if (total > TOTAL_MAX) begin
