@@ -17,15 +17,15 @@ because Yosys reads the RTL through ``read_slang`` and the proofs take only
 immediate assertions or a clocked ``assert property`` of a single expression.
 The units' own concurrent assertions sit under ``ifndef SYNTHESIS`` and are
 left out of the proofs, because the scripts read the RTL with ``SYNTHESIS``
-defined. The harness
-holds ``rst_n`` low in the first cycle. After that, reset is a free input,
-and a property is checked only in cycles where the unit has been out of reset
-long enough for the property to make sense (for a step property, the cycle
-before too).
+defined. The harness holds ``rst_n`` low in the first cycle. After that,
+reset is a free input, and a property is checked only in cycles where the
+unit has been out of reset long enough for the property to make sense (for a
+step property, the cycle before too).
 
-``make formal`` runs ``formal/run.sh``, which runs every ``formal/*.sby`` and
-prints one line per proof. A proof passes only when SymbiYosys reports a full
-proof. A failure, a time-out or an undecided induction fails the run.
+``formal/run.sh``, the script for ``make formal``, runs every
+``formal/*.sby`` and prints one line per proof. A proof passes only when
+SymbiYosys reports a full proof. A failure, a time-out or an undecided
+induction fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -156,24 +156,24 @@ its random source, and the first 15 lines of each that can take a fault are
 kept. A line's fault is the first operator in this fixed list, starting from
 the row's own place in the list, that applies to the line:
 
-== ==================== ==================================================
-#  Operator             Change
-== ==================== ==================================================
-1  ``eq_to_ne``         ``==`` becomes ``!=``
-2  ``ne_to_eq``         ``!=`` becomes ``==``
-3  ``lt_to_le``         ``<`` becomes ``<=``
-4  ``gt_to_ge``         ``>`` becomes ``>=``
-5  ``ge_to_gt``         ``>=`` becomes ``>``
-6  ``add_to_sub``       binary ``+`` becomes ``-``
-7  ``sub_to_add``       binary ``-`` becomes ``+``
-8  ``and_to_or``        ``&&`` becomes ``||``
-9  ``or_to_and``        ``||`` becomes ``&&``
-10 ``negate_condition`` ``if (c)`` becomes ``if (!(c))``
-11 ``flip_constant_bit`` the lowest bit of a constant is flipped
-12 ``index_off_by_one`` ``[i]`` becomes ``[i + 1]``
-13 ``bitand_to_bitor``  binary ``&`` becomes ``|``
-14 ``drop_not``         a ``!`` is removed
-== ==================== ==================================================
+== ======================= ==================================================
+#  Operator                Change
+== ======================= ==================================================
+1  ``eq_to_ne``            ``==`` becomes ``!=``
+2  ``ne_to_eq``            ``!=`` becomes ``==``
+3  ``lt_to_le``            ``<`` becomes ``<=``
+4  ``gt_to_ge``            ``>`` becomes ``>=``
+5  ``ge_to_gt``            ``>=`` becomes ``>``
+6  ``add_to_sub``          binary ``+`` becomes ``-``
+7  ``sub_to_add``          binary ``-`` becomes ``+``
+8  ``and_to_or``           ``&&`` becomes ``||``
+9  ``or_to_and``           ``||`` becomes ``&&``
+10 ``negate_condition``    ``if (c)`` becomes ``if (!(c))``
+11 ``flip_constant_bit``   the lowest bit of a constant is flipped
+12 ``index_off_by_one``    ``[i]`` becomes ``[i + 1]``
+13 ``bitand_to_bitor``     binary ``&`` becomes ``|``
+14 ``drop_not``            a ``!`` is removed
+== ======================= ==================================================
 
 Only the first match on the line is changed. The table
 ``mutants/table.csv`` keeps the id, class, unit, file, line, operator, old
@@ -185,7 +185,7 @@ gone, and a later draw only adds rows, up to 15 of each class.
 Running
 ~~~~~~~
 
-``make mutants`` runs ``mutants/run.sh``, which takes the rows of the units
+``mutants/run.sh``, the script for ``make mutants``, takes the rows of the units
 listed in ``mutants/units.txt`` (or the units given on its command line).
 A unit is listed once its own ci tests pass. The runner first runs each
 unit's tests on an unmutated copy and stops if any fails. It then runs the
