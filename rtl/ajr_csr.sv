@@ -11,10 +11,7 @@ module ajr_csr #(
     input logic clk,
     input logic rst_n,
 
-    // PPROT is accepted and ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  apb_req_t apb_req,
-    /* verilator lint_on UNUSEDSIGNAL */
     output apb_rsp_t apb_rsp,
 
     output ajr_pkg::ajr_glob_cfg_t glob_cfg,
@@ -150,15 +147,35 @@ module ajr_csr #(
     return merged;
   endfunction
 
-  // Access phase
+  // Request capture. The request is registered in the setup phase, so the
+  // decode in the access phase starts from flops instead of from the pins.
+  // A transfer whose setup phase fell in reset is captured in its first
+  // access cycle and takes one more wait state.
+  // PPROT is accepted and ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  apb_req_t req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic captured;
   logic access;
   logic write_access;
   logic pready_q;
   logic [31:0] prdata_q;
   logic pslverr_q;
 
-  assign access = apb_req.psel && apb_req.penable && !pready_q;
-  assign write_access = access && apb_req.pwrite;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= '0;
+      captured <= 1'b0;
+    end else if (pready_q) begin
+      captured <= 1'b0;
+    end else if (apb_req.psel && !captured) begin
+      req_q <= apb_req;
+      captured <= 1'b1;
+    end
+  end
+
+  assign access = apb_req.psel && apb_req.penable && captured && !pready_q;
+  assign write_access = access && req_q.pwrite;
 
   // Address decode
   logic in_lane_space;
@@ -171,11 +188,11 @@ module ajr_csr #(
   logic [11:0] glob_offset;
   logic lane_exists;
 
-  assign in_lane_space = apb_req.paddr >= LANE_BASE;
-  assign lane_relative = apb_req.paddr - LANE_BASE;
+  assign in_lane_space = req_q.paddr >= LANE_BASE;
+  assign lane_relative = req_q.paddr - LANE_BASE;
   assign lane_index = lane_relative[LANE_PAGE_W+:4];
   assign lane_offset = {lane_relative[LANE_PAGE_W-1:2], 2'b00};
-  assign glob_offset = {apb_req.paddr[11:2], 2'b00};
+  assign glob_offset = {req_q.paddr[11:2], 2'b00};
   assign lane_exists = in_lane_space &&
       (lane_relative[APB_ADDR_W-1:LANE_PAGE_W] < (APB_ADDR_W - LANE_PAGE_W)'(NUM_PHYS));
 
@@ -392,7 +409,7 @@ module ajr_csr #(
   end
 
   assign access_error = (access_kind == ACCESS_UNMAPPED) ||
-      (apb_req.pwrite && access_kind == ACCESS_READ_ONLY);
+      (req_q.pwrite && access_kind == ACCESS_READ_ONLY);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,7 +419,7 @@ module ajr_csr #(
     end else begin
       pready_q <= access;
       if (access) begin
-        prdata_q  <= (apb_req.pwrite || access_error) ? '0 : access_rdata;
+        prdata_q  <= (req_q.pwrite || access_error) ? '0 : access_rdata;
         pslverr_q <= access_error;
       end else begin
         prdata_q  <= '0;
@@ -430,9 +447,6 @@ module ajr_csr #(
     end
   end
 
-  function automatic logic [31:0] written(logic [31:0] old_value);
-    return merge_strobes(old_value, apb_req.pwdata, apb_req.pstrb);
-  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,18 +464,42 @@ module ajr_csr #(
       glob_regs.eye_ctrl[0] <= 1'b0;
       if (glob_write) begin
         unique case (glob_offset)
-          G_CTRL: glob_regs.ctrl <= written(glob_regs.ctrl) & 32'h7;
-          G_MAP_SHADOW: glob_regs.map_shadow <= written(glob_regs.map_shadow);
-          G_LANES_SHADOW: glob_regs.lanes_shadow <= written(glob_regs.lanes_shadow) & 32'hF;
+          G_CTRL:
+          glob_regs.ctrl <= merge_strobes(glob_regs.ctrl, req_q.pwdata, req_q.pstrb) & 32'h7;
+          G_MAP_SHADOW:
+          glob_regs.map_shadow <= merge_strobes(glob_regs.map_shadow, req_q.pwdata, req_q.pstrb);
+          G_LANES_SHADOW:
+          glob_regs.lanes_shadow <= merge_strobes(
+              glob_regs.lanes_shadow, req_q.pwdata, req_q.pstrb
+          ) & 32'hF;
           G_IRQ_ENABLE:
-          glob_regs.irq_enable <= written(glob_regs.irq_enable) & 32'((1 << NUM_IRQ) - 1);
-          G_FREQ_CTRL: glob_regs.freq_ctrl <= written(glob_regs.freq_ctrl) & 32'h0F0F;
+          glob_regs.irq_enable <= merge_strobes(
+              glob_regs.irq_enable, req_q.pwdata, req_q.pstrb
+          ) & 32'((1 << NUM_IRQ) - 1);
+          G_FREQ_CTRL:
+          glob_regs.freq_ctrl <= merge_strobes(
+              glob_regs.freq_ctrl, req_q.pwdata, req_q.pstrb
+          ) & 32'h0F0F;
           G_REPAIR_TIMEOUT:
-          glob_regs.repair_timeout <= written(glob_regs.repair_timeout) & 32'hFFFF;
-          G_HEALTH_MSE: glob_regs.health_mse <= written(glob_regs.health_mse) & 32'hFFFF;
-          G_HEALTH_CFG: glob_regs.health_cfg <= written(glob_regs.health_cfg) & 32'h000F_0F0F;
-          G_EYE_CTRL: glob_regs.eye_ctrl <= written(glob_regs.eye_ctrl) & 32'hF1;
-          G_EYE_WINDOW: glob_regs.eye_window <= written(glob_regs.eye_window) & 32'hFFFF;
+          glob_regs.repair_timeout <= merge_strobes(
+              glob_regs.repair_timeout, req_q.pwdata, req_q.pstrb
+          ) & 32'hFFFF;
+          G_HEALTH_MSE:
+          glob_regs.health_mse <= merge_strobes(
+              glob_regs.health_mse, req_q.pwdata, req_q.pstrb
+          ) & 32'hFFFF;
+          G_HEALTH_CFG:
+          glob_regs.health_cfg <= merge_strobes(
+              glob_regs.health_cfg, req_q.pwdata, req_q.pstrb
+          ) & 32'h000F_0F0F;
+          G_EYE_CTRL:
+          glob_regs.eye_ctrl <= merge_strobes(
+              glob_regs.eye_ctrl, req_q.pwdata, req_q.pstrb
+          ) & 32'hF1;
+          G_EYE_WINDOW:
+          glob_regs.eye_window <= merge_strobes(
+              glob_regs.eye_window, req_q.pwdata, req_q.pstrb
+          ) & 32'hFFFF;
           default: ;
         endcase
       end
@@ -477,10 +515,9 @@ module ajr_csr #(
       commit_pulse  <= 1'b0;
       release_pulse <= 1'b0;
     end else begin
-      commit_pulse <= glob_write && glob_offset == G_COMMIT && apb_req.pstrb[0] &&
-          apb_req.pwdata[0];
-      release_pulse <= glob_write && glob_offset == G_REPAIR_RELEASE && apb_req.pstrb[0] &&
-          apb_req.pwdata[0];
+      commit_pulse <= glob_write && glob_offset == G_COMMIT && req_q.pstrb[0] && req_q.pwdata[0];
+      release_pulse <= glob_write && glob_offset == G_REPAIR_RELEASE && req_q.pstrb[0] &&
+          req_q.pwdata[0];
     end
   end
 
@@ -512,36 +549,60 @@ module ajr_csr #(
         cnt_clear[p] <= 1'b0;
         if (lane_write[p]) begin
           unique case (lane_offset)
-            L_CTRL: lane_regs[p].ctrl <= written(lane_regs[p].ctrl) & 32'h3F;
-            L_FE_OFFSET: lane_regs[p].fe_offset <= written(lane_regs[p].fe_offset) & 32'hFF;
-            L_FE_TRIM: lane_regs[p].fe_trim <= written(lane_regs[p].fe_trim) & 32'hFF;
-            L_AGC_CFG: lane_regs[p].agc_cfg <= written(lane_regs[p].agc_cfg) & 32'h0FFF;
-            L_CDR_CFG: lane_regs[p].cdr_cfg <= written(lane_regs[p].cdr_cfg) & 32'h00FF_0F0F;
+            L_CTRL:
+            lane_regs[p].ctrl <= merge_strobes(
+                lane_regs[p].ctrl, req_q.pwdata, req_q.pstrb
+            ) & 32'h3F;
+            L_FE_OFFSET:
+            lane_regs[p].fe_offset <= merge_strobes(
+                lane_regs[p].fe_offset, req_q.pwdata, req_q.pstrb
+            ) & 32'hFF;
+            L_FE_TRIM:
+            lane_regs[p].fe_trim <= merge_strobes(
+                lane_regs[p].fe_trim, req_q.pwdata, req_q.pstrb
+            ) & 32'hFF;
+            L_AGC_CFG:
+            lane_regs[p].agc_cfg <= merge_strobes(
+                lane_regs[p].agc_cfg, req_q.pwdata, req_q.pstrb
+            ) & 32'h0FFF;
+            L_CDR_CFG:
+            lane_regs[p].cdr_cfg <= merge_strobes(
+                lane_regs[p].cdr_cfg, req_q.pwdata, req_q.pstrb
+            ) & 32'h00FF_0F0F;
             L_BANK_CTRL: begin
-              lane_regs[p].bank_ctrl <= written(lane_regs[p].bank_ctrl) & 32'h1;
-              bank_commit[p] <= apb_req.pstrb[0] && apb_req.pwdata[1];
+              lane_regs[p].bank_ctrl <= merge_strobes(
+                  lane_regs[p].bank_ctrl, req_q.pwdata, req_q.pstrb
+              ) & 32'h1;
+              bank_commit[p] <= req_q.pstrb[0] && req_q.pwdata[1];
             end
             L_SHADOW_ALPHA: begin
-              bank_wr[p].valid <= apb_req.pstrb[0];
-              bank_wr[p].kind  <= BANK_WR_ALPHA;
+              bank_wr[p].valid <= req_q.pstrb[0];
+              bank_wr[p].kind <= BANK_WR_ALPHA;
               bank_wr[p].index <= '0;
-              bank_wr[p].data  <= written(32'(lane_stat[p].shadow.alpha));
+              bank_wr[p].data <= merge_strobes(
+                  32'(lane_stat[p].shadow.alpha), req_q.pwdata, req_q.pstrb
+              );
             end
             L_SHADOW_LEVELS: begin
-              bank_wr[p].valid <= |apb_req.pstrb;
-              bank_wr[p].kind  <= BANK_WR_LEVELS;
+              bank_wr[p].valid <= |req_q.pstrb;
+              bank_wr[p].kind <= BANK_WR_LEVELS;
               bank_wr[p].index <= '0;
-              bank_wr[p].data  <= written(lane_stat[p].shadow.levels);
+              bank_wr[p].data <= merge_strobes(
+                  lane_stat[p].shadow.levels, req_q.pwdata, req_q.pstrb
+              );
             end
-            L_ADAPT_CFG: lane_regs[p].adapt_cfg <= written(lane_regs[p].adapt_cfg) & 32'hFFFF_000F;
-            L_CNT_CTRL: cnt_clear[p] <= apb_req.pstrb[0] && apb_req.pwdata[0];
+            L_ADAPT_CFG:
+            lane_regs[p].adapt_cfg <= merge_strobes(
+                lane_regs[p].adapt_cfg, req_q.pwdata, req_q.pstrb
+            ) & 32'hFFFF_000F;
+            L_CNT_CTRL: cnt_clear[p] <= req_q.pstrb[0] && req_q.pwdata[0];
             default: begin
               if (lane_offset >= L_SHADOW_TAP &&
                   lane_offset < L_SHADOW_TAP + 9'(4 * CFG.NUM_TAPS)) begin
-                bank_wr[p].valid <= apb_req.pstrb[0];
+                bank_wr[p].valid <= req_q.pstrb[0];
                 bank_wr[p].kind  <= BANK_WR_TAP;
                 bank_wr[p].index <= tap_index;
-                bank_wr[p].data  <= 32'(apb_req.pwdata[TAP_W-1:0]);
+                bank_wr[p].data  <= 32'(req_q.pwdata[TAP_W-1:0]);
               end
             end
           endcase
@@ -620,7 +681,7 @@ module ajr_csr #(
   logic [31:0] irq_clear_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign irq_clear_word = written('0);
+  assign irq_clear_word = merge_strobes('0, req_q.pwdata, req_q.pstrb);
   assign irq_clear = (glob_write && glob_offset == G_IRQ_STATUS) ? irq_clear_word[NUM_IRQ-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin

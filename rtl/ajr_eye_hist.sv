@@ -60,6 +60,21 @@ module ajr_eye_hist #(
   assign lane_exists = lane_sel < PHYS_W'(NUM_PHYS);
   assign lane_index  = lane_exists ? lane_sel[LANE_INDEX_W-1:0] : '0;
 
+  // Selected lane, by compare rather than index, since NUM_PHYS is not a power of two
+  logic selected_valid;
+  ajr_pd_pos_t [K-1:0] selected_pd;
+
+  always_comb begin
+    selected_valid = 1'b0;
+    selected_pd = '0;
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      if (lane_index == LANE_INDEX_W'(p)) begin
+        selected_valid = pd_valid[p];
+        selected_pd = pd[p];
+      end
+    end
+  end
+
   // Beats of the window move down the pipeline whether or not the lane is valid, so
   // that done comes a fixed time after the window
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,16 +83,14 @@ module ajr_eye_hist #(
       sample_live  <= 1'b0;
     end else begin
       sample_valid <= collect && !start;
-      sample_live  <= lane_exists && pd_valid[lane_index];
+      sample_live  <= lane_exists && selected_valid;
     end
   end
 
   // The bin index is v >>> 2 offset by 32, which is the top six bits with the sign inverted
   for (genvar i = 0; i < K; i++) begin : g_sample
     always_ff @(posedge clk) begin
-      sample_bin[i] <= {
-        ~pd[lane_index][i].value[EQ_W-1], pd[lane_index][i].value[EQ_W-2:EQ_W-BIN_W]
-      };
+      sample_bin[i] <= {~selected_pd[i].value[EQ_W-1], selected_pd[i].value[EQ_W-2:EQ_W-BIN_W]};
     end
   end
 

@@ -33,6 +33,20 @@ module ajr_freq_share #(
 
   import ajr_pkg::*;
 
+  // Lane vectors padded to every index value, so no dynamic read passes the end
+  localparam int unsigned SLOTS = 1 << PHYS_W;
+
+  logic [SLOTS-1:0] candidate_all;
+  logic signed [SLOTS-1:0][INTEG_W-1:0] integrator_all;
+  logic signed [SLOTS-1:0][STEP_W-1:0] step_all;
+
+  always_comb begin
+    integrator_all = '0;
+    integrator_all[NUM_PHYS-1:0] = integrator;
+    step_all = '0;
+    step_all[NUM_PHYS-1:0] = step;
+  end
+
   localparam int unsigned SETTLE_BEATS = 64;
   localparam int unsigned IDLE_BEATS = 8192;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_BEATS);
@@ -58,8 +72,9 @@ module ajr_freq_share #(
   logic                changed;
 
   assign candidate = healthy & tracking;
-  assign keep = master_valid && candidate[master];
-  assign pref_ok = (32'(pref_master) < NUM_PHYS) && candidate[pref_master];
+  assign candidate_all = SLOTS'(candidate);
+  assign keep = master_valid && candidate_all[master];
+  assign pref_ok = (32'(pref_master) < NUM_PHYS) && candidate_all[pref_master];
 
   always_comb begin
     lowest_valid = 1'b0;
@@ -115,7 +130,7 @@ module ajr_freq_share #(
   logic signed [ STEP_W-1:0] delta;
   logic                      gate;
 
-  assign master_integ = integrator[master];
+  assign master_integ = integrator_all[master];
   assign share = master_integ >>> transfer_shift;
 
   always_comb begin
@@ -181,7 +196,7 @@ module ajr_freq_share #(
   logic signed [STEP_W-1:0] step_next;
   logic        [STEP_W-1:0] ref_phase;
 
-  assign step_source = keep ? step[master] : freq;
+  assign step_source = keep ? step_all[master] : freq;
 
   always_comb begin
     if (step_source > STEP_LIMIT) begin
@@ -218,7 +233,7 @@ module ajr_freq_share #(
 
   a_no_transfer_without_master :
   assert property (@(posedge clk) disable iff (!rst_n)
-      transfer != '0 |-> master_valid && candidate[master] && settle == '0);
+      transfer != '0 |-> master_valid && candidate_all[master] && settle == '0);
 
   a_ref_code_step :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 1'b1 |-> PI_W'(ref_pi_code - $past(

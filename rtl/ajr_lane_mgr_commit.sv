@@ -31,6 +31,20 @@ module ajr_lane_mgr_commit #(
 
   import ajr_pkg::*;
 
+  // Lane vectors padded to every index value, so no dynamic read passes the end
+  localparam int unsigned SLOTS = 1 << PHYS_W;
+
+  logic [SLOTS-1:0] blocked_all;
+  logic [SLOTS-1:0] marker_lock_all;
+  logic [SLOTS-1:0][LANE_ID_W-1:0] marker_id_all;
+
+  always_comb begin
+    blocked_all = SLOTS'(blocked);
+    marker_lock_all = SLOTS'(marker_lock);
+    marker_id_all = '0;
+    marker_id_all[NUM_PHYS-1:0] = marker_id;
+  end
+
   // Capture
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,7 +104,7 @@ module ajr_lane_mgr_commit #(
     reserved_hit = 1'b0;
     for (int l = 0; l < int'(CFG.NUM_LANES); l++) begin
       if (entry_used[l] && 32'(check_map[l]) < NUM_PHYS && check_map[l] != map_current[l] &&
-          blocked[check_map[l]]) begin
+          blocked_all[check_map[l]]) begin
         reserved_hit = 1'b1;
       end
       if (outstanding && outstanding_logical == LOGICAL_W'(l) &&
@@ -106,8 +120,8 @@ module ajr_lane_mgr_commit #(
       for (int m = l + 1; m < int'(CFG.NUM_LANES); m++) begin
         if (entry_used[l] && entry_used[m] && 32'(check_map[l]) < NUM_PHYS &&
             32'(check_map[m]) < NUM_PHYS && check_map[l] != check_map[m] &&
-            marker_lock[check_map[l]] && marker_lock[check_map[m]] &&
-            marker_id[check_map[l]] == marker_id[check_map[m]]) begin
+            marker_lock_all[check_map[l]] && marker_lock_all[check_map[m]] &&
+            marker_id_all[check_map[l]] == marker_id_all[check_map[m]]) begin
           duplicate_id = 1'b1;
         end
       end

@@ -66,6 +66,24 @@ module ajr_lane_mgr_repair #(
 
   import ajr_pkg::*;
 
+  // Lane vectors padded to every index value, so no dynamic read passes the end
+  localparam int unsigned SLOTS = 1 << PHYS_W;
+
+  logic [SLOTS-1:0] relocked_own_all;
+  logic [SLOTS-1:0] failed_now_all;
+  logic [SLOTS-1:0] good_all;
+  logic [SLOTS-1:0] marker_lock_all;
+  logic [SLOTS-1:0][LANE_ID_W-1:0] marker_id_all;
+
+  always_comb begin
+    relocked_own_all = SLOTS'(relocked_own);
+    failed_now_all = SLOTS'(failed_now);
+    good_all = SLOTS'(good);
+    marker_lock_all = SLOTS'(marker_lock);
+    marker_id_all = '0;
+    marker_id_all[NUM_PHYS-1:0] = marker_id;
+  end
+
   typedef enum logic [1:0] {
     REPAIR_IDLE      = 2'd0,
     REPAIR_REQUEST   = 2'd1,
@@ -98,9 +116,9 @@ module ajr_lane_mgr_repair #(
       logic entry_valid;
       logic back;
       entry_valid = 32'(l) < 32'(lanes_active) && 32'(map_current[l]) < NUM_PHYS;
-      back = relocked_own[map_current[l]] && marker_id[map_current[l]] == LANE_ID_W'(l);
-      need_lanes[l] = entry_valid && failed_now[map_current[l]];
-      keep_now[l] = entry_valid && (keep[l] || failed_now[map_current[l]]) && !back;
+      back = relocked_own_all[map_current[l]] && marker_id_all[map_current[l]] == LANE_ID_W'(l);
+      need_lanes[l] = entry_valid && failed_now_all[map_current[l]];
+      keep_now[l] = entry_valid && (keep[l] || failed_now_all[map_current[l]]) && !back;
       if (keep_now[l]) begin
         keep_hold[map_current[l]] = 1'b1;
       end
@@ -186,8 +204,8 @@ module ajr_lane_mgr_repair #(
     end
   end
 
-  assign relocked = (state == REPAIR_WAIT_LOCK) && fresh && good[spare_phys] &&
-                    (marker_id[spare_phys] == LANE_ID_W'(logical)) && !duplicate_blocks;
+  assign relocked = (state == REPAIR_WAIT_LOCK) && fresh && good_all[spare_phys] &&
+                    (marker_id_all[spare_phys] == LANE_ID_W'(logical)) && !duplicate_blocks;
 
   assign expired = (state != REPAIR_IDLE) && !response_match && !relocked &&
                    ({1'b0, timer} + 17'd1 >= {1'b0, repair_timeout});
@@ -259,7 +277,7 @@ module ajr_lane_mgr_repair #(
       if (state != REPAIR_IDLE) begin
         timer <= timer + 16'd1;
       end
-      if (state == REPAIR_WAIT_LOCK && !marker_lock[spare_phys]) begin
+      if (state == REPAIR_WAIT_LOCK && !marker_lock_all[spare_phys]) begin
         fresh <= 1'b1;
       end
 
