@@ -14,3 +14,8 @@ lint_off -rule UNUSEDSIGNAL -file "*ajr_pkg.sv" -match "*function variable*'cfg'
 // The synchronized reset is the asynchronous reset of every unit, and the
 // assertions of those units name it in their disable iff.
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.sync_q*"
+
+// Lane-manager tables are indexed by PHYS_W-bit lane numbers. In builds with
+// fewer than eight physical lanes the index is wider than the table, and a
+// write through an index with no lane (0xF) is dropped, which is intended.
+lint_off -rule WIDTHTRUNC -file "*ajr_lane_mgr*.sv" -match "*Bit extraction of var*requires*bit index*"
