@@ -260,6 +260,7 @@ std::vector<double> mmse_taps(const ChannelConfig& channel, int taps, int pre, d
 // Link-manager model: answers remap requests with a policy
 struct RemapRequest {
   int logical, failed, spare;
+  int tag = 0;
 };
 
 class LinkManager {
@@ -268,6 +269,7 @@ class LinkManager {
   struct Response {
     bool accept;
     int logical, failed, spare;
+    int tag;
   };
 
   void set_policy(Policy policy, int delay_beats) {

@@ -12,12 +12,12 @@ void LinkManager::request(const RemapRequest& req, int64_t now) {
   history_.push_back(req);
   if (stale_) {
     // A response to a request that is not outstanding, sent first
-    Response old{true, (req.logical + 1) % 8, req.failed, req.spare};
+    Response old{true, (req.logical + 1) % 8, req.failed, req.spare, req.tag};
     queue_.push_back({old, now + 1, false});
     stale_ = false;
   }
   if (policy_ == Policy::silent) return;
-  Response rsp{policy_ == Policy::accept, req.logical, req.failed, req.spare};
+  Response rsp{policy_ == Policy::accept, req.logical, req.failed, req.spare, req.tag};
   queue_.push_back({rsp, now + delay_, true});
 }
 
@@ -32,7 +32,7 @@ void LinkManager::taken() {
   if (queue_.empty()) return;
   const Pending& front = queue_.front();
   if (front.answers_request && front.rsp.accept)
-    moves_.push_back({front.rsp.logical, front.rsp.failed, front.rsp.spare});
+    moves_.push_back({front.rsp.logical, front.rsp.failed, front.rsp.spare, front.rsp.tag});
   queue_.pop_front();
 }
 

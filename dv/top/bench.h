@@ -355,13 +355,13 @@ class Bench {
     LinkManager::Response rsp;
     if (!in_reset() && link_manager_.response(cycle_, rsp)) {
       dut_->lm_rsp_valid = 1;
-      uint64_t bits = (uint64_t(rsp.accept) << 11) | (uint64_t(rsp.logical & 7) << 8) |
-                      (uint64_t(rsp.failed & 0xF) << 4) | uint64_t(rsp.spare & 0xF);
-      set_bits(dut_->lm_rsp, 0, 12, bits);
+      uint64_t bits = (uint64_t(rsp.tag & 1) << 12) | (uint64_t(rsp.accept) << 11) |
+                      (uint64_t(rsp.logical & 7) << 8) | (uint64_t(rsp.failed & 0xF) << 4) | uint64_t(rsp.spare & 0xF);
+      set_bits(dut_->lm_rsp, 0, 13, bits);
       pending_rsp_ = rsp;
     } else {
       dut_->lm_rsp_valid = 0;
-      set_bits(dut_->lm_rsp, 0, 12, rng_());
+      set_bits(dut_->lm_rsp, 0, 13, rng_());
     }
   }
 
@@ -416,14 +416,14 @@ class Bench {
       link_manager_.taken();
       cover(pending_rsp_.accept ? "remap response accept" : "remap response refuse");
     }
-    uint64_t req = get_bits(dut_->lm_req, 0, 11);
+    uint64_t req = get_bits(dut_->lm_req, 0, 12);
     if (req_held_ && (!dut_->lm_req_valid || req != held_req_))
       fail("lm_req changed or dropped before it was accepted");
     req_held_ = dut_->lm_req_valid && !dut_->lm_req_ready;
     held_req_ = req;
     if (dut_->lm_req_valid && dut_->lm_req_ready) {
-      RemapRequest r{int(req >> 8 & 7), int(req >> 4 & 0xF), int(req & 0xF)};
-      note("remap request logical %d failed %d spare %d", r.logical, r.failed, r.spare);
+      RemapRequest r{int(req >> 8 & 7), int(req >> 4 & 0xF), int(req & 0xF), int(req >> 11 & 1)};
+      note("remap request logical %d failed %d spare %d tag %d", r.logical, r.failed, r.spare, r.tag);
       cover("remap request");
       link_manager_.request(r, cycle_);
     }
@@ -445,7 +445,9 @@ class Bench {
       for (int i = 0; i < lanes * cfg_.p * 2 && zero; i += 64)
         zero &= get_bits(dut_->m_axis_tdata, i, std::min(64, lanes * cfg_.p * 2 - i)) == 0;
       if (!zero) fail("TVALID low with TDATA not zero or TUSER not all ones");
-      for (int l = 0; l < lanes; ++l) streak_[l] = 0;
+      // The group's marker beat carries no payload and breaks no lane's streak
+      if (!group_up_ || low_run_ > 0)
+        for (int l = 0; l < lanes; ++l) streak_[l] = 0;
       if (group_up_) {
         ++low_run_;
         if (low_run_ == 1) {

@@ -73,7 +73,7 @@ inline std::vector<RegSpec> lane_registers(const BuildConfig& cfg) {
       {reg::LANE_CTRL, 'W', 0x3E, 0x3F},
       {reg::FE_OFFSET, 'W', 0x0, 0xFF},
       {reg::FE_TRIM, 'W', 0x80, 0xFF},
-      {reg::AGC_CFG, 'W', 0x41E, 0xFFF},
+      {reg::AGC_CFG, 'W', 0x423, 0xFFF},
       {reg::AGC_GAIN, 'R', 0x80, 0},
       {reg::CDR_CFG, 'W', 0x00100A04, 0x00FF0F0F},
       {reg::CDR_STATUS, 'R', 0x0, 0},
