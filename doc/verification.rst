@@ -233,7 +233,7 @@ Measured figures
 ----------------
 
 The long tests print their figure on one line. No figure has been measured
-on the RTL yet, because no test gets past the bring-up (cases V1 and V2).
+on the RTL yet, because no test gets past the bring-up at 26 dB (case V1).
 
 ============================= ============== ===================== ==========
 Figure                        Target         Test                  Result
@@ -265,81 +265,92 @@ Current state
 
 The tests below were run by hand against the connected top level, each
 build made once with Verilator (``--assert``, unique X values, random
-initial state) from the committed RTL, with the ARGS of each test file. The
-commit of each run is given with the case. The test files mark every failing
-test as a known issue with its case, so that ci stays green while the
-designers work on them.
+initial state) from a committed RTL tree, with the ARGS of each test file.
+The commit of each run is given in the table and with each case. The test
+files mark every failing test as a known issue with its case, so that ci
+stays green while the designers work on them.
 
 =========================== ======= =============================================
 Test                        Build   State
 =========================== ======= =============================================
 top_model                   p32_l1  Passes
-top_registers_l1            p32_l1  Passes
-top_registers_l2            p32_l2  Passes
+top_registers_l1            p32_l1  Passes on f4ade2f (with the AGC_CFG reset
+                                    value 0x423)
+top_registers_l2            p32_l2  Passes on 606fb38
 top_registers               shipped Not yet run (see below)
-top_one_lane                p32_l1  Known issue, cases V1 and V2
-every other p32_l2 test     p32_l2  Known issue, cases V1 and V2: on commit
-                                    606fb38 each one fails in its bring-up,
-                                    with a lane
-                                    more than 2,048 codes from the common
-                                    phase near beat 6,100 and no bonded
-                                    output after 60,000 beats
-other shipped-build tests   shipped Not yet run, marked with cases V1 and V2
+top_one_lane                p32_l1  Known issue, case V1, on f4ade2f
+every other p32_l2 test     p32_l2  Known issue, case V1: on 606fb38 each one
+                                    fails in its bring-up, with a lane more
+                                    than 2,048 codes from the common phase
+                                    near beat 6,100 and no bonded output after
+                                    60,000 beats
+other shipped-build tests   shipped Not yet run
 =========================== ======= =============================================
 
-The shipped build needs more than 5 GB and about half an hour in Verilator
+The shipped build needs more than 5 GB and over half an hour in Verilator
 on this machine, and it had not finished when this chapter was last brought
-up to date, so ``top_registers`` has not been run on the connected top. It
-is kept in ci because it is the only register test of the full map.
+up to date, so no test has run on the shipped top. ``top_registers`` is kept
+in ci because it is the only register test of the full map.
 
-The whole chain stops at two stages, which we narrowed with the lane
-registers that software can read (``LANE_STATUS``, ``AGC_GAIN``,
-``CDR_STATUS``, ``MSE``, ``ACTIVE_TAP``, the marker counters and the eye
-histogram). The bench prints them for every lane when a bring-up fails, and
-every ``+trace=N`` beats during bring-up. ``+snr=`` and ``+lane_ctrl=`` change
-the channel's SNR and the ``LANE_CTRL`` value written at bring-up.
+We narrowed the failures with the lane registers that software can read
+(``LANE_STATUS``, ``AGC_GAIN``, ``CDR_STATUS``, ``MSE``, ``ACTIVE_TAP``, the
+marker counters and the eye histogram). The bench prints them for every lane
+when a bring-up fails, and every ``+trace=N`` beats during bring-up.
+``+snr=`` and ``+lane_ctrl=`` change the channel's SNR and the ``LANE_CTRL``
+value written at bring-up. With the SNR raised to 40 dB, the one-lane build
+of f4ade2f carries lane 0 from the ADC to the bonded output with no stand-in:
+the group forms at beat 8,426 and 20,000 beats pass the strict scoreboard
+with LMS off (``+lane_ctrl=0x06``, seeds 4 and 14 of ``top_one_lane``),
+and with training and LMS on for seed 14.
 
 Case V1: no CDR lock at 26 dB in the P = 32 builds
-  Stimulus: ``top_one_lane`` (seed 4, 0 ppm, 26 dB), on RTL commit e81b598.
-  Expected: CDR lock on both lanes well inside the 30,000 beats of a cold
-  lock, and every lane within 2,048 codes of the common phase. Seen: the
-  training state stays at 2 (timing) and CDR lock stays low for 60,000
-  beats. ``CDR_STATUS`` shows the integrator at exactly 0, +1, -1, +2, -2, +3
-  and -3 codes per beat in turn, about 1,070 beats each, so no trial is ever
-  released. In the 0 trial, which is the right one at 0 ppm, the lanes sample
-  within 0.02 UI of the symbol centre and ``MSE`` reads 9 to 12. The ±2 and
-  ±3 trials carry lane 0 2,052 codes away from the common phase at beat
-  6,118. At 32 dB and at 40 dB both lanes lock within 3,000 beats. Suspect:
-  the quiet test of the acquisition in ``ajr_cdr`` at K = 8 (K/8 is one
-  position per beat), since the timing testbench runs only P = 160. Note
-  also that a trial that runs its whole 1,024 beats at ±2 or ±3 codes per
-  beat moves the lane 2,048 to 3,072 codes, so the retiming bound of the
+  Stimulus: ``top_one_lane`` (seed 4, 0 ppm, 26 dB), seen on RTL commits
+  e81b598 and f4ade2f, and in every two-lane test on 606fb38. Expected: CDR
+  lock on both lanes well inside the 30,000 beats of a cold lock, and every
+  lane within 2,048 codes of the common phase. Seen: the training state
+  stays at 2 (timing) and CDR lock stays low for 60,000 beats.
+  ``CDR_STATUS`` shows the integrator at exactly 0, +1, -1, +2, -2, +3 and -3
+  codes per beat in turn, about 1,070 beats each, so no trial is ever
+  released. In the 0 trial, which is the right one at 0 ppm, the lanes
+  sample within 0.02 UI of the symbol centre and ``MSE`` reads 9 to 12. The
+  ±2 and ±3 trials carry lane 0 2,052 codes away from the common phase at
+  beat 6,118. At 32 dB and at 40 dB both lanes lock within 3,000 beats.
+  Suspect: the quiet test of the acquisition in ``ajr_cdr`` at K = 8 (K/8 is
+  one position per beat), since the timing testbench runs only P = 160.
+  Note also that a trial that runs its whole 1,024 beats at ±2 or ±3 codes
+  per beat moves the lane 2,048 to 3,072 codes, so the retiming bound of the
   interface chapter breaks whenever no trial captures. Whether that bound
   holds before F is valid is for the specification to say.
 
-Case V2: no marker lock once the CDR locks
-  Stimulus: ``top_one_lane`` with ``+snr=40``, on RTL commit e81b598, once
-  with the reset ``LANE_CTRL`` and once with ``+lane_ctrl=0x06`` (AGC and
-  clock recovery only, so the bank keeps the loaded taps and the default
-  levels). Expected: marker lock on both lanes two markers after CDR lock,
-  then the group. Seen: CDR lock by beat 3,000, ``MSE`` 4 to 5, sampling
-  within 0.11 UI of the symbol centre, and an eye histogram of lane 0 with
-  the seven clusters of the 1+0.6D levels. ``ACTIVE_ALPHA`` reads 154 and
-  the levels read as loaded (or adapted to -44, -15, 14 and 44). Over
-  60,000 beats (14 markers) marker lock stays low on both lanes, and
-  ``CNT_BAD_MARKER``, ``CNT_CRC_ERR``, ``HUNT``, ``DESKEW`` and
-  ``GROUP_STATUS`` all read 0. Suspect: the path from ``ajr_mlse`` to
-  ``ajr_marker`` inside ``ajr_lane`` (output valid, symbol order or Gray
-  decoding) or the marker search in the integrated lane. Both units pass
-  their own testbenches at P = 32.
+Case V2: no marker lock once the CDR locks (cleared on f4ade2f)
+  Stimulus: ``top_one_lane`` with ``+snr=40`` on RTL commit e81b598, with
+  the reset ``LANE_CTRL`` and with ``+lane_ctrl=0x06``. Seen: CDR lock by
+  beat 3,000, ``MSE`` 4 to 5, an eye histogram with the seven clusters of
+  the 1+0.6D levels, and yet no marker lock, with ``CNT_BAD_MARKER``,
+  ``CNT_CRC_ERR``, ``HUNT``, ``DESKEW`` and ``GROUP_STATUS`` all 0 over
+  60,000 beats. The same stimulus on f4ade2f locks the markers and forms
+  the group, so this case is kept only as a record.
+
+Case V3: an unflagged wrong symbol at 40 dB with LMS running
+  Stimulus: ``top_one_lane`` with ``+snr=40 +beats=20000`` (seed 4) on
+  f4ade2f, with the reset ``LANE_CTRL`` (training, tap and level LMS on).
+  Expected: no unflagged wrong symbol (at 40 dB the noise is a hundredth of
+  the level spacing). Seen: payload beat 8,462, 169 beats after the group
+  came up, leaves with TUSER clear and 1 of its 32 symbols wrong. The other
+  677,248 symbols of the run are right. With LMS off the same seed is
+  clean, and seed 14 with LMS on is clean. Suspect: a swap of the LMS bank
+  (``ajr_adapt``) or the use of the bank tag in the slicer or the MLSE. This
+  case has no test file yet, because the ci traffic test runs at 26 dB and
+  stops at case V1 first.
 
 Every test after the bring-up (repair, skew, resets, reconfiguration) is
-therefore untested on the top level. The bench changes that the settled
-specification asked for (``REPAIR_RELEASE``, ignored address bits,
-``lm_rsp_ready`` one cycle after reset, retries after a refusal, held lanes
-after a timeout, the partner moving only on a taken accept, and the slip
-that leaks until the next marker read) have run only as far as those
-bring-ups, except the register checks, which pass.
+therefore untested on the top level. The bench follows the settled
+specification (``REPAIR_RELEASE``, ignored address bits, ``lm_rsp_ready`` one
+cycle after reset, the request tag echoed in every response, retries after a
+refusal, held lanes after a timeout, the partner moving only on a taken
+accept, and the slip that leaks until the next marker read), but these have
+run only as far as the bring-ups above, except the register checks, which
+pass. The tag was added to the RTL after f4ade2f and has not yet been run.
 
 The ci suite keeps ``top_model``, the three register tests and
 ``top_one_lane``. Every other top-level test is in the long suite, because
