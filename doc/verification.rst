@@ -276,7 +276,9 @@ Test                        Build   State
 top_model                   p32_l1  Passes
 top_registers_l1            p32_l1  Passes on f4ade2f (with the AGC_CFG reset
                                     value 0x423)
-top_registers_l2            p32_l2  Passes on 606fb38
+top_registers_l2            p32_l2  Passed on 606fb38 with the AGC_CFG reset
+                                    value 0x41E of that commit, not yet run
+                                    on a later one
 top_registers               shipped Not yet run (see below)
 top_one_lane                p32_l1  Known issue, case V1, on f4ade2f
 every other p32_l2 test     p32_l2  Known issue, case V1: on 606fb38 each one
