@@ -73,7 +73,7 @@ rm -f "$work"/*.result
 jobs=${FORMAL_JOBS:-$(($(nproc) / 2))}
 ((jobs < 1)) && jobs=1
 
-printf '%s\n' "${names[@]}" | xargs -P "$jobs" -n 1 "$0" --one >/dev/null
+printf '%s\n' "${names[@]}" | xargs -P "$jobs" -n 1 "$PWD/formal/run.sh" --one >/dev/null
 
 status=0
 for name in "${names[@]}"; do
