@@ -512,7 +512,7 @@ Offset Name            Type Reset       Fields
 0x02C  SHADOW_LEVELS   RW   0x3010F0D0  [8i+7:8i] signed level L[i]
 0x030  ACTIVE_ALPHA    RO   0x9A        As SHADOW_ALPHA, active bank
 0x034  ACTIVE_LEVELS   RO   0x3010F0D0  As SHADOW_LEVELS, active bank
-0x038  ADAPT_CFG       RW   0x01000008  [3:0] LMS shift, [31:16] SWAP_INTERVAL
+0x038  ADAPT_CFG       RW   0x0100000B  [3:0] LMS shift, [31:16] SWAP_INTERVAL
 0x040  SHADOW_TAP[i]   RW   main 0x40   [7:0] signed tap i at 0x040 + 4i,
                                         i < NUM_TAPS, 64 = 1.0
 0x080  ACTIVE_TAP[i]   RO   main 0x40   Tap i of the active bank at 0x080 + 4i

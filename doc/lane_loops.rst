@@ -191,7 +191,9 @@ beats in a row with the released loop quiet and the average below
 2·``LOCK_THRESH``, and it loses lock after 16 beats in a row with the average
 above 4·``LOCK_THRESH`` or a large-error rate of twice the quiet limit. Lock
 is cleared whenever the lane stops tracking. A seeded lane therefore locks at
-the earliest 65 + 128 + 256 beats, about 450, after it starts. A cold lane
+the earliest about 55 + 128 + 256 beats, about 440, after it starts (the
+first term is the large-error average decaying from its reset value, with its
+decay rounded up so that it falls back to zero). A cold lane
 adds one 1,024-beat trial for every trial that does not capture.
 
 Settings
@@ -203,7 +205,7 @@ Field            Reset  Meaning
 CDR_CFG.KP       4      Proportional term 1.5·PD·2^(12-KP) step LSB (2^-16 code)
 CDR_CFG.KI       10     Integral term PD·2^(15-KI) step LSB per beat
 CDR_CFG.LOCK     16     Lock below 2·LOCK, loss above 4·LOCK, of the averaged PD
-ADAPT_CFG.SHIFT  8      LMS step 2^-SHIFT of a tap or level LSB per unit gradient
+ADAPT_CFG.SHIFT  11     LMS step 2^-SHIFT of a tap or level LSB per unit gradient
 ADAPT_CFG.SWAP   256    Beats of adaptation between LMS swaps
 ================ ====== ============================================================
 

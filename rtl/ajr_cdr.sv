@@ -436,7 +436,11 @@ module ajr_cdr #(
 
   assign average_next = pd_average + (((AVG_W'(pd_hold) <<< LOCK_FILTER_SHIFT) - pd_average) >>>
       LOCK_FILTER_SHIFT);
-  assign big_next = big_average - (big_average >> BIG_FILTER_SHIFT) + BIG_AVG_W'(big_hold);
+  // The decay rounds up, so the average falls back to zero. Rounding down
+  // leaves it one LSB short of the limit at K = 8, where a single large error
+  // would then break every lock dwell.
+  assign big_next = big_average - ((big_average + BIG_AVG_W'((1 << BIG_FILTER_SHIFT) - 1)) >>
+      BIG_FILTER_SHIFT) + BIG_AVG_W'(big_hold);
   assign magnitude = MAG_W'(((pd_average < 0) ? -pd_average : pd_average) >>> LOCK_FILTER_SHIFT);
   assign thresh_low = THRESH_W'(lock_thresh) << LOCK_SCALE;
   assign thresh_high = THRESH_W'(lock_thresh) << (LOCK_SCALE + 1);

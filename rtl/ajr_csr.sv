@@ -92,7 +92,7 @@ module ajr_csr #(
   localparam logic [31:0] FE_TRIM_RESET = 32'h0000_0080;
   localparam logic [31:0] AGC_CFG_RESET = 32'h0000_0423;
   localparam logic [31:0] CDR_CFG_RESET = 32'h0010_0A04;
-  localparam logic [31:0] ADAPT_CFG_RESET = 32'h0100_0008;
+  localparam logic [31:0] ADAPT_CFG_RESET = 32'h0100_000B;
 
   typedef enum logic [1:0] {
     ACCESS_OK,

@@ -191,7 +191,7 @@ module tb_cdr
         if (!quiet) m_quiet_beats = 0;
         else if (m_quiet_beats < 127) m_quiet_beats++;
       end
-      if (m_pd_prev_valid) m_big_average = m_big_average - (m_big_average >> 5) + m_big_prev;
+      if (m_pd_prev_valid) m_big_average = m_big_average - ((m_big_average + 31) >> 5) + m_big_prev;
     end
     m_big_prev = big_errors();
     m_pd_prev_valid = pd_valid && m_tracking && track_now;
@@ -382,9 +382,9 @@ module tb_cdr
     end
     $display("lock after %0d beats, loss after %0d beats", lock_beat, loss_beat);
     checks++;
-    if (lock_beat < 440 || lock_beat > 520) begin
+    if (lock_beat < 430 || lock_beat > 520) begin
       errors++;
-      $display("ERROR: lock time outside 440 to 520 beats");
+      $display("ERROR: lock time outside 430 to 520 beats");
     end
     if (loss_beat < 16 || loss_beat > 200) begin
       errors++;

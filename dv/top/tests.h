@@ -82,7 +82,7 @@ inline std::vector<RegSpec> lane_registers(const BuildConfig& cfg) {
       {reg::SHADOW_LEVELS, 'W', 0x3010F0D0, 0xFFFFFFFF},
       {reg::ACTIVE_ALPHA, 'R', 0x9A, 0},
       {reg::ACTIVE_LEVELS, 'R', 0x3010F0D0, 0},
-      {reg::ADAPT_CFG, 'W', 0x01000008, 0xFFFF000F},
+      {reg::ADAPT_CFG, 'W', 0x0100000B, 0xFFFF000F},
       {reg::CNT_BAD_MARKER, 'R', 0, 0},
       {reg::CNT_CRC_ERR, 'R', 0, 0},
       {reg::CNT_LOCK_LOSS, 'R', 0, 0},
