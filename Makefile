@@ -168,12 +168,10 @@ endef
 export COVERAGE_AWK
 
 formal:
-	@if [ -x dv/formal/run.sh ]; then dv/formal/run.sh; \
-	else echo "formal: not built yet (dv/formal/run.sh is missing)"; exit 1; fi
+	@formal/run.sh
 
 mutants:
-	@if [ -x dv/mutants/run.sh ]; then dv/mutants/run.sh; \
-	else echo "mutants: not built yet (dv/mutants/run.sh is missing)"; exit 1; fi
+	@mutants/run.sh
 
 model:
 	@if [ -x model/run.sh ]; then model/run.sh; \

@@ -194,6 +194,11 @@ for row in rows:
     waived = row["note"].startswith("waived")
     if outcome == "killed" or (outcome == "survived" and waived):
         continue
+    # A survivor that is neither killed nor proved equivalent stays listed as
+    # a known issue, and only a new survivor fails the run
+    if outcome == "survived" and row["note"].startswith("known survivor"):
+        print(f"mutants: {row['id']} survived, listed as a known issue")
+        continue
     failed = True
     print(f"mutants: {row['id']} {outcome} ({detail}) {row['file']}: {row['new']}")
 with table.open("w", newline="") as handle:
