@@ -117,10 +117,15 @@ class Bench {
     active_count_ = cfg.lanes;
     samples_.resize(cfg.p);
     apb_idle();
-    dut_->rst_n = 0;
     dut_->lm_req_ready = 0;
     dut_->lm_rsp_valid = 0;
     dut_->clk = 0;
+    // A falling edge of rst_n before the first clock resets every flop at
+    // once, so no assertion sees the random start state outside reset
+    dut_->rst_n = 1;
+    dut_->eval();
+    dut_->rst_n = 0;
+    dut_->eval();
   }
 
   ~Bench() { dut_->final(); }
