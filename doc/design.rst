@@ -4,7 +4,12 @@ Aljanah-RX design
 This chapter explains how the receiver is built, for a colleague who joins
 the team. The ports and registers are specified in the interface chapter, and
 the repair protocol in its own chapter. Here we describe the units, how they
-are connected, their pipelines and their budgets.
+are connected, their pipelines and their budgets. Each group of units has a
+chapter of its own with the details: the lane front end, the lane loops, the
+MLSE, bonding, and lane management, health and frequency sharing. Synthesis
+results are in "Synthesis and timing of one lane", the proofs and deliberate
+test bugs in "Formal proofs and mutants", and the test plan in the
+verification chapter.
 
 Overview
 --------

@@ -220,13 +220,10 @@ from the default one needs the gains retuned.
 Timing
 ------
 
-The units were synthesized on their own at the ASAP7 slow corner for the
-3.0117 ns period, with every input taken straight from a flop (0.1 ns input
-delay) and no layout. ``ajr_adapt`` met the period with 0.18 ns to spare.
-The one stage of ``ajr_cdr`` from the slicer's register through the detector
-tree, the proportional term, the clamp and the accumulator missed it by
-0.15 ns, almost all of it in the detector tree. This is open, and ``make
-synth`` of the whole lane has not been run for these units.
+The detector tree of ``ajr_cdr`` was rebuilt as one flat sum of ±3·v·err
+terms after a first synthesis missed the period by 0.15 ns there. The
+figures of both units inside a whole lane are in the chapter "Synthesis and
+timing of one lane".
 
 Timing-loop testbench
 ---------------------
