@@ -240,6 +240,30 @@ void test_registers(Bench<Dut>& bench, const TestArgs&) {
   // The main tap ignores writes
   bench.write(reg::lane(0, uint16_t(reg::SHADOW_TAP + 4 * cfg.pre)), 0x11);
   if (bench.read(reg::lane(0, uint16_t(reg::SHADOW_TAP + 4 * cfg.pre))) != 0x40) bench.fail("main tap took a write");
+
+  // A bank loaded by software through the shadow becomes the active bank whole
+  const uint16_t bank_ctrl = reg::lane(0, reg::BANK_CTRL);
+  std::vector<uint32_t> taps(cfg.taps);
+  bench.write(bank_ctrl, 1);
+  for (int t = 0; t < cfg.taps; ++t) {
+    taps[t] = t == cfg.pre ? 0x40u : uint32_t((t * 7 + 3) & 0x1F);
+    bench.write(reg::lane(0, uint16_t(reg::SHADOW_TAP + 4 * t)), taps[t]);
+  }
+  bench.write(reg::lane(0, reg::SHADOW_ALPHA), 0x80);
+  bench.write(reg::lane(0, reg::SHADOW_LEVELS), 0x2A0CF4D6);
+  uint32_t active_before = (bench.read(bank_ctrl) >> 8) & 1;
+  bench.write(bank_ctrl, 3);
+  if (!bench.wait_until([&] { return !(bench.read(bank_ctrl) & (1u << 9)); }, 400))
+    bench.fail("bank commit still pending");
+  if (((bench.read(bank_ctrl) >> 8) & 1) == active_before) bench.fail("bank commit did not change the active bank");
+  for (int t = 0; t < cfg.taps; ++t) {
+    uint32_t seen = bench.read(reg::lane(0, uint16_t(reg::ACTIVE_TAP + 4 * t)));
+    if (seen != taps[t]) bench.fail("ACTIVE_TAP %d 0x%02X after the commit, loaded 0x%02X", t, seen, taps[t]);
+  }
+  if (bench.read(reg::lane(0, reg::ACTIVE_ALPHA)) != 0x80) bench.fail("ACTIVE_ALPHA differs from the loaded value");
+  if (bench.read(reg::lane(0, reg::ACTIVE_LEVELS)) != 0x2A0CF4D6)
+    bench.fail("ACTIVE_LEVELS differs from the loaded value");
+  bench.write(bank_ctrl, 0);
 }
 
 // Reset with an APB read in the first cycle after rst_n rises
