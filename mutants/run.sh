@@ -102,6 +102,15 @@ EOF
     return
   fi
 
+  # The simulator compiles self-running testbenches and runs them in one step,
+  # so a mutant that does not compile would look like a failing test. The
+  # whole design is therefore compiled on its own first.
+  if ! (cd "$dest" && slang --quiet --top ajr_top -f rtl/ajr.f) >"$dest/compile.log" 2>&1; then
+    echo "$id|no build|the mutated design does not compile ($applied)" >"$work/$id.outcome"
+    printf '%-4s %-9s %s\n' "$id" "no build" "the mutated design does not compile"
+    return
+  fi
+
   (cd "$dest" && JOBS=1 BUILD_JOBS=1 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900} dv/run_tests.sh ci "$test") \
     >"$dest/run.log" 2>&1
   local result
