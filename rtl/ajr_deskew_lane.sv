@@ -220,6 +220,28 @@ module ajr_deskew_lane #(
   assign aligned = (state == ST_ALIGNED);
 
 `ifndef SYNTHESIS
+  // Reference copy of the last two buffer depths of writes: an aligned lane
+  // reads exactly the beat written Dp + 2 cycles before, so words leave in
+  // order with none lost or repeated
+  localparam int unsigned HISTORY_W = DELAY_W + 1;
+
+  entry_t written[2*CFG.DESKEW_DEPTH];
+  // The sequence tag is checked by the group's marker read
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t expected;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HISTORY_W-1:0] expected_index;
+
+  always_ff @(posedge clk) written[write_count[DELAY_W:0]] <= write_entry;
+
+  assign expected_index = write_count[DELAY_W:0] - HISTORY_W'(delay) - HISTORY_W'(2);
+  assign expected = written[expected_index];
+
+  aligned_read_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aligned |-> rd_data == expected.data && rd_good == expected.good &&
+      rd_marker == expected.marker);
+
   port_never_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_we && reading));
 

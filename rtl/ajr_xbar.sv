@@ -105,6 +105,30 @@ module ajr_xbar #(
   end
 
 `ifndef SYNTHESIS
+  // An unflagged lane carries the beat of its mapped physical lane, whose
+  // marker ID is that logical lane
+  logic [L-1:0][BEAT_W-1:0] source_data;
+  logic [L-1:0] source_id_ok;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < L; l++) begin
+      source_data[l]  <= '0;
+      source_id_ok[l] <= 1'b0;
+      for (int p = 0; p < NUM_PHYS; p++) begin
+        if (map_active[l] == PHYS_W'(p)) begin
+          source_data[l]  <= rd_data[p];
+          source_id_ok[l] <= marker_id[p] == LANE_ID_W'(l);
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < L; l++) begin : g_source_checks
+    unflagged_from_mapped_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !m_axis_tuser[l] |-> source_id_ok[l] && m_axis_tdata[l*BEAT_W+:BEAT_W] == source_data[l]);
+  end
+
   logic map_one_to_one;
 
   always_comb begin
