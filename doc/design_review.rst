@@ -37,7 +37,9 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - Software takes the shadow (``SW_OWN``), which holds off LMS writes
        and swaps until its commit.
      - ``adapt_*`` (software takes the shadow and commits while LMS
-       runs, same-cycle write). Top-level bank loads: open
+       runs, same-cycle write), ``top_registers_l1`` (a software bank
+       load reaches the active bank whole). A top-level load while LMS
+       swaps: open
    * - R3
      - A timing loop of 7 to 9 beats cannot reach 0.02 UI RMS under
        0.2 UIpp of 2 MHz jitter (0.027 UI at 7 beats).

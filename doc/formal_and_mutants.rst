@@ -198,23 +198,20 @@ and any line that is gone.
 Results
 ~~~~~~~
 
-The table holds 30 rows, 15 of each class. One row (a comparison in the
-repair engine's failed-lane search) left the table because its line was
-rewritten after the draw, and a later draw added ``m31`` in its place.
-The units in ``mutants/units.txt`` are adapt, bond, cdr, csr, deskew, eye,
-ffe, freq_share, frontend, health, lane_mgr, marker, slicer and wrappers,
-whose own ci tests all passed on the committed design. mlse was left out
-because its ci tests failed on the unmutated design at the time of the draw,
-and top because its tests were still known issues. Their four rows (``m06``, ``m19``, ``m20`` and
-``m21``) have not been run.
+The first draw gave 30 rows, 15 of each class. Five rows have left the
+table since, as the rules allow: ``m21``, ``m24`` and ``m26`` do not build
+(each indexes one past the end of an array, which the simulator had
+accepted until the runner began to compile every mutant on its own first),
+and the lines of ``m28`` and ``m30`` are gone after the register block began
+to register its request. One row left earlier because its line was rewritten.
+Later draws added ``m31`` to ``m36`` in their place. ``mutants/units.txt``
+lists every unit, since the ci tests of each now pass on the committed design.
 
-Of the 26 rows run by ``mutants/run.sh`` (the script behind
-``make mutants``), 21 were killed and 5 survived. Two of the kills (``m24``
-and ``m26``, which route one lane's CSR field to the next lane) survived the
-CSR header test and are caught by a test added for them,
-``dv/csr/mutant_csr_lanes.test``, which writes distinct CTRL, CDR_CFG and
-counter-clear values to every lane and checks each lane's configuration. A
-full run of the 26 rows took 83 seconds with two mutants at a time.
+A full run of ``make mutants`` on 8 cores takes about 2.5 minutes. Of the 30
+rows, 23 are killed and 7 survive. The test ``dv/csr/mutant_csr_lanes.test``
+was added for two earlier survivors that routed one lane's CSR field to the
+next lane, and the top-level register test now loads a bank through the
+shadow and reads it back from the active bank, which kills ``m20``.
 
 ======= =========================== ==================================================
 Row     Change                      Why no test kills it
@@ -228,13 +225,18 @@ Row     Change                      Why no test kills it
 ``m09`` ``dwell`` resets to all     ``tracking`` resets low, so the not-tracking
         ones in ``ajr_cdr``         branch clears ``dwell`` before the lock filter
                                     reads it.
+``m19`` The MLSE's starting path    Every state starts from the same metric whatever
+        metric is all ones          the constant, and the wrapping compares see only
+                                    differences.
 ``m27`` The slicer's rounding cast  The wider value is truncated to the declared
         is wider                    width of ``rounded``, which gives the same bits.
 ``m31`` ``need_phys`` defaults to   ``need_phys`` is read only when ``need`` is set,
         all ones                    and the search loop has then overwritten it.
+``m36`` ``lowest`` defaults to all  ``lowest`` is read only when ``lowest_valid`` is
+        ones in ``ajr_freq_share``  set, and the search loop has then overwritten it.
 ======= =========================== ==================================================
 
-All five look equivalent to the design by the reasoning in the table, so no
+All seven look equivalent to the design by the reasoning in the table, so no
 test can kill them, but none has been proved equivalent. An eqy run of
 ``m05`` with the SymbiYosys strategy was still working through the
 partitions after 10 minutes, a Yosys miter with temporal induction had not
@@ -245,9 +247,9 @@ three were stopped.
 The sign-off rules allow two waived survivors. ``m27`` and ``m31`` are
 waived in the table, because each is the same circuit by inspection (a cast
 whose extra bits are cut off again, and a default that no path reads). The
-other three are marked "known survivor" in the table: ``make mutants``
+other five are marked "known survivor" in the table: ``make mutants``
 reports them and does not fail on them, and they stand in the README's
 known-issues list as an unmet sign-off rule until a proof or a new test
-settles them. Any other survivor fails the run. Four of the five change a
+settles them. Any other survivor fails the run. Six of the seven change a
 reset value or a default that is overwritten before use, a kind of line that
-later draws should leave out.
+the draw should learn to leave out.
