@@ -232,18 +232,47 @@ top_lock_time               long  Cold lock within 30,000 beats at +200 ppm and
 Measured figures
 ----------------
 
-The long tests print their figure on one line. No figure has been measured
-on the RTL yet, because no test gets past the bring-up at 26 dB (case V1).
+The long tests print their figure on one line. The table gives the
+requirement's target and what each test printed in the hand runs described
+under "Current state". The SER, jitter and lock-time tests are written for
+the shipped build, which has not run, so their rows marked p32_l2 come from
+the same test run by hand on the two-lane build (``+test=NAME`` with the
+seed of the test file). They describe that build only, and are not the
+figures the requirements ask for.
 
-============================= ============== ===================== ==========
-Figure                        Target         Test                  Result
-============================= ============== ===================== ==========
-SER penalty against the model 0.3 dB         ``top_ser``           not run
-RMS phase error               0.02 UI        ``top_jitter``        not run
-Cold lock                     30,000 beats   ``top_lock_time``     not run
-Seeded lock                   3,000 beats    ``top_lock_time``     not run
-Repair                        10,000 beats   ``top_repair_200``    not run
-============================= ============== ===================== ==========
+============================= ============== ========================== ======================================
+Figure                        Target         Test (build)               Result
+============================= ============== ========================== ======================================
+SER penalty against the model 0.3 dB         ``top_ser`` (shipped)      not run
+                                             ``top_ser`` by hand         misses: model SER 1e-4 at 19.45 dB,
+                                             (p32_l2, seed 21)          RTL SER 2.2e-4 at 19.75 dB over
+                                                                        1.28·10^6 symbols (target ≤ 1e-4)
+RMS phase error               0.02 UI        ``top_jitter`` (shipped)   not run
+                                             ``top_jitter`` by hand     misses: 0.0212 UI at +200 ppm over
+                                             (p32_l2, seed 22)          10^7 symbols per lane, no slip,
+                                                                        3 unflagged wrong beats (case V8)
+Cold lock at +200 ppm         30,000 beats   ``top_lock_time`` (shipped) not run
+                                             ``top_lock_time`` by hand  537 beats
+                                             (p32_l2, seed 23)
+Seeded lock                   3,000 beats    ``top_lock_time`` by hand  567 beats
+                                             (p32_l2, seed 23)
+Repair, worst of 200 events   10,000 beats   ``top_repair_200``         8,786 beats (the test fails on
+                                             (p32_l2)                   case V8, not on its time)
+Repair, one event             10,000 beats   ``top_repair`` (p32_l2)    7,365 beats
+Repair onto a spare dark for  10,000 beats   ``top_dark_spare``,        8,243 beats at +200 ppm and at
+330,000 beats                                ``top_dark_spare_minus``   -200 ppm
+                                             (p32_l2)
+Lane count commit at the      4 cycles       ``top_lane_count``         2 cycles
+output                                       (p32_l2)
+============================= ============== ========================== ======================================
+
+Every repair time is counted from the beat in which the channel drops the
+failed lane's signal to the beat in which every logical lane has delivered
+200 clean beats again, so it includes the failure detection, the request,
+the link manager's 40-beat answer and the spare's new marker lock. The
+requirement counts from the spare's CDR lock. In these tests the spare is
+CDR-locked before the failure, so the printed time is an upper bound of
+the required figure.
 
 The model's own figures, from ``top_model``: the union bound gives SER 1e-4
 at 17.65 dB, and the model's Viterbi reaches SER 8.1e-5 there, 0.10 dB
@@ -263,102 +292,175 @@ at the window edges (delay DMIN and DESKEW_DEPTH - 1), and a PI step of ±4.
 Current state
 -------------
 
-The tests below were run by hand against the connected top level, each
-build made once with Verilator (``--assert``, unique X values, random
-initial state) from a committed RTL tree, with the ARGS of each test file.
-The commit of each run is given in the table and with each case. The test
-files mark every failing test as a known issue with its case, so that ci
-stays green while the designers work on them.
+The tests below were run by hand on RTL commit fe7ea02, the last commit
+that touches ``rtl/``. Each small build was made once with Verilator
+(``--cc --exe --build -O2 --assert``, unique X values, random initial
+state) from the sources of the test files, and each test was run with the
+ARGS of its file. A bench fix only rebuilds the harness, so the tests were
+re-run on the rebuilt harness after each fix. ``top_lane_count`` (PASS) and
+``top_phase_jump_step`` (KNOWN, case V4) were also run through
+``dv/run_tests.sh long``, which builds each test on its own from the
+working tree. That tree then also held uncommitted assertions in the deskew
+lane and the crossbar, which did not fire. The test files mark every failing test as
+a known issue with its case, so that the suites stay green while the
+designers work on them.
 
-=========================== ======= =============================================
-Test                        Build   State
-=========================== ======= =============================================
-top_model                   p32_l1  Passes
-top_registers_l1            p32_l1  Passes on f4ade2f (with the AGC_CFG reset
-                                    value 0x423)
-top_registers_l2            p32_l2  Passed on 606fb38 with the AGC_CFG reset
-                                    value 0x41E of that commit, not yet run
-                                    on a later one
-top_registers               shipped Not yet run (see below)
-top_one_lane                p32_l1  Known issue, case V1, on f4ade2f
-every other p32_l2 test     p32_l2  Known issue, case V1: on 606fb38 each one
-                                    fails in its bring-up, with a lane more
-                                    than 2,048 codes from the common phase
-                                    near beat 6,100 and no bonded output after
-                                    60,000 beats
-other shipped-build tests   shipped Not yet run
-=========================== ======= =============================================
+=========================== ======= ======== =========================================
+Test                        Build   Run time State
+=========================== ======= ======== =========================================
+top_model                   p32_l1  ci       Passes
+top_registers_l1, _l2       p32_*   ci       Pass (ci)
+top_one_lane                p32_l1  2 s      Passes
+top_one_lane_seed2          p32_l1  2 s      Passes
+top_reset_traffic           p32_l2  6 s      Passes
+top_commit_reject           p32_l2  3 s      Passes
+top_planned_switch          p32_l2  4 s      Known issue, case V5
+top_loss_of_signal          p32_l2  2 s      Passes
+top_phase_jump              p32_l2  4 s      Known issue, case V4
+top_phase_jump_step         p32_l2  5 s      Known issue, case V4
+top_one_lane_left           p32_l2  4 s      Passes
+top_master_fail_step        p32_l2  4 s      Passes
+top_marker_on_swap          p32_l2  4 s      Passes
+top_skew_64                 p32_l2  4 s      Passes
+top_skew_64_late            p32_l2  4 s      Known issue, cases V6 and V4
+top_repair                  p32_l2  6 s      Passes
+top_repair_stale            p32_l2  5 s      Passes
+top_repair_refused          p32_l2  4 s      Passes
+top_repair_timeout          p32_l2  3 s      Passes
+top_repair_reserved_commit  p32_l2  5 s      Passes
+top_repair_second_failure   p32_l2  14 s     Known issue, case V7
+top_lane_count              p32_l2  4 s      Passes (after a bench fix, see below)
+top_duplicate_id            p32_l2  5 s      Passes
+top_partner_restart         p32_l2  4 s      Known issue, case V4
+top_repair_200              p32_l2  569 s    Known issue, case V8 (worst repair 8,786
+                                             beats)
+top_dark_spare              p32_l2  92 s     Known issue, case V8
+top_dark_spare_minus        p32_l2  75 s     Known issue, cases V6 and V8
+top_registers, top_ser,     shipped          Not run
+top_jitter, top_lock_time,
+top_all_lanes_skew
+=========================== ======= ======== =========================================
 
-The shipped build needs more than 5 GB and over half an hour in Verilator
-on this machine, and it had not finished when this chapter was last brought
-up to date, so no test has run on the shipped top. ``top_registers`` is kept
-in ci because it is the only register test of the full map.
+Run times are those of the simulation alone, up to four at a time on a
+shared machine. Every test stays in the long suite. Our own Verilator
+build of the two-lane top took 10 minutes with two compile jobs, but
+``dv/run_tests.sh long top_lane_count`` reported 18 s for build and run
+together through the flow's simulator command. We did not check whether
+that build was served from a cache, so moving the short p32_l2 tests to ci
+is left open until a build from an empty cache has been timed. The shipped build was not attempted,
+because its Verilator build takes most of an hour, so the five
+shipped-build tests keep their known-issue line.
 
-We narrowed the failures with the lane registers that software can read
-(``LANE_STATUS``, ``AGC_GAIN``, ``CDR_STATUS``, ``MSE``, ``ACTIVE_TAP``, the
-marker counters and the eye histogram). The bench prints them for every lane
-when a bring-up fails, and every ``+trace=N`` beats during bring-up.
-``+snr=`` and ``+lane_ctrl=`` change the channel's SNR and the ``LANE_CTRL``
-value written at bring-up. With the SNR raised to 40 dB, the one-lane build
-of f4ade2f carries lane 0 from the ADC to the bonded output with no stand-in:
-the group forms at beat 8,426 and 20,000 beats pass the strict scoreboard
-with LMS off (``+lane_ctrl=0x06``, seeds 4 and 14 of ``top_one_lane``),
-and with training and LMS on for seed 14.
+The run fixed these bench errors, each found against the interface
+chapter:
 
-Case V1: no CDR lock at 26 dB in the P = 32 builds
-  Stimulus: ``top_one_lane`` (seed 4, 0 ppm, 26 dB), seen on RTL commits
-  e81b598 and f4ade2f, and in every two-lane test on 606fb38. Expected: CDR
-  lock on both lanes well inside the 30,000 beats of a cold lock, and every
-  lane within 2,048 codes of the common phase. Seen: the training state
-  stays at 2 (timing) and CDR lock stays low for 60,000 beats.
-  ``CDR_STATUS`` shows the integrator at exactly 0, +1, -1, +2, -2, +3 and -3
-  codes per beat in turn, about 1,070 beats each, so no trial is ever
-  released. In the 0 trial, which is the right one at 0 ppm, the lanes
-  sample within 0.02 UI of the symbol centre and ``MSE`` reads 9 to 12. The
-  ±2 and ±3 trials carry lane 0 2,052 codes away from the common phase at
-  beat 6,118. At 32 dB and at 40 dB both lanes lock within 3,000 beats.
-  Suspect: the quiet test of the acquisition in ``ajr_cdr`` at K = 8 (K/8 is
-  one position per beat), since the timing testbench runs only P = 160.
-  Note also that a trial that runs its whole 1,024 beats at ±2 or ±3 codes
-  per beat moves the lane 2,048 to 3,072 codes, so the retiming bound of the
-  interface chapter breaks whenever no trial captures. Whether that bound
-  holds before F is valid is for the specification to say.
+* ``top_lane_count`` counted the joining lane as active only four cycles
+  after the COMMIT write, but the commit may take effect earlier ("within
+  four cycles"), and the lane, still aligned, then leaves unflagged at once.
+  The bench now counts it from the write, and the test measures and prints
+  the cycles from the write to the first beat with the leaving lane erased.
+* ``top_dark_spare`` and ``top_dark_spare_minus`` timed the repair before
+  lane 0 had failed, so they printed a negative time. The wait now starts
+  once lane 0 stops delivering clean beats, and a remap request is required.
+* After a "TVALID high where the partner sent its marker beat" error the
+  scoreboard compared that output beat with the next payload beat and
+  stayed one beat behind for the rest of the run. It now consumes the beat.
+* ``top_repair_second_failure`` leaves no healthy mapped lane in the 2 + 1
+  build, so the group may go down, which the interface chapter allows. The
+  test now accepts that (case V7 covers what follows).
+* After a failure every test reads the lane and group registers and prints
+  them, as the bring-up failure report did before.
+
+Case V1: no CDR lock at 26 dB in the P = 32 builds (cleared on fe7ea02)
+  Stimulus: ``top_one_lane`` (seed 4, 0 ppm, 26 dB) on e81b598 and f4ade2f,
+  and every two-lane test on 606fb38. Seen then: the training state stayed
+  at 2 and CDR lock stayed low for 60,000 beats. On fe7ea02 both small
+  builds form the group within 8,500 beats in every test above, and
+  ``top_lock_time`` run by hand on p32_l2 locks cold in 537 beats at
+  +200 ppm.
 
 Case V2: no marker lock once the CDR locks (cleared on f4ade2f)
-  Stimulus: ``top_one_lane`` with ``+snr=40`` on RTL commit e81b598, with
-  the reset ``LANE_CTRL`` and with ``+lane_ctrl=0x06``. Seen: CDR lock by
-  beat 3,000, ``MSE`` 4 to 5, an eye histogram with the seven clusters of
-  the 1+0.6D levels, and yet no marker lock, with ``CNT_BAD_MARKER``,
-  ``CNT_CRC_ERR``, ``HUNT``, ``DESKEW`` and ``GROUP_STATUS`` all 0 over
-  60,000 beats. The same stimulus on f4ade2f locks the markers and forms
-  the group, so this case is kept only as a record.
+  Stimulus: ``top_one_lane`` with ``+snr=40`` on e81b598. Seen: CDR lock
+  but no marker lock over 60,000 beats. Kept only as a record.
 
 Case V3: an unflagged wrong symbol at 40 dB with LMS running
   Stimulus: ``top_one_lane`` with ``+snr=40 +beats=20000`` (seed 4) on
-  f4ade2f, with the reset ``LANE_CTRL`` (training, tap and level LMS on).
-  Expected: no unflagged wrong symbol (at 40 dB the noise is a hundredth of
-  the level spacing). Seen: payload beat 8,462, 169 beats after the group
-  came up, leaves with TUSER clear and 1 of its 32 symbols wrong. The other
-  677,248 symbols of the run are right. With LMS off the same seed is
-  clean, and seed 14 with LMS on is clean. Suspect: a swap of the LMS bank
-  (``ajr_adapt``) or the use of the bank tag in the slicer or the MLSE. This
-  case has no test file yet, because the ci traffic test runs at 26 dB and
-  stops at case V1 first.
+  f4ade2f. Seen: payload beat 8,462 left with TUSER clear and 1 of its 32
+  symbols wrong. Not re-run on fe7ea02, and it has no test file.
 
-Every test after the bring-up (repair, skew, resets, reconfiguration) is
-therefore untested on the top level. The bench follows the settled
-specification (``REPAIR_RELEASE``, ignored address bits, ``lm_rsp_ready`` one
-cycle after reset, the request tag echoed in every response, retries after a
-refusal, held lanes after a timeout, the partner moving only on a taken
-accept, and the slip that leaks until the next marker read), but these have
-run only as far as the bring-ups above, except the register checks, which
-pass. The tag was added to the RTL after f4ade2f and has not yet been run.
+Case V4: a lane whose symbols moved stays aligned at the group's marker read
+  Stimulus: ``top_phase_jump`` (seed 10, a one-UI jump of lane 0 ramped over
+  8 beats), ``top_phase_jump_step`` (seed 11, the same as a step) and
+  ``top_partner_restart`` (seed 31, the partner restarts its markers a third
+  of a period later with sequence 0x55). Expected: at the group's next
+  marker read the lane reads no marker tag with the expected count, so it is
+  dropped from alignment, counted in ``CNT_ALIGN_ERR`` and erased from then
+  on ("Deskew and the bonding group"). For the ramped jump the fast quality
+  detector should erase it even earlier. Seen: lane 0 leaves every beat
+  after the jump unflagged and shifted (12,289 failed beats in
+  ``top_phase_jump``, every beat after the marker read in the step variant)
+  through three marker reads. At the end lane 0 reads ``LANE_STATUS``
+  0x086F (aligned, good), ``CNT_BAD_MARKER`` 3, ``CNT_LOCK_LOSS`` 0, and
+  ``IRQ_STATUS`` has no alignment drop. After the partner restart the
+  output keeps TVALID low at the old marker phase, where the partner sent
+  payload, and high on the partner's new marker beats, every lane stays
+  aligned with 3 bad markers, and the group never goes down. Suspect: the
+  group's marker read in the deskew path, or the marker unit writing a
+  marker tag at its locked position when the marker there is bad.
 
-The ci suite keeps ``top_model``, the three register tests and
-``top_one_lane``. Every other top-level test is in the long suite, because
-the runner builds each test on its own, and one build of the one-lane or the
-two-lane top took 17 to 20 minutes here on a shared machine, so the whole set
-cannot fit the ci time.
+Case V5: a planned switch loses the spare's marker lock
+  Stimulus: ``top_planned_switch`` (seed 8). The partner also sends logical
+  lane 1 on the spare, the spare aligns with ID 1, and software commits
+  map[1] = 2. Expected: hitless, no beat of lane 1 erased ("Active map and
+  lane count"). Seen: the commit is accepted (RESULT 0, ``MAP_ACTIVE``
+  0xFFFFFF20), and then lane 1 is erased for all 3,011 beats of the rest of
+  the run. Physical lane 2 reads ``LANE_STATUS`` 0x1823 (CDR lock, ID 1, no
+  marker lock, not aligned), ``CNT_LOCK_LOSS`` 1 and ``CNT_BAD_MARKER`` 1,
+  and ``HUNT`` 0. Suspect: the commit path dropping or restarting the marker
+  lock of a newly mapped lane (lane manager or marker unit).
+
+Case V6: a lane's phase walks away at a steady frequency
+  Stimulus: ``top_skew_64_late`` (seed 17, 0 ppm, lane 1 64 beats and
+  P - 1 symbols late) and ``top_dark_spare_minus`` (seed 33, -200 ppm).
+  Expected: no slip at 26 dB, and every lane within 2,048 codes of the
+  common phase once F is valid. Seen: in ``top_skew_64_late`` lane 1 leaves
+  beats with 1 or 2 wrong symbols from payload beat 11,491 and whole wrong
+  beats from 12,699 on, all unflagged (case V4). At the end it sits at
+  -688 codes against -47 for lanes 0 and 2, in training state 3, with
+  ``DESKEW`` 24 against 88. In ``top_dark_spare_minus`` lane 1 is 2,050
+  codes from the common phase at cycle 309,309 and then leaves 13,110
+  shifted beats unflagged. Suspect: the clock recovery of a tracking lane
+  (``ajr_cdr``) or its interplay with the tap adaptation. Seen on one seed
+  each.
+
+Case V7: with every mapped lane failed, a repair cannot complete
+  Stimulus: ``top_repair_second_failure`` (seed 27, 2 + 1 build). Lane 0
+  fails, request (0, 0, 2) goes out, the link manager accepts after 3,000
+  beats, and lane 1 fails 100 beats after the request. Seen: the group goes
+  down at cycle 20,714 (``IRQ_STATUS`` bit 12), the spare locks with ID 0
+  but is never aligned (``LANE_STATUS`` 0x0927), the repair times out
+  (bit 4, ``REPAIR_STATUS`` 0x2000), lanes 0 and 2 are held and no second
+  request goes out. This follows the interface chapter as written: with no
+  mapped lane aligned for 8,192 beats the group goes down, a group forms
+  only from a mapped lane, and a repair completes only once the spare is
+  aligned. So the design is not shown wrong. The test asks for more than
+  the specification gives, and the specification leaves a repair with
+  every mapped lane failed without a way to complete. It needs either a
+  rule in the specification or a test on a build of three or more lanes.
+
+Case V8: sparse unflagged symbol errors at 26 dB
+  Stimulus: ``top_repair_200`` (seed 20, 0 ppm), ``top_dark_spare``
+  (seed 32, +200 ppm) and ``top_jitter`` run by hand on p32_l2 (seed 22,
+  +200 ppm and 0.2 UIpp). Expected: no unflagged wrong symbol at 26 dB,
+  where the floating-point link is error-free (``top_model``). Seen: short
+  bursts of beats with 1 to 8 of 32 symbols wrong and TUSER clear: 75 beats
+  (230 symbols in 8.8·10^7) in ``top_repair_200``, on the lane that is not
+  being repaired (for example lane 1 at payload beats 25,596 to 25,623 and
+  250,228 to 250,245), 2 beats in ``top_dark_spare`` (beats 154,131 and
+  154,140, lane 0) and 3 in the hand jitter run. Not yet narrowed. Suspect:
+  timing recovery on a healthy lane while another lane fails or recovers
+  (the master handoff or the common step), since the bursts follow repair
+  events.
 
 The floating-point receiver's loop tracks 0 and +200 ppm from a zero
 integrator, but not -200 ppm, so the model is used only at 0 ppm (the SER

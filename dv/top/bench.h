@@ -480,8 +480,12 @@ class Bench {
     }
     low_run_ = 0;
     if (partner_->is_marker(next_beat_)) {
+      // The output beat is the partner's marker beat: it carries no payload,
+      // and the next output beat is compared with the next partner beat
       fail("TVALID high where the partner sent its marker beat %lld", (long long)next_beat_);
+      for (int l = 0; l < cfg_.lanes; ++l) streak_[l] = 0;
       ++next_beat_;
+      return;
     }
 
     for (int l = 0; l < lanes; ++l) {

@@ -730,6 +730,9 @@ void test_repair_cases(Bench<Dut>& bench, const TestArgs& args) {
 
   // Second failure while the first repair is outstanding: no spare is left
   if (cfg.lanes < 2) return;
+  // With every mapped lane failed the group may go down (no mapped lane
+  // aligned for two marker periods), which the interface chapter allows
+  if (cfg.lanes == 2) bench.allow_group_down(true);
   bench.channel().fault(1).loss_from = bench.cycle() + 100;
   bench.channel().fault(1).detect_delay = 50;
   bench.run(1500);
@@ -754,13 +757,31 @@ void test_lane_count(Bench<Dut>& bench, const TestArgs&) {
   int64_t erased_before = bench.erased_beats(0);
   bench.write(reg::LANES_SHADOW, uint32_t(count));
   bench.write(reg::COMMIT, 1);
-  bench.run(4);
+  // Cycles from the completion of the COMMIT write to the first output beat
+  // with the leaving lane erased
+  int latency = 0;
+  while (latency < 64 && !(bench.dut().m_axis_tvalid && get_bits(bench.dut().m_axis_tuser, count, 1))) {
+    bench.step();
+    ++latency;
+  }
+  std::printf("lane count commit: lane %d erased at the output %d cycles after the COMMIT write completed (bound 4)\n",
+              count, latency);
+  if (latency > 4) bench.fail("lane %d erased %d cycles after the commit, expected within 4", count, latency);
   bench.set_active_count(count);
-  bench.run(2000);
+  // TUSER of the leaving lane in the eight beats that follow, for the log
+  std::string trace;
+  for (int i = 0; i < 8; ++i) {
+    bench.step();
+    trace += get_bits(bench.dut().m_axis_tuser, count, 1) ? '1' : '0';
+  }
+  std::printf("lane count commit: TUSER[%d] in the 8 beats up to cycle %lld: %s\n", count, (long long)bench.cycle(),
+              trace.c_str());
+  bench.run(1992);
   if ((bench.read(reg::LANES_ACTIVE) & 0xF) != uint32_t(count)) bench.fail("lane count not committed");
+  // The joining lane may leave unflagged from the beat the commit takes
+  // effect, so the bench counts it as active from the write on
   bench.write(reg::LANES_SHADOW, uint32_t(cfg.lanes));
   bench.write(reg::COMMIT, 1);
-  bench.run(4);
   bench.set_active_count(cfg.lanes);
   if (!bench.wait_all_clean(500, 20000)) bench.fail("lane %d did not rejoin", count);
   if (count > 0 && bench.erased_beats(0) != erased_before) bench.fail("lane 0 erased by a lane count change");
@@ -826,7 +847,14 @@ void test_dark_spare(Bench<Dut>& bench, const TestArgs& args) {
   bench.write(reg::CTRL, 0x7);
   bench.channel().fault(0).loss_from = bench.cycle() + 20;
   int64_t start = bench.cycle() + 20;
+  // The repair is timed from the loss of signal to full output, so the wait
+  // starts once lane 0 has stopped delivering clean beats
+  if (!bench.wait_until([&] { return bench.clean_streak(0) == 0; }, 2000)) {
+    bench.fail("lane 0 still clean 2,000 beats after its loss of signal");
+    return;
+  }
   if (!bench.wait_all_clean(200, 20000)) bench.fail("repair onto the long-dark spare did not complete");
+  if (bench.link_manager().requests().empty()) bench.fail("output restored without a remap request");
   std::printf("repair onto a spare dark for %lld beats at %+.0f ppm: %lld beats (target 10000 after spare lock)\n",
               (long long)(args.beats ? args.beats : 330000), ppm, (long long)(bench.cycle() - start));
 }
@@ -1023,6 +1051,17 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
     it->second(bench, args);
   } catch (const std::exception& e) {
     bench.fail("stopped: %s", e.what());
+  }
+  // Lane and group state as software sees it, after a failure
+  if (bench.errors() && args.name != "registers" && args.name != "model") {
+    try {
+      for (int p = 0; p < cfg.phys(); ++p) report_lane(bench, p);
+      bench.note("at the end: MAP_ACTIVE 0x%08X LANES_ACTIVE 0x%08X GROUP_STATUS 0x%08X MASTER_STATUS 0x%08X "
+                 "REPAIR_STATUS 0x%08X IRQ_STATUS 0x%08X",
+                 bench.read(reg::MAP_ACTIVE), bench.read(reg::LANES_ACTIVE), bench.read(reg::GROUP_STATUS),
+                 bench.read(reg::MASTER_STATUS), bench.read(reg::REPAIR_STATUS), bench.read(reg::IRQ_STATUS));
+    } catch (const std::exception&) {
+    }
   }
   return bench.finish(args.name.c_str());
 }
