@@ -238,7 +238,10 @@ under "Current state". The SER, jitter and lock-time tests are written for
 the shipped build, which has not run, so their rows marked p32_l2 come from
 the same test run by hand on the two-lane build (``+test=NAME`` with the
 seed of the test file). They describe that build only, and are not the
-figures the requirements ask for.
+figures the requirements ask for. Note that ``top_ser`` builds its model
+curve with the model receiver's 12 taps whatever the build, so on the
+8-tap p32_l2 build it compares against a receiver with more taps than the
+RTL, and its SER row there is not a like-for-like penalty.
 
 ============================= ============== ========================== ======================================
 Figure                        Target         Test (build)               Result
@@ -297,11 +300,12 @@ that touches ``rtl/``. Each small build was made once with Verilator
 (``--cc --exe --build -O2 --assert``, unique X values, random initial
 state) from the sources of the test files, and each test was run with the
 ARGS of its file. A bench fix only rebuilds the harness, so the tests were
-re-run on the rebuilt harness after each fix. ``top_lane_count`` (PASS) and
+re-run on the rebuilt harness after each fix. ``top_lane_count`` (PASS, 18 s), ``top_repair``
+(PASS, 24 s), ``top_planned_switch`` (KNOWN, case V5) and
 ``top_phase_jump_step`` (KNOWN, case V4) were also run through
 ``dv/run_tests.sh long``, which builds each test on its own from the
-working tree. That tree then also held uncommitted assertions in the deskew
-lane and the crossbar, which did not fire. The test files mark every failing test as
+working tree. That tree then also held new assertions in the deskew lane
+and the crossbar, which did not fire in these four runs. The test files mark every failing test as
 a known issue with its case, so that the suites stay green while the
 designers work on them.
 
@@ -344,7 +348,7 @@ top_all_lanes_skew
 Run times are those of the simulation alone, up to four at a time on a
 shared machine. Every test stays in the long suite. Our own Verilator
 build of the two-lane top took 10 minutes with two compile jobs, but
-``dv/run_tests.sh long top_lane_count`` reported 18 s for build and run
+``dv/run_tests.sh long`` reported 18 s and 24 s for build and run
 together through the flow's simulator command. We did not check whether
 that build was served from a cache, so moving the short p32_l2 tests to ci
 is left open until a build from an empty cache has been timed. The shipped build was not attempted,
