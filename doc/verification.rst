@@ -295,8 +295,9 @@ at the window edges (delay DMIN and DESKEW_DEPTH - 1), and a PI step of ±4.
 Current state
 -------------
 
-The tests below were run by hand on RTL commit fe7ea02, the last commit
-that touches ``rtl/``. Each small build was made once with Verilator
+The tests below were run by hand on the RTL of commit fe7ea02. The later
+commit c835797 adds only assertions to the RTL, and the four runner runs
+named below included it. Each small build was made once with Verilator
 (``--cc --exe --build -O2 --assert``, unique X values, random initial
 state) from the sources of the test files, and each test was run with the
 ARGS of its file. A bench fix only rebuilds the harness, so the tests were
@@ -304,8 +305,8 @@ re-run on the rebuilt harness after each fix. ``top_lane_count`` (PASS, 18 s), `
 (PASS, 24 s), ``top_planned_switch`` (KNOWN, case V5) and
 ``top_phase_jump_step`` (KNOWN, case V4) were also run through
 ``dv/run_tests.sh long``, which builds each test on its own from the
-working tree. That tree then also held new assertions in the deskew lane
-and the crossbar, which did not fire in these four runs. The test files mark every failing test as
+working tree. Its new assertions in the deskew lane and the crossbar did
+not fire in these four runs. The test files mark every failing test as
 a known issue with its case, so that the suites stay green while the
 designers work on them.
 
