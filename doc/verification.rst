@@ -243,31 +243,32 @@ curve with the model receiver's 12 taps whatever the build, so on the
 8-tap p32_l2 build it compares against a receiver with more taps than the
 RTL, and its SER row there is not a like-for-like penalty.
 
-============================= ============== ========================== ======================================
-Figure                        Target         Test (build)               Result
-============================= ============== ========================== ======================================
-SER penalty against the model 0.3 dB         ``top_ser`` (shipped)      not run
-                                             ``top_ser`` by hand         misses: model SER 1e-4 at 19.45 dB,
-                                             (p32_l2, seed 21)          RTL SER 2.2e-4 at 19.75 dB over
-                                                                        1.28·10^6 symbols (target ≤ 1e-4)
-RMS phase error               0.02 UI        ``top_jitter`` (shipped)   not run
-                                             ``top_jitter`` by hand     misses: 0.0212 UI at +200 ppm over
-                                             (p32_l2, seed 22)          10^7 symbols per lane, no slip,
-                                                                        3 unflagged wrong beats (case V8)
-Cold lock at +200 ppm         30,000 beats   ``top_lock_time`` (shipped) not run
-                                             ``top_lock_time`` by hand  537 beats
+============================= ============== ============================= ======================================
+Figure                        Target         Test (build)                  Result
+============================= ============== ============================= ======================================
+SER penalty against the model 0.3 dB         ``top_ser`` (shipped)         not run
+                                             ``top_ser`` by hand           misses: model SER 1e-4 at 19.45 dB,
+                                             (p32_l2, seed 21)             RTL SER 2.2e-4 at 19.75 dB over
+                                                                           1.28·10^6 symbols (target ≤ 1e-4)
+RMS phase error               0.02 UI        ``top_jitter`` (shipped)      not run
+                                             ``top_jitter`` by hand        misses: 0.0212 UI at +200 ppm over
+                                             (p32_l2, seed 22)             10^7 symbols per lane, no slip,
+                                                                           3 unflagged wrong beats (case V8)
+Cold lock at +200 ppm         30,000 beats   ``top_lock_time`` (shipped)   not run
+                                             ``top_lock_time`` by hand     537 beats
                                              (p32_l2, seed 23)
-Seeded lock                   3,000 beats    ``top_lock_time`` by hand  567 beats
+Seeded lock                   3,000 beats    ``top_lock_time`` (shipped)   not run
+                                             ``top_lock_time`` by hand     567 beats
                                              (p32_l2, seed 23)
-Repair, worst of 200 events   10,000 beats   ``top_repair_200``         8,786 beats (the test fails on
-                                             (p32_l2)                   case V8, not on its time)
-Repair, one event             10,000 beats   ``top_repair`` (p32_l2)    7,365 beats
-Repair onto a spare dark for  10,000 beats   ``top_dark_spare``,        8,243 beats at +200 ppm and at
-330,000 beats                                ``top_dark_spare_minus``   -200 ppm
+Repair, worst of 200 events   10,000 beats   ``top_repair_200``            8,786 beats (the test fails on
+                                             (p32_l2)                      case V8, not on its time)
+Repair, one event             10,000 beats   ``top_repair`` (p32_l2)       7,365 beats
+Repair onto a spare dark for  10,000 beats   ``top_dark_spare``,           8,243 beats at +200 ppm and at
+330,000 beats                                ``top_dark_spare_minus``      -200 ppm
                                              (p32_l2)
-Lane count commit at the      4 cycles       ``top_lane_count``         2 cycles
+Lane count commit at the      4 cycles       ``top_lane_count``            2 cycles
 output                                       (p32_l2)
-============================= ============== ========================== ======================================
+============================= ============== ============================= ======================================
 
 Every repair time is counted from the beat in which the channel drops the
 failed lane's signal to the beat in which every logical lane has delivered
