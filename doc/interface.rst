@@ -221,7 +221,10 @@ when it is reset. The lane manager can restart a lane's hunt with an expected
 ID, after which only markers with that ID count as good.
 
 Once locked, the lane is rotated so that the marker fills exactly one beat,
-and every later beat goes into the deskew buffer with three tags: marker,
+and every later beat goes into the deskew buffer with three tags: marker (set
+only on a good marker at the locked position, so a bad marker, while it
+keeps the lock, takes the lane out of alignment at the group's next marker
+read),
 good (CDR-locked, marker-locked, not failed, not in reset and passing the
 fast quality check at write time) and the marker's sequence count.
 

@@ -210,7 +210,10 @@ module ajr_marker #(
       seq_now <= '0;
     end else begin
       out_valid  <= aligned_valid && (state_next == ST_LOCKED);
-      out_marker <= aligned_valid && at_marker && (state_next == ST_LOCKED);
+      // A bad marker keeps the lock until the fourth, but is not tagged as a
+      // marker, so the group's marker read takes the lane out of alignment
+      // at once instead of letting a shifted lane through
+      out_marker <= aligned_valid && at_marker && marker_good && (state_next == ST_LOCKED);
       if (soft_reset) begin
         seq_now <= '0;
       end else if (at_marker) begin

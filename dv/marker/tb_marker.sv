@@ -258,12 +258,12 @@ module tb_marker #(
             add_event(c + 1, 3);
             ref_state = ST_HUNT;
           end else begin
+            // A bad marker keeps the lock but carries no marker tag, so the
+            // group's marker read drops the lane from alignment
             ref_bad++;
             if (ref_bad == 4) begin
               add_event(c + 1, 3);
               ref_state = ST_HUNT;
-            end else begin
-              marker_now = 1;
             end
           end
         end
