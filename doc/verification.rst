@@ -323,7 +323,7 @@ top_commit_reject           p32_l2  3 s      Passes
 top_planned_switch          p32_l2  4 s      Known issue, case V5
 top_loss_of_signal          p32_l2  2 s      Passes
 top_phase_jump              p32_l2  4 s      Known issue, case V4
-top_phase_jump_step         p32_l2  5 s      Known issue, case V4
+top_phase_jump_step         p32_l2  5 s      Passes since the marker fix (case V4)
 top_one_lane_left           p32_l2  4 s      Passes
 top_master_fail_step        p32_l2  4 s      Passes
 top_marker_on_swap          p32_l2  4 s      Passes
@@ -413,6 +413,18 @@ Case V4: a lane whose symbols moved stays aligned at the group's marker read
   aligned with 3 bad markers, and the group never goes down. Suspect: the
   group's marker read in the deskew path, or the marker unit writing a
   marker tag at its locked position when the marker there is bad.
+  State after the fix: the marker unit now tags only good markers, so a lane
+  whose marker is bad leaves alignment at the group's next marker read and
+  is erased from then on. ``top_phase_jump_step`` passes. The ramped jump
+  still leaves the lane shifted and unflagged until that marker read (2,910
+  beats with seed 10), because the fast quality detector counts only slicer
+  errors above half a level spacing, which a decision-directed slicer
+  rarely shows, so it does not fire during the ramp. After a partner
+  restart the group's cadence follows its old phase, with every lane
+  erased, until the group is taken down (the bench now allows that), but
+  the first marker beat at the new phase leaves once per lane as unflagged
+  payload, because a locked lane does not look for markers away from its
+  locked position.
 
 Case V5: a planned switch loses the spare's marker lock
   Stimulus: ``top_planned_switch`` (seed 8). The partner also sends logical

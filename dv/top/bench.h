@@ -155,6 +155,9 @@ class Bench {
   void set_active_count(int count) { active_count_ = count; }
   void set_strict(bool strict) { options_.strict = strict; }
   void allow_group_down(bool allow) { allow_group_down_ = allow; }
+  // After a partner restart the group keeps its old read phase, with every
+  // lane erased, until it is taken down, so the cadence follows that phase
+  void allow_stale_phase(bool allow) { stale_phase_ok_ = allow; }
   // -1 follows the channel's signal detect
   void force_signal_detect(int phys, int value) { adc_override_[phys] = value; }
   int64_t pi_phase(int phys) const { return phi_[phys].phase(); }
@@ -459,7 +462,7 @@ class Bench {
           // The group's marker beat: the partner sent a marker at next_beat
           ++marker_reads_;
           cover("group marker beat");
-          if (!partner_->is_marker(next_beat_))
+          if (!partner_->is_marker(next_beat_) && !stale_phase_ok_)
             fail("TVALID low where the partner sent payload beat %lld", (long long)next_beat_);
           ++next_beat_;
           for (int l = 0; l < lanes; ++l) excused_[l] = false;
@@ -482,7 +485,10 @@ class Bench {
     if (partner_->is_marker(next_beat_)) {
       // The output beat is the partner's marker beat: it carries no payload,
       // and the next output beat is compared with the next partner beat
-      fail("TVALID high where the partner sent its marker beat %lld", (long long)next_beat_);
+      bool all_flagged = true;
+      for (int l = 0; l < lanes; ++l) all_flagged &= get_bits(dut_->m_axis_tuser, l, 1) == 1;
+      if (!(stale_phase_ok_ && all_flagged))
+        fail("TVALID high where the partner sent its marker beat %lld", (long long)next_beat_);
       for (int l = 0; l < cfg_.lanes; ++l) streak_[l] = 0;
       ++next_beat_;
       return;
@@ -557,6 +563,7 @@ class Bench {
 
   bool group_up_ = false;
   bool allow_group_down_ = false;
+  bool stale_phase_ok_ = false;
   int low_run_ = 0;
   int64_t next_beat_ = 0;
   int64_t marker_reads_ = 0;

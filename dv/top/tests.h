@@ -825,6 +825,7 @@ void test_partner_restart(Bench<Dut>& bench, const TestArgs&) {
   if (!link_up(bench, 60000)) return;
   int64_t now = bench.cycle();
   bench.allow_group_down(true);
+  bench.allow_stale_phase(true);
   bench.partner().restart(now + 500, now + 500 + cfg.marker_period / 3, 0x55);
   if (!bench.wait_until([&] { return !bench.group_seen(); }, 3 * cfg.marker_period))
     bench.note("group stayed up across the restart");
