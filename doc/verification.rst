@@ -348,12 +348,12 @@ top_all_lanes_skew
 =========================== ======= ======== =========================================
 
 Run times are those of the simulation alone, up to four at a time on a
-shared machine. Every test stays in the long suite. Our own Verilator
-build of the two-lane top took 10 minutes with two compile jobs, but
-``dv/run_tests.sh long`` reported 18 s and 24 s for build and run
-together through the flow's simulator command. We did not check whether
-that build was served from a cache, so moving the short p32_l2 tests to ci
-is left open until a build from an empty cache has been timed. The shipped build was not attempted,
+shared machine. Our own Verilator build of the two-lane top took 10
+minutes with two compile jobs, while the flow's simulator command builds
+it in about 20 s: a test whose build folder was removed first took 27 s
+for build and run together. Every test above that passes (all but the
+known issues and the shipped-build tests) is therefore in the ci suite,
+where the twenty top-level tests take under two minutes on 8 cores. The shipped build was not attempted,
 because its Verilator build takes most of an hour, so the five
 shipped-build tests keep their known-issue line.
 
