@@ -29,7 +29,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
        spaced by the equalizer-to-detector latency.
      - Unit tests ffe_* (swaps every few beats, each beat on its own
        bank), mlse_* (blocks straddling swaps), adapt_* (swap
-       spacing). Top-level ``top_marker_on_swap``: open
+       spacing). Top-level ``top_marker_on_swap`` passes
    * - R2
      - Software loads α, then the taps, then the levels, and an LMS swap in
        between makes the new α live with the old taps.
@@ -65,7 +65,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - Every lane's accumulator advances in every beat and state, and a lane
        that is not tracking advances by the common step.
      - ``cdr_*`` (non-tracking lanes advance by the common step,
-       accumulator kept through soft reset). ``top_dark_spare``: open
+       accumulator kept through soft reset). ``top_dark_spare`` and ``_minus`` fail (phase walk and sparse errors): open
    * - R6
      - A spare locked to another ID takes over 16,000 beats to drop lock and
        relock with the repaired lane's ID.
@@ -73,7 +73,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - On accept the spare's hunt restarts with the expected ID, and a
        good-CRC marker with another ID drops lock at once.
      - ``marker_*`` (ID mismatch drops lock at once, hunt with an
-       expected ID), ``lane_mgr`` cases. ``top_repair``: open
+       expected ID), ``lane_mgr`` cases. ``top_repair`` and its refused, timeout, stale and reserved-commit variants pass
    * - R7
      - Two repairs target the same free spare and a slow link manager
        accepts both, so one logical lane's words leave as another's.
@@ -93,7 +93,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
        DMIN covers the worst detection latency, so the read-time check
        erases every beat written after the event.
      - ``health`` (fast detector latency), ``bond_lane_loss``.
-       ``top_loss_of_signal``: open
+       ``top_loss_of_signal`` passes. A one-UI jump ramped over 8 beats is not caught before the next marker read (``top_phase_jump``): open
    * - R9
      - Two add-compare-select steps per stage may not fit 3.01 ns.
      - High
@@ -108,7 +108,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - The amount moved into F is subtracted in the same beat from every
        tracking lane's integrator.
      - ``freq_share`` (transfer and its clamp), ``cdr_*`` (transfer
-       subtracted). ``top_master_fail_step``: open
+       subtracted). ``top_master_fail_step`` passes
    * - R11
      - At exactly 64 beats of skew a lane whose marker is not at offset 0
        lands 65 beats from another and is a skew error for good.
@@ -116,7 +116,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - Window half-width W = 64 + 8 beats, φR = a + W + DMIN, and a buffer
        of at least 2W + DMIN + 1 beats (256 are built).
      - ``bond_skew_64_*`` at offsets 0 and P - 1 in both directions.
-       ``top_skew_64``: open
+       ``top_skew_64`` passes, ``top_skew_64_late`` fails on one seed: open
    * - R12
      - With only the main tap fixed, a sampling shift of 0.1 UI is absorbed
        by the taps next to it and phase and taps wander together.
@@ -131,8 +131,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - No hardware fix, because nothing can slew while the block is held in
        reset. The 4-code rule holds in every beat outside ``rst_n`` and the
        PHY is reset with the block.
-     - ``timing_cold_lock`` (``rst_n`` in mid-traffic with the step
-       check from the first beat after it)
+     - ``timing_cold_lock`` (``rst_n`` in mid-traffic with the step check from the first beat after it), ``top_reset_traffic``
    * - S1
      - F settles short of the true frequency by less than one transfer step
        and the remainder stays in the master's integrator, so ``clk`` and
@@ -143,7 +142,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
        not tracking, is the master's total step, so the common phase follows
        the live lanes without drift.
      - ``freq_share`` (common step is the master's step).
-       ``top_dark_spare``: open
+       ``top_dark_spare`` and ``_minus`` fail (phase walk and sparse errors): open
    * - S2
      - After a partner restart every lane relocks at a new marker phase but
        the group, whose φR never moves, reports every lane as a skew error
@@ -154,7 +153,7 @@ not exist yet or does not pass, and the README's known-issues list says so.
        after 8,192 beats without a healthy lane.
      - ``deskew_window`` and ``bond_regroup`` (group down after two
        idle periods, formed anew), ``freq_share`` (F cleared after
-       8,192 dark beats). ``top_partner_restart``: open
+       8,192 dark beats). ``top_partner_restart`` re-forms the group but leaks one marker beat per lane: open
    * - S3
      - A lane that fails while no spare is eligible is never repaired, and
        after a brief loss of light on every lane the failed lanes stay

@@ -159,7 +159,7 @@ which, for ordered levels, is the nearest expected level with a tie going to
 the lower one. The oldest symbol of the chain has no known previous decision,
 so the stage runs four decision-feedback passes along the chain, oldest
 first, each starting from one assumed level (0 to 3) before the oldest
-symbol. Each pass sums its four errors |y - E[4a + b]|, each limited to 31,
+symbol. Each pass sums its four errors the magnitude of y - E[4a + b], each limited to 31,
 and the pass with the smallest sum gives the decisions. On a tie the pass
 with the lowest assumed level wins.
 
