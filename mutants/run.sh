@@ -222,6 +222,6 @@ status=$?
 if ((status)); then
   echo "mutants: FAILED"
 else
-  echo "mutants: every mutant killed or waived"
+  echo "mutants: every mutant killed, waived or listed as a known survivor"
 fi
 exit $status
