@@ -287,10 +287,13 @@ module ajr_csr #(
   logic [31:0] lane_rdata;
   access_e lane_access;
 
+  logic [3:0] tap_index;
+
+  assign tap_index = lane_offset[5:2];
+
   always_comb begin
     ajr_lane_stat_t stat;
     lane_regs_t regs;
-    logic [3:0] tap_index;
     stat = lane_stat[0];
     regs = lane_regs[0];
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
@@ -299,7 +302,6 @@ module ajr_csr #(
         regs = lane_regs[p];
       end
     end
-    tap_index   = lane_offset[5:2];
     lane_rdata  = '0;
     lane_access = ACCESS_OK;
     unique case (lane_offset)
@@ -527,10 +529,6 @@ module ajr_csr #(
   logic [NUM_PHYS-1:0] cnt_clear;
 
   for (genvar p = 0; p < NUM_PHYS; p++) begin : g_lane_regs
-    logic [3:0] tap_index;
-
-    assign tap_index = lane_offset[5:2];
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lane_regs[p].ctrl <= LANE_CTRL_RESET;

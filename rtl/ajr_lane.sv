@@ -45,7 +45,6 @@ module ajr_lane #(
     output logic [         CFG.P-1:0][ajr_pkg::SYM_W-1:0] beat_data,
     output logic                                          beat_marker,
     output logic [ajr_pkg::SEQ_W-1:0]                     beat_seq,
-    output logic                                          beat_good,
 
     // Lane state
     output logic                                              good_now,
@@ -275,9 +274,8 @@ module ajr_lane #(
   );
 
   // Lane good state
-  assign healthy   = cdr_lock && !failed && !soft_reset && adc_valid;
-  assign good_now  = healthy && marker_lock && quality_ok && !hold_failed;
-  assign beat_good = good_now;
+  assign healthy  = cdr_lock && !failed && !soft_reset && adc_valid;
+  assign good_now = healthy && marker_lock && quality_ok && !hold_failed;
 
   // Status and counted events
   always_comb begin
@@ -309,7 +307,7 @@ module ajr_lane #(
 `ifndef SYNTHESIS
   // Good beats only from a locked, healthy lane
   property p_good_needs_lock;
-    @(posedge clk) disable iff (!rst_n) beat_good |-> marker_lock && cdr_lock && !failed;
+    @(posedge clk) disable iff (!rst_n) good_now |-> marker_lock && cdr_lock && !failed;
   endproperty
   assert property (p_good_needs_lock);
 

@@ -114,7 +114,6 @@ module ajr_top #(
   logic [NUM_PHYS-1:0][CFG.P-1:0][SYM_W-1:0] beat_data;
   logic [NUM_PHYS-1:0] beat_marker;
   logic [NUM_PHYS-1:0][SEQ_W-1:0] beat_seq;
-  logic [NUM_PHYS-1:0] beat_good;
   logic [NUM_PHYS-1:0] good_now;
   logic [NUM_PHYS-1:0] marker_lock;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] marker_id;
@@ -158,7 +157,6 @@ module ajr_top #(
         .beat_data(beat_data[p]),
         .beat_marker(beat_marker[p]),
         .beat_seq(beat_seq[p]),
-        .beat_good(beat_good[p]),
         .good_now(good_now[p]),
         .marker_lock(marker_lock[p]),
         .marker_id(marker_id[p]),
@@ -177,6 +175,13 @@ module ajr_top #(
   logic [PHYS_W-1:0] master;
   logic master_valid;
   logic master_change;
+  logic [NUM_PHYS-1:0] is_master;
+
+  always_comb begin
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      is_master[p] = master_valid && master == PHYS_W'(p);
+    end
+  end
 
   ajr_freq_share #(
       .CFG(CFG)
@@ -222,7 +227,7 @@ module ajr_top #(
       lane_status[p].marker_id = marker_id[p];
       lane_status[p].aligned = aligned[p];
       lane_status[p].failed = failed[p];
-      lane_status[p].master = master_valid && master == PHYS_W'(p);
+      lane_status[p].master = is_master[p];
     end
   end
 
@@ -299,7 +304,7 @@ module ajr_top #(
       .wr_data(beat_data),
       .wr_marker(beat_marker),
       .wr_seq(beat_seq),
-      .wr_good(beat_good),
+      .wr_good(good_now),
       .lane_reset(soft_reset),
       .mapped(mapped),
       .rd_data(rd_data),
@@ -373,7 +378,7 @@ module ajr_top #(
       lane_stat[p].aligned = aligned[p];
       lane_stat[p].skew_error = skew_error[p];
       lane_stat[p].reserved = reserved[p] || held[p];
-      lane_stat[p].master = master_valid && master == PHYS_W'(p);
+      lane_stat[p].master = is_master[p];
       lane_stat[p].deskew_delay = delay[p];
       lane_stat[p].hunt_id = hunt_id[p];
       lane_stat[p].hunt_id_valid = hunt_id_valid[p];

@@ -130,6 +130,9 @@ module tb_lane_dut
   ajr_lane_stat_t lane_stat;
   ajr_lane_event_t lane_event;
 
+  // The lane's one good state tags every written beat
+  assign beat_good = good_now;
+
   ajr_lane #(
       .CFG(CFG)
   ) u_lane (
@@ -160,7 +163,6 @@ module tb_lane_dut
       .beat_data(beat_data),
       .beat_marker(beat_marker),
       .beat_seq(beat_seq),
-      .beat_good(beat_good),
       .good_now(good_now),
       .marker_lock(marker_lock),
       .marker_id(marker_id),
