@@ -462,10 +462,11 @@ Offset Name            Type Reset       Fields
                                         [15:12] spare
 0x03C  REPAIR_TIMEOUT  RW   0x4000      [15:0] beats
 0x040  HEALTH_MSE      RW   0x0400      [15:0] MSE threshold
-0x044  HEALTH_CFG      RW   0x00040408  [3:0] MSE window log2 (beats),
+0x044  HEALTH_CFG      RW   0x08040408  [3:0] MSE window log2 (beats),
                                         [11:8] BURST_THRESH,
                                         [19:16] bad-marker threshold
-                                        (zero turns that check off)
+                                        (zero turns that check off),
+                                        [31:24] CLOSED_THRESH
 0x048  RSP_DROPPED     RO   0x0         [15:0] dropped remap responses,
                                         saturating
 0x04C  REPAIR_RELEASE  WO   0x0         [0] write 1 to release the lanes held
@@ -473,6 +474,10 @@ Offset Name            Type Reset       Fields
 0x050  EYE_CTRL        RW   0x0         [0] START (self-clearing), [7:4] lane
 0x054  EYE_WINDOW      RW   0x0100      [15:0] beats to collect
 0x058  EYE_STATUS      RO   0x0         [0] busy, [1] done
+0x05C  REPAIR_HOLDOFF  RW   0x0400      [15:0] beats from a refusal to the
+                                        next request for the same lane
+0x060  ACQ_TIMEOUT     RW   0x7530      [15:0] beats a mapped lane may take
+                                        to reach clock lock
 0x100  EYE_BIN[i]      RO   0x0         64 bins at 0x100 + 4i, [15:0] count
 ====== =============== ==== =========== =============================================
 
@@ -500,7 +505,9 @@ Offset Name            Type Reset       Fields
                                         [2] marker lock, [3] aligned, [4] failed,
                                         [5] master, [6] good, [7] skew error,
                                         [8] reserved, [11:9] training state,
-                                        [15:12] marker ID
+                                        [15:12] marker ID, [16] phase alarm,
+                                        [17] quality alarm, [18] acquisition
+                                        timeout
 0x008  FE_OFFSET       RW   0x0         [7:0] signed offset, ADC units
 0x00C  FE_TRIM         RW   0x80        [7:0] gain trim, 128 = 1.0
 0x010  AGC_CFG         RW   0x00000423  [7:0] mean-absolute target,

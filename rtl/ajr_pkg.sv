@@ -133,6 +133,16 @@ package ajr_pkg;
       8'sd48
   };
 
+  // Lane supervision. A tracking lane whose phase against the common phase
+  // moves more than PHASE_ALARM_CODES from its value at the last good marker
+  // has slipped.
+  localparam int unsigned PHASE_ALARM_CODES = 32;
+
+  // Register reset values that the owning units tune
+  localparam logic [7:0] CLOSED_THRESH_DEFAULT = 8'd8;
+  localparam logic [15:0] REPAIR_HOLDOFF_DEFAULT = 16'd1024;
+  localparam logic [15:0] ACQ_TIMEOUT_DEFAULT = 16'd30000;
+
   // APB4
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -269,6 +279,9 @@ package ajr_pkg;
     logic [7:0]                deskew_delay;
     logic [LANE_ID_W-1:0]      hunt_id;
     logic                      hunt_id_valid;
+    logic                      phase_alarm;
+    logic                      quality_alarm;
+    logic                      acq_failed;
   } ajr_lane_stat_t;
 
   // Per-lane counted events, one pulse per event
@@ -297,6 +310,9 @@ package ajr_pkg;
     logic [3:0]             mse_window_log2;
     logic [7:0]             burst_err_thresh;
     logic [3:0]             bad_marker_thresh;
+    logic [7:0]             closed_thresh;
+    logic [15:0]            repair_holdoff;
+    logic [15:0]            acq_timeout;
     logic                   eye_start;
     logic [PHYS_W-1:0]      eye_lane;
     logic [15:0]            eye_window;
