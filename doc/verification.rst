@@ -113,11 +113,8 @@ samples. It checks in every cycle:
 * A lane at or above the active count, or one the test requires erased (a
   lane in soft reset), must be flagged.
 
-In strict mode every unflagged wrong symbol fails the test. The one
-exception is the slip that the interface chapter allows to leak: after the
-one-symbol step of ``top_phase_jump_step`` the wrong beats of that lane are
-only counted until the group's next marker read, and every beat after it must
-again be right or erased. The SER test
+In strict mode every unflagged wrong symbol fails the test, with no
+exception for slips. The SER test
 counts symbol errors instead and fails only on a word with more than a
 quarter of its symbols wrong, which is a misaligned or foreign word.
 

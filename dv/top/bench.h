@@ -109,7 +109,6 @@ class Bench {
     if (options.random_phase)
       for (int p = 0; p < cfg.phys(); ++p) channel_->set_skew(p, 0, double(rng_() % 1000) / 1000.0);
     must_erase_.assign(cfg.lanes, false);
-    excused_.assign(cfg.lanes, false);
     streak_.assign(cfg.lanes, 0);
     clean_.assign(cfg.lanes, 0);
     erased_.assign(cfg.lanes, 0);
@@ -150,8 +149,6 @@ class Bench {
   void set_must_erase(int logical, bool erase) { must_erase_[logical] = erase; }
   // A slip without slicer errors may leave unflagged until the group's next
   // marker read, so wrong beats of this lane are only counted until then
-  void excuse_until_marker_read(int logical) { excused_[logical] = true; }
-  int64_t excused_beats() const { return excused_beats_; }
   void set_active_count(int count) { active_count_ = count; }
   void set_strict(bool strict) { options_.strict = strict; }
   void allow_group_down(bool allow) { allow_group_down_ = allow; }
@@ -465,7 +462,6 @@ class Bench {
           if (!partner_->is_marker(next_beat_) && !stale_phase_ok_)
             fail("TVALID low where the partner sent payload beat %lld", (long long)next_beat_);
           ++next_beat_;
-          for (int l = 0; l < lanes; ++l) excused_[l] = false;
         } else if (low_run_ == 2) {
           if (!allow_group_down_) fail("TVALID low for two beats in a row: group went down");
           group_up_ = false;
@@ -520,11 +516,7 @@ class Bench {
         wrong += int(get_bits(dut_->m_axis_tdata, base + 2 * k, 2)) != expected[k];
       symbols_checked_ += cfg_.p;
       symbol_errors_ += wrong;
-      if (wrong && excused_[l]) {
-        streak_[l] = 0;
-        ++excused_beats_;
-        cover("shifted beat before the marker read");
-      } else if (wrong) {
+      if (wrong) {
         streak_[l] = 0;
         if (options_.strict || wrong > cfg_.p / 4)
           fail("lane %d: unflagged beat %lld has %d of %d symbols wrong", l, (long long)next_beat_, wrong,
@@ -568,8 +560,7 @@ class Bench {
   int64_t next_beat_ = 0;
   int64_t marker_reads_ = 0;
   int active_count_ = 0;
-  std::vector<bool> must_erase_, excused_;
-  int64_t excused_beats_ = 0;
+  std::vector<bool> must_erase_;
   int64_t since_reset_ = 0;
   std::vector<int64_t> streak_, clean_, erased_;
   int64_t symbol_errors_ = 0, symbols_checked_ = 0;

@@ -521,14 +521,7 @@ void test_phase_jump(Bench<Dut>& bench, const TestArgs& args) {
   fault.jump_beat = bench.cycle() + 50;
   fault.jump_ui = 1.0;
   fault.jump_ramp_beats = args.variant == "step" ? 0 : 8;
-  // A clean one-symbol step gives no slicer errors, so it may only be caught
-  // at the next marker read
-  if (args.variant == "step") {
-    bench.run(50);
-    bench.excuse_until_marker_read(lane);
-  }
   bench.run(cfg.marker_period * 3);
-  if (args.variant == "step") bench.note("%lld shifted beats before the marker read", (long long)bench.excused_beats());
   for (int l = 1; l < cfg.lanes; ++l)
     if (bench.clean_streak(l) < cfg.marker_period * 2) bench.fail("lane %d disturbed by lane 0's phase jump", l);
 }
