@@ -148,9 +148,12 @@ Drawing
 ~~~~~~~
 
 ``mutants/draw.py`` lists the statement lines of every unit in ``rtl/``
-(the package, declarations, reset branches and assertion blocks are left
-out) from a committed revision, and sorts them into control lines
-(conditions, state machines, counters, enables, handshakes) and data lines.
+from a committed revision. The package, declarations, assertion blocks,
+every line of a reset branch and every assignment of a bare constant are
+left out, because a reset value or a default that the next lines overwrite
+gives a fault that no test can see. Rows drawn before this rule stay in the
+table. The remaining lines are sorted into control lines (conditions, state
+machines, counters, enables, handshakes) and data lines.
 Each list is shuffled with ``shuf`` using a byte stream from a fixed seed as
 its random source, and the first 15 lines of each that can take a fault are
 kept. A line's fault is the first operator in this fixed list, starting from

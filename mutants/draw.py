@@ -162,15 +162,35 @@ def mutate(line, operator):
     return head + new + rest
 
 
+# A blocking or nonblocking assignment of a bare constant, which in a reset
+# branch or at the head of a combinational block is a default that the logic
+# after it usually overwrites before anything reads it
+CONSTANT_ASSIGNMENT = re.compile(
+    r"^[\w\.\[\]:+\-\s]+<?=\s*(\d*'[sS]?[bdhBDH][0-9a-fA-F_xXzZ]+|'[01xXzZ]|\d+|[A-Z][A-Z0-9_]*)\s*;$")
+
+
 def candidate_lines(path, text):
-    """Statements inside module bodies, without declarations or assertions."""
+    """Statements inside module bodies, without declarations, assertions,
+    reset branches or constant defaults."""
     lines = text.split("\n")
     in_body = False
     in_checks = False
+    reset_depth = 0
     for number, line in enumerate(lines, start=1):
         code = code_part(line).strip()
         if re.match(r"^\s*module\b", line):
             in_body = False
+            continue
+        # Lines of a reset branch only load reset values
+        if reset_depth:
+            reset_depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+            if reset_depth < 0:
+                reset_depth = 0
+            continue
+        if re.search(r"\bif\s*\(\s*!\s*rst_n\b", code):
+            reset_depth = 1 if re.search(r"\bbegin\s*$", code) else 0
+            continue
+        if CONSTANT_ASSIGNMENT.match(code):
             continue
         if not in_body:
             if code.startswith(");"):
@@ -190,9 +210,6 @@ def candidate_lines(path, text):
                     r"int\b|bit\b|ajr_|entry_t|state_e|acq_e|[A-Z_]+\s*=)", code):
             continue
         if not re.search(r"=|\bif\s*\(|\bcase\s*\(", code):
-            continue
-        # Swapping the reset branch only tests the reset, which every test does
-        if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)", code):
             continue
         yield number, line
 
