@@ -54,7 +54,7 @@ help:
 
 check-tools:
 	@missing=0; \
-	for tool in $(CI_TOOLS) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) g++ make timeout; do \
+	for tool in $(CI_TOOLS) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) sby eqy g++ make timeout; do \
 	  if command -v $$tool >/dev/null; then echo "found $$tool"; \
 	  else echo "MISSING: $$tool is not on PATH"; missing=1; fi; \
 	done; exit $$missing

@@ -115,6 +115,19 @@ EOF
     >"$dest/run.log" 2>&1
   local result
   result=$(verdict "$dest")
+
+  # A survivor with an equivalence proof is proved against an unmutated copy
+  local proof=mutants/proofs/$id.eqy
+  if [[ ${result%%|*} == survived && -f $proof ]]; then
+    if copy_design "$work/$id-gold" &&
+      sed -e "s#@GOLD@#$root/$work/$id-gold#g" -e "s#@GATE@#$root/$dest#g" "$proof" >"$dest/proof.eqy" &&
+      (cd "$dest" && timeout -k 10 "${PROOF_TIMEOUT:-1800}" eqy -f -d proof proof.eqy) >"$dest/proof.log" 2>&1 &&
+      grep -q 'DONE (PASS, rc=0)' "$dest/proof.log"; then
+      result="equivalent|proved by $proof"
+    else
+      result="survived|$proof did not prove it ($dest/proof.log)"
+    fi
+  fi
   echo "$id|${result%%|*}|${result#*|} ($applied)" >"$work/$id.outcome"
   printf '%-4s %-9s %s\n' "$id" "${result%%|*}" "${result#*|}"
 }
@@ -201,7 +214,7 @@ for row in rows:
     row["outcome"] = outcome
     counts[outcome] = counts.get(outcome, 0) + 1
     waived = row["note"].startswith("waived")
-    if outcome == "killed" or (outcome == "survived" and waived):
+    if outcome in ("killed", "equivalent") or (outcome == "survived" and waived):
         continue
     # A survivor that is neither killed nor proved equivalent stays listed as
     # a known issue, and only a new survivor fails the run
@@ -222,6 +235,6 @@ status=$?
 if ((status)); then
   echo "mutants: FAILED"
 else
-  echo "mutants: every mutant killed, waived or listed as a known survivor"
+  echo "mutants: every mutant killed, proved equivalent, waived or listed as a known survivor"
 fi
 exit $status
