@@ -82,21 +82,37 @@ All lanes write at one common write count, which runs modulo MARKER_PERIOD.
 Each lane stores its beats in one ``ajr_ram_1rw`` of DESKEW_DEPTH / 2 words,
 two beats to a word, with the tags (marker, good and sequence count) beside
 each beat. The port writes in beats with an odd write count and reads in the
-even ones:
+even ones. The RAM gives a word on ``rdata`` only in the cycle right after its
+read (see the RAM wrapper below), so the lane keeps what it still needs in two
+holding registers of one beat each:
 
-* An even beat waits in the write holding register, and the pair is written
+* An even beat waits in the beat holding register, and the pair is written
   together with the odd beat that follows.
 * A lane with delay D reads at the write count minus D. The read address is
   registered one beat ahead of the read, and the chosen beat goes through an
   output register, so a beat written at write count t is on ``rd_data`` at
   t + D + 2.
-* When D is odd, the upper beat of a word is wanted one cycle after the next
-  read has already replaced the RAM output, so it is kept in the read holding
-  register for that cycle.
+* In the odd cycle after a read, one beat of the word goes on to the output
+  register and the other is kept. When D is even, the lower beat is wanted at
+  once and the upper one in the next cycle, which the read holding register
+  covers. When D is odd, the lower beat is wanted in the next cycle and the
+  upper one a cycle later, so the lower beat goes into the beat holding
+  register, which the write of that cycle has just emptied, and the upper one
+  into the read holding register.
 
-With DESKEW_DEPTH = 256 and P = 160 the word is 660 bits. Every read slot of
-an idle lane is skipped, and an assertion checks that a write and a read never
-meet on the port.
+For example, with D = 17 the word of beats 100 and 101 is read at write count
+116 and is on ``rdata`` at 117. Beat 99, kept from the word before, goes to
+the output register at 117, beat 100 at 118 from the beat holding register and
+beat 101 at 119 from the read holding register, so beat 100 is on ``rd_data``
+at 100 + 17 + 2 = 119.
+
+Three reset flags follow whether each of these registers holds a word that was
+really read, and a beat's marker and good tags are passed on only when it
+does, so a lane that has just joined never acts on RAM data from before its
+first read. Assertions check that an aligned lane and every group marker read
+use only such beats, and the deskew-order proof checks it for aligned lanes.
+Every read slot of an idle lane is skipped, and an assertion checks that a
+write and a read never meet on the port.
 
 The group
 ~~~~~~~~~
@@ -127,6 +143,19 @@ silently and the group forms anew from the next good marker of a mapped lane.
 ``lane_reset`` clears that lane's alignment and skew error. It counts as an
 alignment drop only when it coincides with a group marker read, as the
 interface specification asks.
+
+RAM wrapper
+~~~~~~~~~~~
+
+``ajr_ram_1rw`` is a single-port RAM with one port for reads and writes. An
+array of more than 4,096 bits is tiled from 128 x 64 macros in width and
+depth, and a smaller one is built from flops. The word read in cycle n is on
+``rdata`` in cycle n + 1 and in no other cycle. In every other cycle ``rdata``
+is undefined. The macros' liberty files give no read data for the cycle
+after a write, and their simulation models drive ``rdata`` unknown there. The
+flop build happens to keep the last read word, which no user may count on.
+The wrapper has no read register of its own, so a user that needs a word for
+longer keeps it, as the deskew lane does.
 
 Build limits
 ~~~~~~~~~~~~

@@ -180,3 +180,17 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - A commit is rejected when two physical lanes of the new map are
        marker-locked with the same ID.
      - ``lane_mgr`` (commit rejected with RESULT 4)
+   * - B1
+     - The RAM wrapper keeps the last read word in a register of its own
+       (about 680 flops per deskew lane at P = 160) beside the deskew
+       lane's read holding register, to cover the cycle after a write in
+       which the macros give no read data.
+     - Low
+     - The wrapper's read data is defined only in the cycle after a read
+       and it has no register of its own. The deskew lane keeps the beats
+       it still needs in its read holding register and, for an odd delay,
+       in its beat holding register, which the write has just emptied, and
+       passes tags on only from beats that were really read.
+     - ``ram_macro_*`` (no old word after a write), ``deskew_window`` and
+       ``bond_*`` (odd and even delays), the deskew-order proof (aligned
+       lanes use only beats that were read)

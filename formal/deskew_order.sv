@@ -147,6 +147,14 @@ module deskew_order #(
     end
   end
 
+  // A joined lane only ever takes a RAM word in the cycle after its read,
+  // because the wrapper leaves rdata undefined at every other time
+  logic [NUM_PHYS-1:0] entry_fresh_q;
+
+  for (genvar p = 0; p < NUM_PHYS; p++) begin : g_fresh
+    always_ff @(posedge clk) entry_fresh_q[p] <= dut.g_lane[p].u_lane.entry_fresh;
+  end
+
   logic [NUM_PHYS-1:0] in_order;
   logic [NUM_PHYS-1:0] lane_invariant;
 
@@ -169,7 +177,8 @@ module deskew_order #(
                                      32'(since_join[p]) - 1 : FILL_BEATS);
       end
       if (aligned[p]) begin
-        lane_invariant[p] &= joined_beats[p] == 3'(FILL_BEATS) && 32'(age) >= 32'(delay[p]) + 2;
+        lane_invariant[p] &= joined_beats[p] == 3'(FILL_BEATS) && 32'(age) >= 32'(delay[p]) + 2 &&
+            entry_fresh_q[p];
       end
     end
   end

@@ -1,11 +1,12 @@
 // Deskew buffer and alignment state of one physical lane.
-// Beats go into a single-port RAM two to a word: the even beat waits in a
-// holding register and the pair is written with the odd beat, while reads
-// take the even cycles. The lane reads at the common write count minus its
-// own delay, and a second holding register keeps the upper beat of a word
-// for one more cycle when the delay is odd. A lane joins when it writes a
-// good marker while the group is up, and stays aligned as long as every
-// group marker read finds its marker with the expected count.
+// Beats go into a single-port RAM two to a word: the even beat waits in the
+// beat holding register and the pair is written with the odd beat, while
+// reads take the even cycles. The RAM word is only there in the cycle after
+// its read, so the beats still wanted later go to the read holding register
+// and, for an odd delay, back into the beat holding register, which the write
+// side has just emptied. A lane joins when it writes a good marker while the
+// group is up, and stays aligned as long as every group marker read finds
+// its marker with the expected count.
 module ajr_deskew_lane #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned COUNT_W = $clog2(CFG.MARKER_PERIOD),
@@ -74,7 +75,7 @@ module ajr_deskew_lane #(
   state_e state;
 
   entry_t write_entry;
-  entry_t write_hold;
+  entry_t beat_hold;
   logic write_slot;
   logic ram_en;
   logic ram_we;
@@ -92,6 +93,10 @@ module ajr_deskew_lane #(
   entry_t read_hold;
   entry_t read_entry;
   logic reading;
+  logic read_fresh;
+  logic low_held;
+  logic high_held;
+  logic entry_fresh;
 
   logic [COUNT_W-1:0] join_delay;
   logic join_in_range;
@@ -109,18 +114,12 @@ module ajr_deskew_lane #(
 
   assign write_slot = write_count[0];
 
-  always_ff @(posedge clk) begin
-    if (!write_slot) begin
-      write_hold <= write_entry;
-    end
-  end
-
   // RAM port, writes in odd beats and reads in even ones
   assign reading = (state != ST_IDLE) && !write_slot;
   assign ram_we = write_slot;
   assign ram_en = write_slot || reading;
   assign ram_addr = write_slot ? write_count[DELAY_W-1:1] : read_word;
-  assign ram_wdata = {write_entry, write_hold};
+  assign ram_wdata = {write_entry, beat_hold};
 
   ajr_ram_1rw #(
       .WIDTH(WORD_W),
@@ -144,18 +143,45 @@ module ajr_deskew_lane #(
   assign read_low  = ram_rdata[ENTRY_W-1:0];
   assign read_high = ram_rdata[WORD_W-1:ENTRY_W];
 
+  // Holding registers. In an even cycle the beat holding register takes the
+  // even beat for the next write. In an odd cycle the RAM word just read is
+  // on rdata, and the beats of it that are wanted later are kept: the upper
+  // beat for either delay parity, and the lower beat for an odd delay.
   always_ff @(posedge clk) begin
     if (!write_slot) begin
+      beat_hold <= write_entry;
+    end else begin
+      beat_hold <= read_low;
       read_hold <= read_high;
     end
   end
 
-  // Beat for the output register, chosen by delay and beat parity
-  always_comb begin
-    if (delay[0]) begin
-      read_entry = write_slot ? read_hold : read_low;
+  // Whether each holding register carries a word that was really read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_fresh <= 1'b0;
+      low_held   <= 1'b0;
+      high_held  <= 1'b0;
     end else begin
-      read_entry = write_slot ? read_low : read_high;
+      read_fresh <= reading;
+      if (write_slot) begin
+        low_held  <= read_fresh;
+        high_held <= read_fresh;
+      end else begin
+        low_held <= 1'b0;
+      end
+    end
+  end
+
+  // Beat for the output register, chosen by delay and beat parity. The RAM
+  // output is taken only in the odd cycle right after a read.
+  always_comb begin
+    if (write_slot) begin
+      read_entry  = delay[0] ? read_hold : read_low;
+      entry_fresh = delay[0] ? high_held : read_fresh;
+    end else begin
+      read_entry  = delay[0] ? beat_hold : read_hold;
+      entry_fresh = delay[0] ? low_held : high_held;
     end
   end
 
@@ -164,8 +190,8 @@ module ajr_deskew_lane #(
       rd_marker <= 1'b0;
       rd_good   <= 1'b0;
     end else begin
-      rd_marker <= (state != ST_IDLE) && read_entry.marker;
-      rd_good   <= (state != ST_IDLE) && read_entry.good;
+      rd_marker <= (state != ST_IDLE) && entry_fresh && read_entry.marker;
+      rd_good   <= (state != ST_IDLE) && entry_fresh && read_entry.good;
     end
   end
 
@@ -241,6 +267,16 @@ module ajr_deskew_lane #(
   assert property (@(posedge clk) disable iff (!rst_n)
       aligned |-> rd_data == expected.data && rd_good == expected.good &&
       rd_marker == expected.marker);
+
+  // The RAM output is undefined except right after a read
+  aligned_reads_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) aligned |-> $past(entry_fresh));
+
+  checked_reads_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (marker_check && (state != ST_IDLE)) |-> $past(
+      entry_fresh
+  ));
 
   port_never_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_we && reading));

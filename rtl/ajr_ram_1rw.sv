@@ -1,7 +1,8 @@
 // Single-port RAM wrapper. Arrays of more than 4,096 bits are tiled from
 // 128x64 macros in width and depth, smaller ones are built from flops. A read
-// returns its word one cycle later, and rdata then holds it until the next
-// read, whatever the writes in between.
+// returns its word on rdata in the next cycle only. In every other cycle rdata
+// is undefined, and the macro models drive it unknown after a write, so a
+// user that needs the word for longer keeps it in its own register.
 module ajr_ram_1rw #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 128
@@ -47,12 +48,7 @@ module ajr_ram_1rw #(
     logic [    PADDED_W-1:0] wdata_padded;
     logic [    PADDED_W-1:0] row_rdata    [ROWS];
     logic [        ROWS-1:0] row_en;
-    logic                    read;
-    logic                    read_q;
-    logic [       WIDTH-1:0] fresh;
-    logic [       WIDTH-1:0] hold_q;
 
-    assign read = en && !we;
     assign wdata_padded = PADDED_W'(wdata);
 
     if (ADDR_W > MACRO_ADDR_W) begin : g_rows
@@ -64,18 +60,20 @@ module ajr_ram_1rw #(
     // Row decode and select
     if (ROWS == 1) begin : g_one_row
       assign row_en = en;
-      assign fresh  = row_rdata[0][WIDTH-1:0];
+      assign rdata  = row_rdata[0][WIDTH-1:0];
     end else begin : g_row_select
       logic [ROW_W-1:0] row;
       logic [ROW_W-1:0] row_q;
+      logic             read;
 
-      assign row = ROW_W'(addr[ADDR_W-1:MACRO_ADDR_W]);
+      assign row  = ROW_W'(addr[ADDR_W-1:MACRO_ADDR_W]);
+      assign read = en && !we;
 
       for (genvar r = 0; r < ROWS; r++) begin : g_row_en
         assign row_en[r] = en && (row == ROW_W'(r));
       end
 
-      // Row of the last read, unreset like read_q below
+      // Row of the last read
       always_ff @(posedge clk) begin
         if (read) begin
           row_q <= row;
@@ -83,10 +81,10 @@ module ajr_ram_1rw #(
       end
 
       always_comb begin
-        fresh = row_rdata[0][WIDTH-1:0];
+        rdata = row_rdata[0][WIDTH-1:0];
         for (int r = 1; r < ROWS; r++) begin
           if (row_q == ROW_W'(r)) begin
-            fresh = row_rdata[r][WIDTH-1:0];
+            rdata = row_rdata[r][WIDTH-1:0];
           end
         end
       end
@@ -105,22 +103,6 @@ module ajr_ram_1rw #(
         );
       end
     end
-
-    // The wrapper has no reset, so read_q starts unknown. That only leaves
-    // rdata unknown until the first read, which it is anyway.
-    always_ff @(posedge clk) begin
-      read_q <= read;
-    end
-
-    // The macros give no defined read data after a write, so we keep the
-    // last read word here and show it whenever the last cycle was no read.
-    always_ff @(posedge clk) begin
-      if (read_q) begin
-        hold_q <= fresh;
-      end
-    end
-
-    assign rdata = read_q ? fresh : hold_q;
 
   end
 

@@ -77,10 +77,11 @@ module tb_wrappers #(
   // RAM reference and checks
   logic        [WIDTH-1:0] ref_mem           [DEPTH];
   bit                      ref_written       [DEPTH];
-  bit                      have_held = 1'b0;
-  logic        [WIDTH-1:0] held;
+  bit                      have_read = 1'b0;
+  logic        [WIDTH-1:0] last_read;
+  int unsigned             last_row = 0;
   int unsigned             reads_checked = 0;
-  int unsigned             holds_checked = 0;
+  int unsigned             blanks_checked = 0;
   int unsigned             writes_done = 0;
   bit                      ram_done = 1'b0;
 
@@ -101,13 +102,17 @@ module tb_wrappers #(
         end
         reads_checked++;
       end
-      held = rdata;
-      have_held = 1'b1;
-    end else if (have_held) begin
-      if (rdata !== held) begin
-        fail($sformatf("read data moved from %h to %h without a read", held, rdata));
+      last_read = rdata;
+      last_row = a / MACRO_WORDS;
+      have_read = 1'b1;
+    end else if (EXPECT_MACRO && do_en && have_read && a / MACRO_WORDS == last_row) begin
+      // The macros give no read data after a write, and the wrapper must not
+      // cover that with an old word. A write to another row leaves the row
+      // that was read untouched, so only writes to that row are checked.
+      if (rdata === last_read) begin
+        fail($sformatf("read data after a write still shows the last read word %h", rdata));
       end
-      holds_checked++;
+      blanks_checked++;
     end
     if (do_en && do_we) begin
       ref_mem[a] = word;
@@ -266,10 +271,10 @@ module tb_wrappers #(
     wait (ram_done && sync_done);
     ->check_storage;
     #1;
-    $display("reads checked %0d, holds checked %0d, writes %0d, stored words checked %0d",
-             reads_checked, holds_checked, writes_done, words_checked);
+    $display("reads checked %0d, writes checked for no read data %0d, writes %0d, stored words checked %0d",
+             reads_checked, blanks_checked, writes_done, words_checked);
     $display("reset checks %0d, releases %0d", sync_checks, releases_seen);
-    if (reads_checked < CYCLES / 4 || holds_checked < CYCLES / 4) begin
+    if (reads_checked < CYCLES / 4 || (EXPECT_MACRO && blanks_checked < CYCLES / 16)) begin
       fail("too few read checks");
     end
     if (words_checked < DEPTH / 2) begin
