@@ -9,10 +9,11 @@ module deskew_order #(
     input logic bond_en,
     input logic [NUM_LANES:0] wr_valid,
     input logic [NUM_LANES:0] wr_marker,
+    input logic [NUM_LANES:0] wr_marker_good,
     input logic [NUM_LANES:0][ajr_pkg::SEQ_W-1:0] wr_seq,
     input logic [NUM_LANES:0] wr_good,
     input logic [NUM_LANES:0] lane_reset,
-    input logic [NUM_LANES:0] mapped
+    input logic [NUM_LANES:0] group_lanes
 );
 
   import ajr_pkg::*;
@@ -87,10 +88,11 @@ module deskew_order #(
       .wr_valid    (wr_valid),
       .wr_data     (wr_data),
       .wr_marker   (wr_marker),
+      .wr_marker_good(wr_marker_good),
       .wr_seq      (wr_seq),
       .wr_good     (wr_good),
       .lane_reset  (lane_reset),
-      .mapped      (mapped),
+      .group_lanes (group_lanes),
       .rd_data     (rd_data),
       .rd_marker   (rd_marker),
       .rd_seq      (rd_seq),

@@ -1,9 +1,10 @@
 // Deskew buffers and the bonding group.
 // Every physical lane writes its aligned beats at one common write count.
-// The group forms from the first good marker that a mapped lane writes and
-// fixes the read phase a window and the minimum delay later. Each lane then
-// joins with the delay that brings its own marker to that phase, and the
-// group checks every joined lane at each marker read.
+// The group forms from the first good marker that a lane of the group mask
+// (the mapped lanes and the spare of an accepted repair) writes, and fixes
+// the read phase a window and the minimum delay later. Each lane then joins
+// with the delay that brings its own marker to that phase, and the group
+// checks every joined lane at each marker read.
 module ajr_deskew #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned NUM_PHYS = ajr_pkg::ajr_num_phys(CFG),
@@ -18,10 +19,11 @@ module ajr_deskew #(
     input logic [NUM_PHYS-1:0]                                         wr_valid,
     input logic [NUM_PHYS-1:0][         CFG.P-1:0][ajr_pkg::SYM_W-1:0] wr_data,
     input logic [NUM_PHYS-1:0]                                         wr_marker,
+    input logic [NUM_PHYS-1:0]                                         wr_marker_good,
     input logic [NUM_PHYS-1:0][ajr_pkg::SEQ_W-1:0]                     wr_seq,
     input logic [NUM_PHYS-1:0]                                         wr_good,
     input logic [NUM_PHYS-1:0]                                         lane_reset,
-    input logic [NUM_PHYS-1:0]                                         mapped,
+    input logic [NUM_PHYS-1:0]                                         group_lanes,
 
     // Read side, per physical lane
     output logic [NUM_PHYS-1:0][         CFG.P-1:0][ajr_pkg::SYM_W-1:0] rd_data,
@@ -68,7 +70,7 @@ module ajr_deskew #(
   logic read_load;
   logic take_down;
   logic group_clear;
-  logic any_mapped_aligned;
+  logic any_group_lane_aligned;
 
   // Common write count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,7 +82,7 @@ module ajr_deskew #(
   end
 
   // Forming the group
-  assign founders = marker_write & mapped;
+  assign founders = marker_write & group_lanes;
   assign form = bond_en && !group_up && (|founders);
 
   always_comb begin
@@ -97,7 +99,7 @@ module ajr_deskew #(
 
   // Marker reads and take-down
   assign read_load = group_up && (write_count == phase_ref + CHECK_LAG);
-  assign any_mapped_aligned = |(aligned & mapped);
+  assign any_group_lane_aligned = |(aligned & group_lanes);
   assign take_down = group_up && (!bond_en || (idle_count == IDLE_W'(IDLE_LIMIT - 1)));
   assign group_clear = take_down || !group_up;
 
@@ -121,7 +123,7 @@ module ajr_deskew #(
         expected_seq <= founder_seq;
         idle_count <= '0;
       end else if (group_up) begin
-        idle_count <= any_mapped_aligned ? '0 : idle_count + IDLE_W'(1);
+        idle_count <= any_group_lane_aligned ? '0 : idle_count + IDLE_W'(1);
         if (marker_beat) begin
           expected_seq <= expected_seq + SEQ_W'(1);
         end
@@ -136,30 +138,31 @@ module ajr_deskew #(
     ajr_deskew_lane #(
         .CFG(CFG)
     ) u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .write_count (write_count),
-        .join_open   (join_open),
-        .join_phase  (join_phase),
-        .group_clear (group_clear && !form),
-        .marker_check(marker_beat),
-        .expected_seq(expected_seq),
-        .wr_valid    (wr_valid[p]),
-        .wr_data     (wr_data[p]),
-        .wr_marker   (wr_marker[p]),
-        .wr_seq      (wr_seq[p]),
-        .wr_good     (wr_good[p]),
-        .lane_reset  (lane_reset[p]),
-        .rd_data     (rd_data[p]),
-        .rd_marker   (rd_marker[p]),
-        .rd_seq      (rd_seq[p]),
-        .rd_good     (rd_good[p]),
-        .marker_write(marker_write[p]),
-        .aligned     (aligned[p]),
-        .skew_error  (skew_error[p]),
-        .delay       (delay[p]),
-        .align_drop  (align_drop[p]),
-        .skew_event  (skew_event[p])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .write_count   (write_count),
+        .join_open     (join_open),
+        .join_phase    (join_phase),
+        .group_clear   (group_clear && !form),
+        .marker_check  (marker_beat),
+        .expected_seq  (expected_seq),
+        .wr_valid      (wr_valid[p]),
+        .wr_data       (wr_data[p]),
+        .wr_marker     (wr_marker[p]),
+        .wr_marker_good(wr_marker_good[p]),
+        .wr_seq        (wr_seq[p]),
+        .wr_good       (wr_good[p]),
+        .lane_reset    (lane_reset[p]),
+        .rd_data       (rd_data[p]),
+        .rd_marker     (rd_marker[p]),
+        .rd_seq        (rd_seq[p]),
+        .rd_good       (rd_good[p]),
+        .marker_write  (marker_write[p]),
+        .aligned       (aligned[p]),
+        .skew_error    (skew_error[p]),
+        .delay         (delay[p]),
+        .align_drop    (align_drop[p]),
+        .skew_event    (skew_event[p])
     );
   end
 

@@ -6,7 +6,9 @@
 // and, for an odd delay, back into the beat holding register, which the write
 // side has just emptied. A lane joins when it writes a good marker while the
 // group is up, and stays aligned as long as every group marker read finds
-// its marker with the expected count.
+// its marker. A marker whose count was received must carry the expected
+// count, and a damaged one at the lane's locked position is let through only
+// when the lane's marker at the read before was good.
 module ajr_deskew_lane #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned COUNT_W = $clog2(CFG.MARKER_PERIOD),
@@ -27,6 +29,7 @@ module ajr_deskew_lane #(
     input logic                                          wr_valid,
     input logic [         CFG.P-1:0][ajr_pkg::SYM_W-1:0] wr_data,
     input logic                                          wr_marker,
+    input logic                                          wr_marker_good,
     input logic [ajr_pkg::SEQ_W-1:0]                     wr_seq,
     input logic                                          wr_good,
     input logic                                          lane_reset,
@@ -50,7 +53,7 @@ module ajr_deskew_lane #(
 
   localparam int unsigned P = CFG.P;
   localparam int unsigned BEAT_W = P * SYM_W;
-  localparam int unsigned ENTRY_W = BEAT_W + 2 + SEQ_W;
+  localparam int unsigned ENTRY_W = BEAT_W + 3 + SEQ_W;
   localparam int unsigned WORD_W = 2 * ENTRY_W;
   localparam int unsigned WORDS = CFG.DESKEW_DEPTH / 2;
   localparam int unsigned WORD_ADDR_W = $clog2(WORDS);
@@ -62,6 +65,7 @@ module ajr_deskew_lane #(
   typedef struct packed {
     logic [BEAT_W-1:0] data;
     logic              marker;
+    logic              marker_good;
     logic              good;
     logic [SEQ_W-1:0]  seq;
   } entry_t;
@@ -98,16 +102,19 @@ module ajr_deskew_lane #(
   logic high_held;
   logic entry_fresh;
 
+  logic rd_marker_good;
+  logic last_marker_good;
   logic [COUNT_W-1:0] join_delay;
   logic join_in_range;
   logic marker_ok;
 
   // Write side
-  assign marker_write = wr_valid && wr_marker && wr_good && !lane_reset;
+  assign marker_write = wr_valid && wr_marker && wr_marker_good && wr_good && !lane_reset;
 
   always_comb begin
     write_entry.data = wr_data;
     write_entry.marker = wr_valid && wr_marker && !lane_reset;
+    write_entry.marker_good = wr_valid && wr_marker && wr_marker_good && !lane_reset;
     write_entry.good = wr_valid && wr_good && !lane_reset;
     write_entry.seq = wr_seq;
   end
@@ -188,10 +195,12 @@ module ajr_deskew_lane #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_marker <= 1'b0;
-      rd_good   <= 1'b0;
+      rd_marker_good <= 1'b0;
+      rd_good <= 1'b0;
     end else begin
       rd_marker <= (state != ST_IDLE) && entry_fresh && read_entry.marker;
-      rd_good   <= (state != ST_IDLE) && entry_fresh && read_entry.good;
+      rd_marker_good <= (state != ST_IDLE) && entry_fresh && read_entry.marker_good;
+      rd_good <= (state != ST_IDLE) && entry_fresh && read_entry.good;
     end
   end
 
@@ -204,12 +213,14 @@ module ajr_deskew_lane #(
   assign join_delay = join_phase - write_count;
   assign join_in_range = (join_delay >= COUNT_W'(CFG.DMIN)) &&
       (join_delay <= COUNT_W'(CFG.DESKEW_DEPTH - 1));
-  assign marker_ok = rd_marker && (rd_seq == expected_seq);
+  assign marker_ok = rd_marker && (rd_marker_good ? (rd_seq == expected_seq) :
+      ((state == ST_ALIGNED) && last_marker_good));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       delay <= '0;
+      last_marker_good <= 1'b0;
       skew_error <= 1'b0;
       align_drop <= 1'b0;
       skew_event <= 1'b0;
@@ -224,6 +235,7 @@ module ajr_deskew_lane #(
         skew_error <= 1'b0;
         align_drop <= marker_check && (state != ST_IDLE);
       end else if (marker_check && (state != ST_IDLE)) begin
+        last_marker_good <= rd_marker_good;
         if (marker_ok) begin
           state <= ST_ALIGNED;
         end else begin
@@ -266,7 +278,12 @@ module ajr_deskew_lane #(
   aligned_read_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       aligned |-> rd_data == expected.data && rd_good == expected.good &&
-      rd_marker == expected.marker);
+      rd_marker == expected.marker && rd_marker_good == expected.marker_good);
+
+  damaged_marker_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (marker_check && (state != ST_IDLE) && !group_clear && !lane_reset && !rd_marker_good &&
+       !last_marker_good) |=> (state == ST_IDLE));
 
   // The RAM output is undefined except right after a read
   aligned_reads_fresh :

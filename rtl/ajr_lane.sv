@@ -44,6 +44,7 @@ module ajr_lane #(
     output logic                                          beat_valid,
     output logic [         CFG.P-1:0][ajr_pkg::SYM_W-1:0] beat_data,
     output logic                                          beat_marker,
+    output logic                                          beat_marker_good,
     output logic [ajr_pkg::SEQ_W-1:0]                     beat_seq,
 
     // Lane state
@@ -263,6 +264,7 @@ module ajr_lane #(
       .out_valid(beat_valid),
       .out_data(beat_data),
       .out_marker(beat_marker),
+      .out_marker_good(beat_marker_good),
       .out_seq(beat_seq),
       .locked(marker_lock),
       .marker_id(marker_id),

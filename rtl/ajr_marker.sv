@@ -4,7 +4,8 @@
 // rotates the lane onto that offset, so the expected marker sits at symbols 0
 // to 31 of one aligned beat and is checked there once per marker period. Two
 // good markers one period apart lock the lane and four bad ones in a row drop
-// it again.
+// it again. While locked, the search keeps watching every other position, and
+// a marker found there is never let out as payload and drops the lock.
 module ajr_marker #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -23,6 +24,7 @@ module ajr_marker #(
     output logic                                              out_valid,
     output logic [             CFG.P-1:0][ajr_pkg::SYM_W-1:0] out_data,
     output logic                                              out_marker,
+    output logic                                              out_marker_good,
     output logic [    ajr_pkg::SEQ_W-1:0]                     out_seq,
     output logic                                              locked,
     output logic [ajr_pkg::LANE_ID_W-1:0]                     marker_id,
@@ -66,6 +68,19 @@ module ajr_marker #(
   logic [LANE_ID_W-1:0] lane_id;
   logic [BAD_W-1:0] bad_count;
   logic [SEQ_W-1:0] seq_now;
+
+  logic [P-1:0] sync_found;
+  logic [P-1:0] framed_found;
+  logic [P-1:0] expected_here;
+  logic marker_due;
+  logic block_rest;
+  logic marker_seen;
+  logic stray_sync;
+  logic stray_framed;
+  logic [1:0] stray_after;
+  logic stray_framed_q;
+  logic stray_drop;
+  logic stray_erase;
 
   logic hit_valid;
   logic [SYMBOL_OFFSET_W-1:0] hit_offset;
@@ -116,6 +131,8 @@ module ajr_marker #(
       .window       (window),
       .hunt_id      (hunt_id),
       .hunt_id_valid(hunt_id_valid),
+      .sync_found   (sync_found),
+      .framed_found (framed_found),
       .hit_valid    (hit_valid),
       .hit_offset   (hit_offset),
       .hit_id       (hit_id),
@@ -154,10 +171,52 @@ module ajr_marker #(
   assign drop = soft_reset || force_unlock || hunt_restart;
   assign take_hit = (state == ST_HUNT) && hit_valid && !drop;
 
+  // Markers away from the locked position. The window searched now reaches
+  // the aligned stage next cycle, so the expected marker starts in it when
+  // the count is about to wrap, and the rest of its block is in the window
+  // after. The block seen from a shifted offset can itself pass the sync
+  // check (a CRC of 0xF9 followed by the fill does), so while the expected
+  // marker is there the rest of its block is not watched.
+  assign marker_due = (beat_count == COUNT_W'(CFG.MARKER_PERIOD - 1));
+  assign block_rest = (beat_count == '0);
+
+  always_comb begin
+    for (int o = 0; o < P; o++) begin
+      expected_here[o] = (marker_due && sync_found[offset] && (SYMBOL_OFFSET_W'(o) >= offset)) ||
+          (block_rest && marker_seen && (SYMBOL_OFFSET_W'(o) < offset));
+    end
+  end
+
+  // The beat before, the beat holding the marker start and the beat after
+  // can all carry marker symbols, so none of the three leaves as payload. A
+  // full header (sync and CRC) also drops the lock, and the search hit of
+  // the same marker then starts the new hunt.
+  assign stray_sync   = (state == ST_LOCKED) && |(sync_found & ~expected_here);
+  assign stray_framed = (state == ST_LOCKED) && |(framed_found & ~expected_here);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_seen <= 1'b0;
+      stray_after <= '0;
+      stray_framed_q <= 1'b0;
+    end else if (soft_reset) begin
+      marker_seen <= 1'b0;
+      stray_after <= '0;
+      stray_framed_q <= 1'b0;
+    end else begin
+      marker_seen <= marker_due && sync_found[offset];
+      stray_after <= {stray_after[0], stray_sync};
+      stray_framed_q <= stray_framed;
+    end
+  end
+
+  assign stray_erase = stray_sync || (|stray_after);
+  assign stray_drop  = stray_framed_q && (state == ST_LOCKED);
+
   // Lock state
   always_comb begin
     state_next = state;
-    if (drop) begin
+    if (drop || stray_drop) begin
       state_next = ST_HUNT;
     end else if (at_marker) begin
       if (state == ST_CONFIRM) begin
@@ -202,18 +261,20 @@ module ajr_marker #(
     end
   end
 
-  // Aligned output
+  // Aligned output. The marker tag follows the locked position, so a damaged
+  // marker is still removed, and the good tag tells the deskew whether its
+  // sequence count was received.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
       out_marker <= 1'b0;
+      out_marker_good <= 1'b0;
       seq_now <= '0;
     end else begin
-      out_valid  <= aligned_valid && (state_next == ST_LOCKED);
-      // A bad marker keeps the lock until the fourth, but is not tagged as a
-      // marker, so the group's marker read takes the lane out of alignment
-      // at once instead of letting a shifted lane through
-      out_marker <= aligned_valid && at_marker && marker_good && (state_next == ST_LOCKED);
+      out_valid <= aligned_valid && (state_next == ST_LOCKED) && !stray_erase;
+      out_marker <= aligned_valid && at_marker && (state_next == ST_LOCKED) && !stray_erase;
+      out_marker_good <= aligned_valid && at_marker && marker_good &&
+          (state_next == ST_LOCKED) && !stray_erase;
       if (soft_reset) begin
         seq_now <= '0;
       end else if (at_marker) begin
@@ -251,6 +312,16 @@ module ajr_marker #(
 `ifndef SYNTHESIS
   marker_beat_is_valid :
   assert property (@(posedge clk) disable iff (!rst_n) out_marker |-> out_valid);
+
+  good_tag_on_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) out_marker_good |-> out_marker);
+
+  stray_marker_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n) stray_drop |=> !locked);
+
+  stray_marker_erased :
+  assert property (@(posedge clk) disable iff (!rst_n) stray_sync |=> !out_valid ##1 !out_valid
+      ##1 !out_valid);
 
   lock_needs_confirm :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,7 +2,9 @@
 // Each offset of the older beat is checked in parallel for a header with the
 // right sync, a good CRC and, when one is expected, the right lane ID. The
 // earliest matching offset wins, and its ID and sequence count are picked
-// out of the saved header bits one cycle later.
+// out of the saved header bits one cycle later. The sync and CRC results of
+// every offset also go out at once, so that a locked lane can see markers
+// away from its own position.
 module ajr_marker_search #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned SYMBOL_OFFSET_W = $clog2(CFG.P)
@@ -15,6 +17,9 @@ module ajr_marker_search #(
     input logic [           2*CFG.P-1:0][ajr_pkg::SYM_W-1:0] window,
     input logic [ajr_pkg::LANE_ID_W-1:0]                     hunt_id,
     input logic                                              hunt_id_valid,
+
+    output logic [CFG.P-1:0] sync_found,
+    output logic [CFG.P-1:0] framed_found,
 
     output logic                          hit_valid,
     output logic [   SYMBOL_OFFSET_W-1:0] hit_offset,
@@ -54,7 +59,9 @@ module ajr_marker_search #(
         .seq    (seq)
     );
 
-    assign candidate[o] = window_valid && sync_ok && crc_ok && (!hunt_id_valid || (id == hunt_id));
+    assign sync_found[o] = window_valid && sync_ok;
+    assign framed_found[o] = window_valid && sync_ok && crc_ok;
+    assign candidate[o] = framed_found[o] && (!hunt_id_valid || (id == hunt_id));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

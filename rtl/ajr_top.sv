@@ -113,6 +113,7 @@ module ajr_top #(
   logic [NUM_PHYS-1:0] beat_valid;
   logic [NUM_PHYS-1:0][CFG.P-1:0][SYM_W-1:0] beat_data;
   logic [NUM_PHYS-1:0] beat_marker;
+  logic [NUM_PHYS-1:0] beat_marker_good;
   logic [NUM_PHYS-1:0][SEQ_W-1:0] beat_seq;
   logic [NUM_PHYS-1:0] good_now;
   logic [NUM_PHYS-1:0] marker_lock;
@@ -156,6 +157,7 @@ module ajr_top #(
         .beat_valid(beat_valid[p]),
         .beat_data(beat_data[p]),
         .beat_marker(beat_marker[p]),
+        .beat_marker_good(beat_marker_good[p]),
         .beat_seq(beat_seq[p]),
         .good_now(good_now[p]),
         .marker_lock(marker_lock[p]),
@@ -303,10 +305,11 @@ module ajr_top #(
       .wr_valid(beat_valid),
       .wr_data(beat_data),
       .wr_marker(beat_marker),
+      .wr_marker_good(beat_marker_good),
       .wr_seq(beat_seq),
       .wr_good(good_now),
       .lane_reset(soft_reset),
-      .mapped(mapped),
+      .group_lanes(mapped),
       .rd_data(rd_data),
       .rd_marker(rd_marker),
       .rd_seq(rd_seq),

@@ -40,6 +40,7 @@ module tb_bond #(
   localparam int unsigned SC_FALSE_LOCK = 6;
   localparam int unsigned SC_RESETS = 7;
   localparam int unsigned SC_SKEW_EARLY = 8;
+  localparam int unsigned SC_RESTART = 9;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -58,6 +59,7 @@ module tb_bond #(
   logic [NUM_PHYS-1:0] beat_valid;
   logic [NUM_PHYS-1:0][P-1:0][SYM_W-1:0] beat_data;
   logic [NUM_PHYS-1:0] beat_marker;
+  logic [NUM_PHYS-1:0] beat_marker_good;
   logic [NUM_PHYS-1:0][SEQ_W-1:0] beat_seq;
   logic [NUM_PHYS-1:0] locked;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] marker_id;
@@ -106,6 +108,7 @@ module tb_bond #(
         .out_valid    (beat_valid[p]),
         .out_data     (beat_data[p]),
         .out_marker   (beat_marker[p]),
+        .out_marker_good(beat_marker_good[p]),
         .out_seq      (beat_seq[p]),
         .locked       (locked[p]),
         .marker_id    (marker_id[p]),
@@ -135,10 +138,11 @@ module tb_bond #(
       .wr_valid    (beat_valid),
       .wr_data     (beat_data),
       .wr_marker   (beat_marker),
+      .wr_marker_good(beat_marker_good),
       .wr_seq      (beat_seq),
       .wr_good     (good_now),
       .lane_reset  (soft_reset),
-      .mapped      (mapped),
+      .group_lanes (mapped),
       .rd_data     (rd_data),
       .rd_marker   (rd_marker),
       .rd_seq      (rd_seq),
@@ -491,6 +495,21 @@ module tb_bond #(
             expected_downs = 1;
           end
           if (cycle == 16 * PERIOD) all_clean();
+        end
+        SC_RESTART: begin
+          // The partner restarts its markers a third of a period later while
+          // every lane is locked. No lane may let a marker beat out as
+          // payload, every lane must drop its lock at the first new marker,
+          // and the group goes down and forms again at the new phase.
+          if (cycle == 6 * PERIOD + 20) begin
+            tx_phase = 6 * PERIOD + PERIOD / 3;
+            seq_base = 8'h55;
+            must_be_clean = '0;
+            expected_downs = 1;
+          end
+          if (cycle == 6 * PERIOD + PERIOD / 3 + 100 && locked[LANES-1:0] != '0)
+            fail($sformatf("lanes %b still locked after the restart", locked[LANES-1:0]));
+          if (cycle == 14 * PERIOD) all_clean();
         end
         SC_RESETS: begin
           if (cycle == 6 * PERIOD + 61) begin

@@ -1,7 +1,8 @@
 // Deskew unit test: group forming, join delays across the whole window
-// (both ends, odd and even), skew errors, marker checks, lane reset, group
-// take-down and re-forming, with every aligned read checked against the
-// beat written at the read time minus the lane's delay.
+// (both ends, odd and even), skew errors, marker checks with damaged markers,
+// lane reset, group take-down, re-forming, and forming from a lane that only
+// the group mask names, with every aligned read checked against the beat
+// written at the read time minus the lane's delay.
 module tb_deskew #(
     parameter int unsigned P_SYMBOLS = 32,
     parameter int unsigned PERIOD = 512
@@ -24,7 +25,7 @@ module tb_deskew #(
   localparam int unsigned DELAY_W = $clog2(CFG.DESKEW_DEPTH);
   localparam int unsigned FORM_DELAY = CFG.SKEW_BEATS + CFG.SKEW_MARGIN + CFG.DMIN;
   localparam int unsigned READ_LATENCY = 2;
-  localparam int CYCLES = 60 * SPAN;
+  localparam int CYCLES = 66 * SPAN;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -35,10 +36,11 @@ module tb_deskew #(
   logic [NUM_PHYS-1:0] wr_valid = '0;
   logic [NUM_PHYS-1:0][P-1:0][SYM_W-1:0] wr_data;
   logic [NUM_PHYS-1:0] wr_marker = '0;
+  logic [NUM_PHYS-1:0] wr_marker_good = '0;
   logic [NUM_PHYS-1:0][SEQ_W-1:0] wr_seq = '0;
   logic [NUM_PHYS-1:0] wr_good = '0;
   logic [NUM_PHYS-1:0] lane_reset = '0;
-  logic [NUM_PHYS-1:0] mapped = 4'b0111;
+  logic [NUM_PHYS-1:0] group_lanes = 4'b0111;
 
   logic [NUM_PHYS-1:0][P-1:0][SYM_W-1:0] rd_data;
   logic [NUM_PHYS-1:0] rd_marker;
@@ -64,10 +66,11 @@ module tb_deskew #(
       .wr_valid    (wr_valid),
       .wr_data     (wr_data),
       .wr_marker   (wr_marker),
+      .wr_marker_good(wr_marker_good),
       .wr_seq      (wr_seq),
       .wr_good     (wr_good),
       .lane_reset  (lane_reset),
-      .mapped      (mapped),
+      .group_lanes (group_lanes),
       .rd_data     (rd_data),
       .rd_marker   (rd_marker),
       .rd_seq      (rd_seq),
@@ -110,6 +113,7 @@ module tb_deskew #(
   int drops = 0;
   int skews = 0;
   int stable_since[NUM_PHYS];
+  int lane_drops[NUM_PHYS];
   bit written_marker[NUM_PHYS][int];
 
   function automatic void fail(string what);
@@ -140,6 +144,7 @@ module tb_deskew #(
     int d;
     if (group_down) downs++;
     drops += $countones(align_drop);
+    for (int p = 0; p < NUM_PHYS; p++) lane_drops[p] += int'(align_drop[p]);
     skews += $countones(skew_event);
     if (!group_up) begin
       if (aligned != '0) fail("lane aligned without a group");
@@ -175,6 +180,13 @@ module tb_deskew #(
   int test_delays[$] = '{16, 17, 255, 254, 100, 15, 101, 256, 40, 200, 33};
   int step = 0;
   int form_time;
+  int drops_before;
+
+  // Lane 1's marker arrives damaged (position tag without a good count) once
+  // in period 30 and twice in a row in periods 34 and 35
+  function automatic bit damaged(int p);
+    return p == 1 && (cycle / SPAN == 30 || cycle / SPAN == 34 || cycle / SPAN == 35);
+  endfunction
 
   initial begin
     marker_phase[0] = 100;
@@ -184,6 +196,7 @@ module tb_deskew #(
     for (int p = 0; p < NUM_PHYS; p++) begin
       markers_on[p]   = (p == 0);
       stable_since[p] = 0;
+      lane_drops[p]   = 0;
     end
     repeat (3) @(negedge clk);
     rst_n   = 1'b1;
@@ -217,6 +230,18 @@ module tb_deskew #(
       lane_reset[1] = (cycle >= 20 * SPAN + 50 && cycle < 20 * SPAN + 90);
       if (cycle == 20 * SPAN + 50) stable_since[1] = cycle + 100;
 
+      // One damaged marker keeps the lane, two in a row drop it once
+      if (cycle == 30 * SPAN) drops_before = lane_drops[1];
+      if (cycle == 33 * SPAN && lane_drops[1] != drops_before)
+        fail("one damaged marker dropped the lane");
+      if (cycle == 34 * SPAN) begin
+        drops_before = lane_drops[1];
+        stable_since[1] = 35 * SPAN;
+      end
+      if (cycle == 38 * SPAN && lane_drops[1] != drops_before + 1)
+        fail($sformatf("%0d drops after two damaged markers, expected 1",
+                       lane_drops[1] - drops_before));
+
       // Mapped lanes stop: take-down after two periods, then re-forming
       if (cycle == 48 * SPAN) begin
         for (int p = 0; p < 3; p++) markers_on[p] = 0;
@@ -228,7 +253,7 @@ module tb_deskew #(
         marker_phase[0] = 333;
         stable_since[0] = cycle;
       end
-      if (phase_ref < 0 && group_up && cycle > 52 * SPAN) begin
+      if (phase_ref < 0 && group_up && cycle > 52 * SPAN && cycle < 58 * SPAN) begin
         phase_ref = modp(333 + FORM_DELAY);
         groups_formed++;
         for (int p = 1; p < NUM_PHYS; p++) stable_since[p] = cycle;
@@ -236,12 +261,33 @@ module tb_deskew #(
       if (cycle == 58 * SPAN) bond_en = 1'b0;
       if (cycle == 58 * SPAN + 2 && (group_up || downs != 2)) fail("bond_en clear kept the group");
 
+      // Only lane 3 in the mask, as the spare of an accepted repair with
+      // every mapped lane failed: it forms the group alone, and the others
+      // join once their markers come back
+      if (cycle == 59 * SPAN) begin
+        for (int p = 0; p < 3; p++) markers_on[p] = 0;
+        group_lanes = 4'b1000;
+        bond_en = 1'b1;
+        stable_since[3] = cycle;
+      end
+      if (phase_ref < 0 && group_up && cycle > 59 * SPAN) begin
+        phase_ref = modp(marker_phase[3] + FORM_DELAY);
+        groups_formed++;
+      end
+      if (cycle == 62 * SPAN) begin
+        for (int p = 0; p < 3; p++) begin
+          markers_on[p]   = 1;
+          stable_since[p] = cycle;
+        end
+      end
+
       // Writes for this cycle
       for (int p = 0; p < NUM_PHYS; p++) begin
         wr_valid[p]  = 1'b1;
         wr_good[p]   = 1'b1;
         wr_data[p]   = pattern(p, cycle);
         wr_marker[p] = markers_on[p] && modp(count()) == marker_phase[p];
+        wr_marker_good[p] = wr_marker[p] && !damaged(p);
         if (wr_marker[p]) written_marker[p][cycle] = 1;
 
         // The count of the group read that this marker lands on
@@ -249,7 +295,7 @@ module tb_deskew #(
       end
     end
 
-    if (groups_formed != 2) fail($sformatf("%0d groups formed, expected 2", groups_formed));
+    if (groups_formed != 3) fail($sformatf("%0d groups formed, expected 3", groups_formed));
     if (skews < 2) fail("skew errors not reported");
     if (drops < 5) fail("alignment drops not reported");
     if (reads_checked < CYCLES) fail($sformatf("only %0d reads checked", reads_checked));

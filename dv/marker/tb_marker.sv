@@ -1,6 +1,7 @@
 // Marker unit test: lock, drop, ID mismatch, hunt with an expected ID, CRC
-// errors, slips, signal loss and a false-lock run, checked cycle by cycle
-// against a symbol-serial reference of the marker lock rules.
+// errors, slips, markers away from the locked position, signal loss and a
+// false-lock run, checked cycle by cycle against a symbol-serial reference
+// of the marker lock rules.
 module tb_marker #(
     parameter int unsigned P_SYMBOLS = 32,
     parameter int unsigned PERIOD = 64,
@@ -39,6 +40,15 @@ module tb_marker #(
     M_NONE
   } marker_kind_e;
 
+  // Extra headers in a payload beat, a third of a period after the marker
+  typedef enum int {
+    X_FULL,
+    X_BAD_CRC
+  } extra_kind_e;
+
+  localparam int unsigned EXTRA_PHASE = TX_MARKER_PHASE + PERIOD / 3;
+  localparam int unsigned EXTRA_SHIFT = 7;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic soft_reset = 1'b0;
@@ -52,6 +62,7 @@ module tb_marker #(
   logic out_valid;
   logic [P-1:0][SYM_W-1:0] out_data;
   logic out_marker;
+  logic out_marker_good;
   logic [SEQ_W-1:0] out_seq;
   logic locked;
   logic [LANE_ID_W-1:0] marker_id;
@@ -76,6 +87,7 @@ module tb_marker #(
       .out_valid    (out_valid),
       .out_data     (out_data),
       .out_marker   (out_marker),
+      .out_marker_good(out_marker_good),
       .out_seq      (out_seq),
       .locked       (locked),
       .marker_id    (marker_id),
@@ -95,6 +107,7 @@ module tb_marker #(
   int unsigned tx_id = 3;
   int unsigned tx_seq = 17;
   marker_kind_e plan[int];
+  extra_kind_e extra[int];
 
   function automatic logic [1:0] prbs_symbol();
     logic [1:0] s;
@@ -118,7 +131,18 @@ module tb_marker #(
     int marker_index;
     marker_kind_e kind;
     logic [31:0] header;
-    if ((tx_beat % PERIOD) == TX_MARKER_PHASE) begin
+    if ((tx_beat % PERIOD) == EXTRA_PHASE && extra.exists(tx_beat / PERIOD)) begin
+      // A header at a shifted offset inside payload, running on into the
+      // next beat where P is short
+      header = {MARKER_SYNC, tx_id[3:0], 8'(tx_seq + 50), crc8({tx_id[3:0], 8'(tx_seq + 50)})};
+      if (extra[tx_beat/PERIOD] == X_BAD_CRC) header[0] = ~header[0];
+      for (int k = 0; k < 2 * P; k++) begin
+        if (k >= EXTRA_SHIFT && k < EXTRA_SHIFT + 32)
+          tx_queue.push_back(header[31-(k-EXTRA_SHIFT)] ? SYM_P3 : SYM_M3);
+        else tx_queue.push_back(prbs_symbol());
+      end
+      tx_beat++;
+    end else if ((tx_beat % PERIOD) == TX_MARKER_PHASE) begin
       marker_index = tx_beat / PERIOD;
       kind = plan.exists(marker_index) ? plan[marker_index] : M_GOOD;
       if (kind == M_NONE) begin
@@ -175,6 +199,10 @@ module tb_marker #(
   events_t expect_events[int];
   bit expect_locked[int];
   bit expect_marker[int];
+  bit expect_marker_good[int];
+  bit expect_erased[int];
+  bit stray_full_pending = 0;
+  int stray_count = 0;
   int expect_offset[int];
   int unsigned expect_seq[int];
   int unsigned expect_id[int];
@@ -222,8 +250,43 @@ module tb_marker #(
     header_t h;
     bit good;
     bit marker_now;
+    bit stray_drop;
+    bit stray_sync;
+    bit stray_full;
+    bit was_locked;
+    bit due;
+    bit rest;
+    bit seen;
     b = c - 2;
     marker_now = 0;
+    good = 0;
+
+    // Headers in beat c - 1 away from the locked position, against the lock
+    // of this cycle. While the expected marker is there, the rest of its
+    // block is not watched.
+    was_locked = (ref_state == ST_LOCKED);
+    stray_drop = stray_full_pending && was_locked;
+    stray_full_pending = 0;
+    stray_sync = 0;
+    stray_full = 0;
+    if (was_locked && rx_valid[c-1] && rx_valid[c]) begin
+      due = (ref_next_check == c - 1);
+      rest = (ref_next_check == c - 2);
+      seen = rest && rx_valid[c-2] && read_header((c - 2) * P + ref_offset).framed;
+      if (due) due = read_header((c - 1) * P + ref_offset).framed;
+      for (int o = 0; o < P; o++) begin
+        if ((due && o >= ref_offset) || (seen && o < ref_offset)) continue;
+        h = read_header((c - 1) * P + o);
+        if (h.framed) stray_sync = 1;
+        if (h.framed && h.crc_ok) stray_full = 1;
+      end
+    end
+    if (stray_sync) begin
+      stray_count++;
+      for (int k = 1; k <= 3; k++) expect_erased[c+k] = 1;
+    end
+    stray_full_pending = stray_full;
+
     if (drop) begin
       if (ref_state == ST_LOCKED && !quiet_drop) add_event(c + 1, 3);
       ref_state   = ST_HUNT;
@@ -258,12 +321,14 @@ module tb_marker #(
             add_event(c + 1, 3);
             ref_state = ST_HUNT;
           end else begin
-            // A bad marker keeps the lock but carries no marker tag, so the
-            // group's marker read drops the lane from alignment
+            // A bad marker keeps the lock and its position tag, without
+            // the good tag
             ref_bad++;
+            marker_now = 1;
             if (ref_bad == 4) begin
               add_event(c + 1, 3);
               ref_state = ST_HUNT;
+              marker_now = 0;
             end
           end
         end
@@ -279,9 +344,18 @@ module tb_marker #(
     end
     hit_pending = 0;
 
+    // A full header away from the position drops the lock
+    if (!drop && stray_drop) begin
+      if (ref_state == ST_LOCKED) add_event(c + 1, 3);
+      ref_state  = ST_HUNT;
+      marker_now = 0;
+    end
+
     // Output of the beat at the aligned stage this cycle
     expect_locked[c+1] = (ref_state == ST_LOCKED);
+    if (expect_erased.exists(c + 1)) marker_now = 0;
     expect_marker[c+1] = marker_now && rx_valid[b] && rx_valid[b+1];
+    expect_marker_good[c+1] = expect_marker[c+1] && good;
     expect_offset[c+1] = ref_offset;
     expect_seq[c+1] = ref_seq_now;
     expect_id[c+1] = ref_id;
@@ -342,6 +416,8 @@ module tb_marker #(
     plan[16] = M_BAD_CRC;
     plan[40] = M_BAD_CRC;
     plan[41] = M_BAD_SYNC;
+    extra[26] = X_BAD_CRC;
+    extra[33] = X_FULL;
     for (int m = MARKERS; m < MARKERS + SILENT_PERIODS + 4; m++) plan[m] = M_NONE;
     silent_start = (MARKERS + 5) * PERIOD;
 
@@ -416,11 +492,23 @@ module tb_marker #(
       end
       if (good_marker) good_count++;
       if (expect_locked.exists(cycle)) begin
-        if (locked != expect_locked[cycle] || out_valid != expect_locked[cycle])
-          fail($sformatf("locked %b valid %b, expected %b", locked, out_valid, expect_locked[cycle]
+        if (locked != expect_locked[cycle] ||
+            out_valid != (expect_locked[cycle] && !expect_erased.exists(cycle)))
+          fail($sformatf(
+               "locked %b valid %b, expected %b, erased %b",
+               locked,
+               out_valid,
+               expect_locked[cycle],
+               expect_erased.exists(cycle)
                ));
-        if (out_marker != expect_marker[cycle])
-          fail($sformatf("out_marker %b, expected %b", out_marker, expect_marker[cycle]));
+        if (out_marker != expect_marker[cycle] || out_marker_good != expect_marker_good[cycle])
+          fail($sformatf(
+               "out_marker %b good %b, expected %b %b",
+               out_marker,
+               out_marker_good,
+               expect_marker[cycle],
+               expect_marker_good[cycle]
+               ));
         if (out_valid && expect_locked[cycle]) begin
           if (out_seq != expect_seq[cycle][7:0])
             fail($sformatf("out_seq %0d, expected %0d", out_seq, expect_seq[cycle]));
@@ -443,10 +531,12 @@ module tb_marker #(
 
     if (good_count < MARKERS / 2) fail($sformatf("only %0d good markers", good_count));
     if (lock_count < 6) fail($sformatf("only %0d lock losses", lock_count));
+    if (stray_count < 2) fail($sformatf("only %0d headers seen away from the lock", stray_count));
     if (data_checks < TOTAL_BEATS / 4)
       fail($sformatf("only %0d aligned beats checked", data_checks));
-    $display("good markers %0d, lock losses %0d, aligned beats checked %0d, errors %0d",
-             good_count, lock_count, data_checks, errors);
+    $display(
+        "good markers %0d, lock losses %0d, stray headers %0d, aligned beats checked %0d, errors %0d",
+        good_count, lock_count, stray_count, data_checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
