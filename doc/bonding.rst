@@ -21,7 +21,8 @@ older beat in parallel (``ajr_marker_search``). A candidate needs outer-level
 symbols only, the sync word, a good CRC and, while the lane manager has set an
 expected ID (``hunt_id_valid``), that ID. In the next cycle the earliest
 candidate wins and its ID and sequence count are taken from the saved header
-bits. Only the hunting state uses this path.
+bits. The hunting state takes its candidates from this path, and the locked
+state uses it to watch every position other than its own (below).
 
 The aligned path shifts the window by the locked offset (``ajr_marker_align``),
 so symbol k of the aligned beat is the k-th symbol after the marker start. Once
@@ -45,26 +46,61 @@ CONFIRM   One period later the aligned path checks the expected position. A
 LOCKED    Each period the expected position is checked. A good marker clears
           the bad count. A marker with good sync and CRC but another ID drops
           lock at once. Any other marker is bad, and the fourth bad marker in
-          a row drops lock.
+          a row drops lock. A header with sync and CRC anywhere else drops
+          lock at once.
 ========= ====================================================================
 
 The expected count advances by one at every checked position, good or bad.
 ``force_unlock`` and ``hunt_restart`` drop the lane to HUNT in the cycle they
-are seen, and so does ``soft_reset``, which also clears the whole unit. When
-a check fails in some beat and the search found another marker in the same
-beat, that marker starts the new hunt, so a lane whose marker moved within a
-beat relocks one period later.
+are seen, and so does ``soft_reset``, which also clears the whole unit.
+
+Markers away from the lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A locked lane has no reason to see a marker header anywhere but at its locked
+position, so one found elsewhere means that the partner restarted its markers
+or that the lane's symbols moved. In LOCKED the search results of every offset
+(sync on outer levels, and sync with a good CRC) are compared with the locked
+position in the same cycle as the search, one cycle before the window reaches
+the aligned stage:
+
+* A stray sync word erases three aligned beats: the one before the window's
+  beat, that beat and the one after. With the marker start in the older beat
+  at offset q and the lock at offset o, the marker block overlaps the aligned
+  beat before when q < o and the one after when q > o, so the three cover
+  every case without decoding q.
+* A stray header that also has a good CRC drops the lock in the next cycle
+  (``lock_loss``). Its search hit reaches the state in the cycle after that,
+  in HUNT, so the same marker starts the new hunt and the lane locks again one
+  period later, at the new position.
+
+For example, after a partner restart a third of a period later, each lane
+erases the beats around the first new marker, drops its lock as that marker
+passes, confirms at the second new marker and is locked again from then on.
+A one-symbol slip is caught the same way as soon as the lane's next marker
+arrives, if it arrives intact.
+
+The expected marker's own block is left out of the watch while that marker
+is there. Seen from a shifted offset, the block can pass the sync check
+itself: a CRC of 0xF9 followed by the fill reads as the sync word 0xF9A at
+offset 24. So when the sync word is found at the locked position, the offsets
+above it in that window and those below it in the next window are not
+watched. When the marker at the locked position is missing or damaged, the
+whole window is watched, which is what catches a moved marker.
 
 Outputs
 ~~~~~~~
 
 ``out_valid`` is high for beats that leave while the lane is locked, including
-the marker beat that completes the lock. ``out_marker`` marks the beat at the
-expected position while locked, whether that marker was good or bad (the bad
-count, not the deskew, decides about a damaged marker). ``out_seq`` is the
-count of the latest expected marker, which for a good marker is the received
-count. An aligned beat leaves three cycles after the older beat of its window
-enters, so the latency is fixed whatever the offset.
+the marker beat that completes the lock, and low for the beats that a stray
+marker erases. ``out_marker`` marks the beat at the expected position while
+the lane stays locked, whether that marker was good or damaged, so a damaged
+marker is still taken out of the payload by its position.
+``out_marker_good`` is also set when the marker there was good, which tells
+the deskew that its sequence count was received. ``out_seq`` is the count of
+the latest expected marker, which for a good marker is the received count. An
+aligned beat leaves three cycles after the older beat of its window enters,
+so the latency is fixed whatever the offset.
 
 The events are one-cycle pulses. ``good_marker`` fires for every good marker,
 the search candidate that starts CONFIRM included. ``bad_marker``,
@@ -80,11 +116,11 @@ Deskew buffer
 
 All lanes write at one common write count, which runs modulo MARKER_PERIOD.
 Each lane stores its beats in one ``ajr_ram_1rw`` of DESKEW_DEPTH / 2 words,
-two beats to a word, with the tags (marker, good and sequence count) beside
-each beat. The port writes in beats with an odd write count and reads in the
-even ones. The RAM gives a word on ``rdata`` only in the cycle right after its
-read (see the RAM wrapper below), so the lane keeps what it still needs in two
-holding registers of one beat each:
+two beats to a word, with the tags (marker, marker good, good and sequence
+count) beside each beat. The port writes in beats with an odd write count and
+reads in the even ones. The RAM gives a word on ``rdata`` only in the cycle
+right after its read (see the RAM wrapper below), so the lane keeps what it
+still needs in two holding registers of one beat each:
 
 * An even beat waits in the beat holding register, and the pair is written
   together with the odd beat that follows.
@@ -117,8 +153,11 @@ write and a read never meet on the port.
 The group
 ~~~~~~~~~
 
-The group forms when ``bond_en`` is set and a mapped lane writes a good marker
-(``wr_valid``, ``wr_marker`` and ``wr_good`` together) at write count a. The
+The lane manager gives the deskew the group mask ``group_lanes``: the mapped
+lanes plus the spare of an accepted, outstanding repair. The group forms when
+``bond_en`` is set and a lane of the mask writes a good marker (``wr_valid``,
+``wr_marker``, ``wr_marker_good`` and ``wr_good`` together) at write count a.
+The
 read phase is then φR = a + W + DMIN modulo MARKER_PERIOD, and the expected
 count starts at that marker's count. For example, with the default build a
 founding marker at a = 100 gives φR = 188, and the group checks its markers
@@ -130,15 +169,37 @@ A lane that is not joined and writes a good marker at t while the group is up
 ≤ DESKEW_DEPTH - 1 the lane becomes pending, otherwise it raises
 ``skew_event`` and holds ``skew_error`` until it joins, is reset or the group
 goes down. A pending lane becomes aligned at the next group marker read if it
-reads its own marker there with the expected count. This keeps the beats
-before that marker, which were never checked against the group, erased. An
-aligned or pending lane that reads anything else at a group marker read is
-dropped (``align_drop``) and joins again at its next good marker. Joined lanes
-ignore their own marker writes, so a lane's delay only changes when it joins.
+reads its own good marker there with the expected count. This keeps the beats
+before that marker, which were never checked against the group, erased.
 
-The group goes down (``group_down``) when ``bond_en`` clears or when no mapped
-lane has been aligned for 2 x MARKER_PERIOD beats. All lanes leave alignment
-silently and the group forms anew from the next good marker of a mapped lane.
+An aligned lane stays aligned at a group marker read when it reads a marker
+tag there and either the marker was good and carries the expected count, or
+it was damaged and the lane's marker at the read before was good. The marker
+unit tags a damaged marker by its locked position, so this read still checks
+that the lane's marker sits at the group's read phase, though not its symbols.
+Allowing one damaged marker in a row keeps a lane through a marker hit by
+noise, while the count is still checked at every second read at least.
+
+A lane that reads anything else at a group marker read is dropped
+(``align_drop``) and joins again at its next good marker. Joined lanes ignore
+their own marker writes, so a lane's delay only changes when it joins.
+
+A lane whose symbols moved by a whole number of symbols is caught in one of
+three ways. If its next marker arrives intact, the marker unit sees it away
+from the locked position, drops the lock and erases the lane (see "Markers
+away from the lock"). If that marker is damaged as well, the lane stays
+through the read of it and is dropped at the next one at the latest, either
+by the marker unit seeing the moved marker or by a second damaged marker.
+The lane's phase watch and closed-eye detector, where they fire, lower its
+good state and restart its hunt before any of this.
+
+The group goes down (``group_down``) when ``bond_en`` clears or when no lane
+of the mask has been aligned for 2 x MARKER_PERIOD beats. All lanes leave
+alignment silently and the group forms anew from the next good marker of a
+lane of the mask. A repair therefore never needs another healthy lane. When
+every mapped lane has failed, the spare of the accepted repair joins the
+group that is still up if its delay fits, and otherwise forms a group of its
+own once the old one has gone down.
 
 ``lane_reset`` clears that lane's alignment and skew error. It counts as an
 alignment drop only when it coincides with a group marker read, as the
@@ -189,15 +250,20 @@ stream carrying markers, and compare every cycle against a reference that
 searches the stream symbol by symbol and applies the lock rules above. The
 scenario runs through damaged markers (CRC, sync, sequence, an inner-level
 symbol, a missing marker), four bad markers in a row, a lane ID change, a hunt
-restart with an expected ID, a three-symbol slip, a loss of signal, a soft
-reset, a forced unlock, a sequence jump, and finally 40 periods of payload
-without markers, in which nothing may lock.
+restart with an expected ID, a header with a bad CRC inside a payload beat, a
+three-symbol slip, a full header inside a payload beat, a loss of signal, a
+soft reset, a forced unlock, a sequence jump, and finally 40 periods of
+payload without markers, in which nothing may lock. The reference checks the
+position and good tags of every marker beat and the beats that stray headers
+erase.
 
 The deskew test (``dv/deskew``) writes beats that encode their lane and write
 time, walks one lane's marker through delays at both ends of the window and
-just outside it, resets a lane, stops the mapped lanes until the group goes
-down, re-forms it and clears ``bond_en``. Every aligned read is checked
-against the beat written D + 2 beats earlier.
+just outside it, gives one lane a damaged marker once and then twice in a
+row, resets a lane, stops the mapped lanes until the group goes down, re-forms
+it, clears ``bond_en``, and lets a lane that only the group mask names form
+the next group alone. Every aligned read is checked against the beat written
+D + 2 beats earlier.
 
 The path testbench (``dv/bond``) connects nine marker units, the deskew and
 the crossbar. A partner model sends PRBS31 payload and markers on every
@@ -214,6 +280,9 @@ Test                           Scenario
 marker_p32                     All marker cases at P = 32, marker at offset 0
 marker_p32_last_offset         The same with the marker at offset P - 1
 marker_p160_full_period        P = 160, MARKER_PERIOD = 4,096, offset P - 1
+marker_p160_offset0            P = 160, MARKER_PERIOD = 256, offset 0, so
+                               that header and fill read from a shifted
+                               offset fall in the marker's own window
 deskew_window                  Deskew unit test above
 bond_skew_64_late              Founding lane first, last lane exactly 64
                                beats later, marker at offset 0
@@ -232,6 +301,11 @@ bond_spare_switch              The spare carries a duplicate of lane 5, the
 bond_regroup                   All lanes dark for three periods, group goes
                                down, partner restarts at another phase and
                                sequence, group re-forms
+bond_partner_restart           The partner restarts a third of a period later
+                               while every lane is locked: no marker beat
+                               leaves as payload, every lane drops its lock
+                               at the first new marker, the group goes down
+                               and re-forms
 bond_false_lock                40 periods of PRBS payload without markers
 bond_resets                    Soft reset of one lane, then ``rst_n`` in
                                mid-traffic with the output checked in reset
@@ -253,3 +327,6 @@ Known limits
 * The marker tests apply drops and restarts away from marker beats. A drop in
   the cycles where a search hit is in flight discards that hit, which the
   reference does not model.
+* A marker that arrives damaged away from the locked position (its sync word
+  or an outer level hit) is not seen by the watch, and the beats around it
+  leave as payload unless the lane's good state is already low.

@@ -166,9 +166,9 @@ ajr_marker
   in: ``soft_reset``, ``in_valid``, ``in_data[P][SYM_W]``, ``force_unlock``,
   ``hunt_restart``, ``hunt_id``, ``hunt_id_valid``.
   out: ``out_valid``, ``out_data[P][SYM_W]``, ``out_marker``,
-  ``out_seq[SEQ_W]``, ``locked``, ``marker_id``, and one-cycle events
-  ``good_marker``, ``bad_marker``, ``crc_error``, ``lock_loss``,
-  ``id_mismatch``.
+  ``out_marker_good``, ``out_seq[SEQ_W]``, ``locked``, ``marker_id``, and
+  one-cycle events ``good_marker``, ``bad_marker``, ``crc_error``,
+  ``lock_loss``, ``id_mismatch``.
 
 ajr_health
   in: ``pd_valid``, ``pd[K]``, ``signal_detect``, ``cdr_lock``,
@@ -186,7 +186,8 @@ ajr_freq_share
 
 ajr_deskew
   in: ``bond_en``, per lane ``wr_valid``, ``wr_data[P][SYM_W]``,
-  ``wr_marker``, ``wr_seq``, ``wr_good``, ``lane_reset``, ``mapped``.
+  ``wr_marker``, ``wr_marker_good``, ``wr_seq``, ``wr_good``,
+  ``lane_reset``, ``group_lanes``.
   out: per lane ``rd_data``, ``rd_marker``, ``rd_seq``, ``rd_good``,
   ``aligned``, ``skew_error``, ``delay``; ``group_up``, ``marker_beat``,
   ``read_phase``, ``expected_seq`` and events ``align_drop[p]``,
@@ -223,12 +224,12 @@ Deskew buffer
 -------------
 
 Each physical lane's buffer is a single-port SRAM behind ``ajr_ram_1rw``,
-two beats to a word: a write register collects two beats and writes them on
-an even cycle, and a read on the odd cycle fills a read register that hands
-out two beats. With DESKEW_DEPTH = 256 beats a lane needs 128 words of about
-670 bits (two beats of 320 data bits and the tags), which maps to eleven
-128 x 64 macros. The depth covers 2W + DMIN + 1 = 161 beats with room to
-spare.
+two beats to a word, written in odd cycles and read in even ones. The RAM
+gives read data only in the cycle after a read, so the lane keeps the beats
+it still needs in two holding registers of one beat each. With
+DESKEW_DEPTH = 256 beats a lane needs 128 words of 662 bits (two beats of 320
+data bits and 11 tag bits), which maps to eleven 128 x 64 macros. The depth
+covers 2W + DMIN + 1 = 161 beats with room to spare.
 
 Budgets
 -------

@@ -153,7 +153,8 @@ not exist yet or does not pass, and the README's known-issues list says so.
        after 8,192 beats without a healthy lane.
      - ``deskew_window`` and ``bond_regroup`` (group down after two
        idle periods, formed anew), ``freq_share`` (F cleared after
-       8,192 dark beats). ``top_partner_restart`` re-forms the group but leaks one marker beat per lane: open
+       8,192 dark beats), ``bond_partner_restart`` and
+       ``top_partner_restart`` (restart with every lane locked, see B2)
    * - S3
      - A lane that fails while no spare is eligible is never repaired, and
        after a brief loss of light on every lane the failed lanes stay
@@ -194,3 +195,44 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - ``ram_macro_*`` (no old word after a write), ``deskew_window`` and
        ``bond_*`` (odd and even delays), the deskew-order proof (aligned
        lanes use only beats that were read)
+   * - B2
+     - After the partner restarts its markers at a new phase, a locked
+       lane checks only its locked position, so the first marker at the
+       new phase leaves as an unflagged payload beat on every lane, and
+       the lane keeps its lock for four periods.
+     - High
+     - A locked lane keeps watching the search results of every other
+       position. A stray sync word erases the beat holding it and the
+       beats before and after, and a stray header with a good CRC drops
+       the lock at once, after which that marker starts the new hunt. The
+       expected marker's own block is not watched while that marker is
+       present, since a CRC of 0xF9 followed by the fill reads as a sync
+       word.
+     - ``marker_*`` (stray headers with good and bad CRC, a slip),
+       ``bond_partner_restart``, ``top_partner_restart``
+   * - B3
+     - A single marker damaged by noise on a locked lane carries no marker
+       tag, so the group's marker read drops the lane for a whole marker
+       period although its symbols never moved.
+     - Medium
+     - The marker tag follows the locked position and a second tag says
+       whether the marker was good. The group checks the count of good
+       markers and lets one damaged marker in a row pass, so a moved lane
+       is still dropped by the marker lock (B2), by its phase watch and
+       closed-eye detector, or at the read after a second damaged marker.
+     - ``deskew_window`` (one damaged marker kept, two in a row dropped),
+       ``marker_*`` (position and good tags), ``top_phase_jump_step``
+       (dropped at the first moved marker, still a known issue before
+       it)
+   * - B4
+     - In the 2 + 1 build with both mapped lanes failed, the spare of an
+       accepted repair cannot align: the group goes down and only a mapped
+       lane may form it again, so the repair times out.
+     - High
+     - The group forms from and is kept by the group lanes, which are the
+       mapped lanes plus the spare of an accepted, outstanding repair, as
+       the lane manager gives them. The spare then joins the group that is
+       up or forms a new one on its own.
+     - ``deskew_window`` (a group formed by a lane that only the mask
+       names). ``top_repair_second_failure`` needs the lane manager's mask
+       and is open

@@ -220,39 +220,71 @@ once when its fast quality detector fires, when its signal detect falls, and
 when it is reset. The lane manager can restart a lane's hunt with an expected
 ID, after which only markers with that ID count as good.
 
+A locked lane keeps searching every other symbol offset and beat. A sync word
+on outer levels found anywhere but at the locked position clears the good tag
+of the beat that holds the start of that header and of the beats just before
+and after it, so no marker beat leaves as payload. When that header also has
+a good CRC, the lane drops lock at once and hunts again, starting from that
+marker. A partner restart, or a slip whose next marker arrives intact, is
+therefore seen as that marker passes the lane. While the sync word is present
+at the locked position, the rest of that marker's own block is not searched,
+because the block seen from a shifted offset can look like a sync word.
+
 Once locked, the lane is rotated so that the marker fills exactly one beat,
-and every later beat goes into the deskew buffer with three tags: marker (set
-only on a good marker at the locked position, so a bad marker, while it
-keeps the lock, takes the lane out of alignment at the group's next marker
-read),
-good (CDR-locked, marker-locked, not failed, not in reset and passing the
-fast quality check at write time) and the marker's sequence count.
+and every later beat goes into the deskew buffer with four tags: marker (set
+on the beat at the locked position in every marker period while the lane
+stays locked, whether the marker there is good or damaged, so that the beat
+is removed by its position), marker good (set when that marker is good, so
+its sequence count was received), good (CDR-locked, marker-locked, not
+failed, not in reset and passing the fast quality check at write time) and
+the marker's sequence count.
 
 Deskew and the bonding group
 ----------------------------
 
-All buffers are written at one common write counter. The group forms when
-``CTRL.BOND_EN`` is set and the first marker-locked, mapped lane writes a
-marker at write time a. The group then reads markers at phase
-φR = a + W + DMIN (modulo MARKER_PERIOD) and expects the sequence count of
-that marker plus one at each later marker read. φR does not move while the
-group is up. Any lane, the spare included, that writes a marker at time t
-while the group is up joins with the delay Dp = φR - t (modulo
-MARKER_PERIOD), provided DMIN ≤ Dp ≤ DESKEW_DEPTH - 1. A lane outside that
-range reports a skew error (``LANE_STATUS.SKEW_ERR`` and ``IRQ_SKEW_ERR``) and
-stays erased until a later marker lands inside it.
+All buffers are written at one common write counter. The lanes that may
+form or keep the group (the group lanes) are the mapped lanes plus the spare
+of an accepted, outstanding repair. The group forms when ``CTRL.BOND_EN`` is
+set and the first marker-locked group lane writes a good marker at write time
+a. The group then reads markers at phase φR = a + W + DMIN (modulo
+MARKER_PERIOD) and expects the sequence count of that marker plus one at each
+later marker read. φR does not move while the group is up. Any lane, the
+spare included, that writes a good marker at time t while the group is up
+joins with the delay Dp = φR - t (modulo MARKER_PERIOD), provided
+DMIN ≤ Dp ≤ DESKEW_DEPTH - 1. A lane outside that range reports a skew error
+(``LANE_STATUS.SKEW_ERR`` and ``IRQ_SKEW_ERR``) and stays erased until a later
+marker lands inside it.
 
-In the group's marker beat every aligned lane must read a marker tag with the
-expected sequence count. A lane that does not is dropped from alignment,
-counted in ``CNT_ALIGN_ERR``, reported by ``IRQ_ALIGN_DROP``, and rejoins at
-its next good marker. Lanes that are not involved in an event never see a
-change in their delay.
+In the group's marker beat every aligned lane must read a marker tag. If the
+marker good tag is set, the sequence count must be the expected one. A
+damaged marker (marker tag without marker good) keeps the lane aligned only
+when the lane's marker at the previous group marker read was good, so one
+damaged marker is passed over and two in a row drop the lane. A lane that
+has joined since the last read must read a good marker with the expected
+count. A lane that fails these checks is dropped from alignment, counted in
+``CNT_ALIGN_ERR``, reported by ``IRQ_ALIGN_DROP``, and rejoins at its next good
+marker. Lanes that are not involved in an event never see a change in their
+delay.
+
+Note that the read of a damaged marker checks only its position, that is,
+that the lane's locked marker position still meets the group's read phase.
+A lane whose symbols really moved is caught by its marker lock when its next
+marker arrives intact at the new position, by its phase watch and closed-eye
+detector, which lower its good state and restart its hunt, or at the latest
+by the group's marker read after a second damaged marker.
 
 The group is taken down, and ``m_axis_tvalid`` goes low, when ``BOND_EN`` is
-cleared, or when no mapped lane has been aligned for two marker periods
+cleared, or when no group lane has been aligned for two marker periods
 (8,192 beats), which is what a partner restart produces. ``IRQ_GROUP_DOWN``
-reports it. The group then forms anew from the next marker as above, with a
-new φR and a new expected count.
+reports it. The group then forms anew from the next good marker of a group
+lane as above, with a new φR and a new expected count. The group thus forms
+from whatever group lanes are aligned, and a repair never needs another
+healthy lane to align. For example, in a 2 + 1 build in which both mapped
+lanes have failed, the spare of the accepted repair joins the group that is
+still up if its delay is in range. Otherwise the group is taken down two
+marker periods after its last aligned group lane, and the spare forms a new
+group on its own at its next good marker. The repair then completes as
+"Repair" states.
 
 Bonded output
 -------------
@@ -293,8 +325,10 @@ locked lane).
 
 A slip that produces no slicer errors at all, such as the partner's stream
 jumping by exactly one symbol between two beats, cannot be told from good data
-and is caught only at the group's next marker read, which drops the lane from
-alignment. Beats of that lane read before then leave unflagged and shifted.
+until the lane's next marker, which its marker lock then finds away from the
+locked position ("Marker lock"), or, if that marker is damaged, until the
+group's marker read after it. Beats of that lane written before then leave
+unflagged and shifted.
 
 Active map and lane count
 -------------------------
