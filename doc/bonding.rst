@@ -111,6 +111,17 @@ LOCKED. ``lock_loss`` fires when LOCKED is left for any reason except
 Besides the ports in the unit interface list, the unit takes the lane's
 ``soft_reset``, as every lane unit does.
 
+The watch puts the search's header checks, a select by the locked offset and
+a reduction over the P offsets in front of the ``out_valid`` and tag
+registers, in the same cycle as the search. Synthesized alone at the slow
+corner with the default build (``make synth SYNTH_TOP=ajr_marker
+SYNTH_KEEP=``), the unit meets 3.0117 ns with 44 ps to spare before repair
+and 184 ps by the layout estimate, where every input carries the 1.0 ns
+input delay. Its latest path runs from ``in_valid`` through the watch to
+``out_marker_good``. The same run on the unit without the watch gave 12 ps
+and 20 ps, so the watch does not set the unit's clock, and it adds about 7%
+to the unit's area.
+
 Deskew buffer
 -------------
 

@@ -75,6 +75,7 @@ module ajr_marker #(
   logic marker_due;
   logic block_rest;
   logic marker_seen;
+  logic sync_at_lock;
   logic stray_sync;
   logic stray_framed;
   logic [1:0] stray_after;
@@ -181,8 +182,17 @@ module ajr_marker #(
   assign block_rest = (beat_count == '0);
 
   always_comb begin
+    sync_at_lock = 1'b0;
     for (int o = 0; o < P; o++) begin
-      expected_here[o] = (marker_due && sync_found[offset] && (SYMBOL_OFFSET_W'(o) >= offset)) ||
+      if (SYMBOL_OFFSET_W'(o) == offset) begin
+        sync_at_lock = sync_found[o];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < P; o++) begin
+      expected_here[o] = (marker_due && sync_at_lock && (SYMBOL_OFFSET_W'(o) >= offset)) ||
           (block_rest && marker_seen && (SYMBOL_OFFSET_W'(o) < offset));
     end
   end
@@ -204,7 +214,7 @@ module ajr_marker #(
       stray_after <= '0;
       stray_framed_q <= 1'b0;
     end else begin
-      marker_seen <= marker_due && sync_found[offset];
+      marker_seen <= marker_due && sync_at_lock;
       stray_after <= {stray_after[0], stray_sync};
       stray_framed_q <= stray_framed;
     end
