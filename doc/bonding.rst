@@ -118,9 +118,10 @@ corner with the default build (``make synth SYNTH_TOP=ajr_marker
 SYNTH_KEEP=``), the unit meets 3.0117 ns with 44 ps to spare before repair
 and 184 ps by the layout estimate, where every input carries the 1.0 ns
 input delay. Its latest path runs from ``in_valid`` through the watch to
-``out_marker_good``. The same run on the unit without the watch gave 12 ps
-and 20 ps, so the watch does not set the unit's clock, and it adds about 7%
-to the unit's area.
+``out_marker_good``. The unit as it was before the watch gave 12 ps and
+20 ps in the same kind of run. These figures move by 100 ps or more from one
+build to the next as area recovery changes, so we read them only as both
+meeting the clock. The watch adds about 7% to the unit's area.
 
 Deskew buffer
 -------------
