@@ -284,7 +284,9 @@ lanes have failed, the spare of the accepted repair joins the group that is
 still up if its delay is in range. Otherwise the group is taken down two
 marker periods after its last aligned group lane, and the spare forms a new
 group on its own at its next good marker. The repair then completes as
-"Repair" states.
+"Repair" states. A spare whose repair ends without completing (refused or
+timed out) is no longer a group lane, so a group that only it kept is taken
+down two marker periods later.
 
 Bonded output
 -------------
