@@ -60,9 +60,9 @@ induction fails the run.
        ``SKEW_MARGIN`` = 1
      - While a lane is aligned it reads out exactly the beat that was written
        ``delay`` + 2 beats earlier, with that beat's own good and marker
-       flags.
+       flags, taken from the RAM only in the cycle after its read.
      - Proved, k-induction (depth 18)
-     - 197 s
+     - 311 s
    * - ``cdr_step``
      - ``ajr_cdr``, P = 16 (K = 4)
      - Between two beats out of reset, ``pi_code`` moves by at most 4 codes
@@ -129,7 +129,8 @@ Proof                      Concurrent assertion in the unit
                            has no concurrent assertion yet.
 ``lane_mgr_map``           ``a_map_one_to_one`` and ``a_lanes_in_range`` in
                            ``ajr_lane_mgr``
-``deskew_order``           None yet in ``ajr_deskew_lane``
+``deskew_order``           ``aligned_read_in_order`` and
+                           ``aligned_reads_fresh`` in ``ajr_deskew_lane``
 ``cdr_step``               ``a_code_move`` in ``ajr_cdr``
 ``freq_share_step``        ``a_ref_code_step`` in ``ajr_freq_share``
 ========================== ==================================================
