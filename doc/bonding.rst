@@ -169,12 +169,11 @@ The lane manager gives the deskew the group mask ``group_lanes``: the mapped
 lanes plus the spare of an accepted, outstanding repair. The group forms when
 ``bond_en`` is set and a lane of the mask writes a good marker (``wr_valid``,
 ``wr_marker``, ``wr_marker_good`` and ``wr_good`` together) at write count a.
-The
-read phase is then φR = a + W + DMIN modulo MARKER_PERIOD, and the expected
-count starts at that marker's count. For example, with the default build a
-founding marker at a = 100 gives φR = 188, and the group checks its markers
-when the write count reads 190, two beats later because of the read pipeline.
-``marker_beat`` is high in that cycle, aligned with ``rd_data``.
+The read phase is then φR = a + W + DMIN modulo MARKER_PERIOD, and the
+expected count starts at that marker's count. For example, with the default
+build a founding marker at a = 100 gives φR = 188, and the group checks its
+markers when the write count reads 190, two beats later because of the read
+pipeline. ``marker_beat`` is high in that cycle, aligned with ``rd_data``.
 
 A lane that is not joined and writes a good marker at t while the group is up
 (or in the cycle it forms) takes D = φR - t modulo MARKER_PERIOD. If DMIN ≤ D
@@ -220,15 +219,17 @@ interface specification asks.
 RAM wrapper
 ~~~~~~~~~~~
 
-``ajr_ram_1rw`` is a single-port RAM with one port for reads and writes. An
-array of more than 4,096 bits is tiled from 128 x 64 macros in width and
-depth, and a smaller one is built from flops. The word read in cycle n is on
-``rdata`` in cycle n + 1 and in no other cycle. In every other cycle ``rdata``
-is undefined. The macros' liberty files give no read data for the cycle
-after a write, and their simulation models drive ``rdata`` unknown there. The
-flop build happens to keep the last read word, which no user may count on.
-The wrapper has no read register of its own, so a user that needs a word for
-longer keeps it, as the deskew lane does.
+``ajr_ram_1rw`` is a single-port RAM. An array of more than 4,096 bits is
+tiled from 128 x 64 macros in width and depth, and a smaller one is built from
+flops. The word read in cycle n is on ``rdata`` in cycle n + 1 and in no other
+cycle, where ``rdata`` is undefined. The macros' liberty files give no read
+data for the cycle after a write, and their simulation models drive ``rdata``
+unknown there. The flop build happens to keep the last read word, which no
+user may count on. The wrapper has no read register of its own, so a user
+that needs a word for longer keeps it, as the deskew lane does. The wrapper
+tests (``dv/wrappers``) check every read against a reference array and, on
+the macro builds, that a write never leaves the last read word on
+``rdata``.
 
 Build limits
 ~~~~~~~~~~~~
