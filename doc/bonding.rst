@@ -228,8 +228,8 @@ unknown there. The flop build happens to keep the last read word, which no
 user may count on. The wrapper has no read register of its own, so a user
 that needs a word for longer keeps it, as the deskew lane does. The wrapper
 tests (``dv/wrappers``) check every read against a reference array and, on
-the macro builds, that a write never leaves the last read word on
-``rdata``.
+the macro builds, that a write to the row last read never leaves the last
+read word on ``rdata``.
 
 Build limits
 ~~~~~~~~~~~~
