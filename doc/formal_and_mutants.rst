@@ -62,7 +62,7 @@ induction fails the run.
        ``delay`` + 2 beats earlier, with that beat's own good and marker
        flags, taken from the RAM only in the cycle after its read.
      - Proved, k-induction (depth 18)
-     - 311 s
+     - 274 s
    * - ``cdr_step``
      - ``ajr_cdr``, P = 16 (K = 4)
      - Between two beats out of reset, ``pi_code`` moves by at most 4 codes
