@@ -9,10 +9,11 @@ module deskew_order #(
     input logic bond_en,
     input logic [NUM_LANES:0] wr_valid,
     input logic [NUM_LANES:0] wr_marker,
+    input logic [NUM_LANES:0] wr_marker_good,
     input logic [NUM_LANES:0][ajr_pkg::SEQ_W-1:0] wr_seq,
     input logic [NUM_LANES:0] wr_good,
     input logic [NUM_LANES:0] lane_reset,
-    input logic [NUM_LANES:0] mapped
+    input logic [NUM_LANES:0] group_lanes
 );
 
   import ajr_pkg::*;
@@ -87,10 +88,11 @@ module deskew_order #(
       .wr_valid    (wr_valid),
       .wr_data     (wr_data),
       .wr_marker   (wr_marker),
+      .wr_marker_good(wr_marker_good),
       .wr_seq      (wr_seq),
       .wr_good     (wr_good),
       .lane_reset  (lane_reset),
-      .mapped      (mapped),
+      .group_lanes (group_lanes),
       .rd_data     (rd_data),
       .rd_marker   (rd_marker),
       .rd_seq      (rd_seq),
@@ -147,6 +149,14 @@ module deskew_order #(
     end
   end
 
+  // A joined lane only ever takes a RAM word in the cycle after its read,
+  // because the wrapper leaves rdata undefined at every other time
+  logic [NUM_PHYS-1:0] entry_fresh_q;
+
+  for (genvar p = 0; p < NUM_PHYS; p++) begin : g_fresh
+    always_ff @(posedge clk) entry_fresh_q[p] <= dut.g_lane[p].u_lane.entry_fresh;
+  end
+
   logic [NUM_PHYS-1:0] in_order;
   logic [NUM_PHYS-1:0] lane_invariant;
 
@@ -169,7 +179,8 @@ module deskew_order #(
                                      32'(since_join[p]) - 1 : FILL_BEATS);
       end
       if (aligned[p]) begin
-        lane_invariant[p] &= joined_beats[p] == 3'(FILL_BEATS) && 32'(age) >= 32'(delay[p]) + 2;
+        lane_invariant[p] &= joined_beats[p] == 3'(FILL_BEATS) && 32'(age) >= 32'(delay[p]) + 2 &&
+            entry_fresh_q[p];
       end
     end
   end
