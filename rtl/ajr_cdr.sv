@@ -46,9 +46,11 @@ module ajr_cdr #(
   localparam int unsigned PD_W = POS_W + $clog2(K);
 
   // Loop filter scaling: the proportional term is 1.5 * PD * 2^(KP_BASE - kp_shift) step LSB
-  // and the integral term PD * 2^(KI_BASE - ki_shift)
-  localparam int unsigned KP_BASE = 12;
-  localparam int unsigned KI_BASE = 15;
+  // and the integral term PD * 2^(KI_BASE - ki_shift). Above 16 positions the bases drop with
+  // K, so that the gain settings mean the same loop in every build of 16 positions or more.
+  localparam int unsigned K_SCALE = (K > 16) ? $clog2(K / 16) : 0;
+  localparam int unsigned KP_BASE = 12 - K_SCALE;
+  localparam int unsigned KI_BASE = 15 - K_SCALE;
   localparam int unsigned KP_W = PD_W + KP_BASE + 3;
   localparam int unsigned KI_W = PD_W + KI_BASE + 1;
   localparam int unsigned BASE_W = INTEG_W + 1;

@@ -23,7 +23,7 @@ package ajr_pkg;
       P: 160,
       NUM_TAPS: 12,
       NUM_PRE: 3,
-      K: 16,
+      K: 32,
       MLSE_BLOCK: 16,
       MLSE_OVERLAP: 8,
       ACS_PER_STAGE: 1,
@@ -44,7 +44,8 @@ package ajr_pkg;
     cfg.P = p;
     cfg.NUM_TAPS = num_taps;
     cfg.NUM_PRE = (num_taps >= 12) ? 3 : 2;
-    cfg.K = (p >= 64) ? 16 : p / 4;
+    // As many positions as keep them at least four symbols apart, a power of two
+    cfg.K = (p >= 128 && p % 32 == 0) ? 32 : ((p >= 64) ? 16 : p / 4);
     return cfg;
   endfunction
 

@@ -4,7 +4,8 @@
 // taps of the bank active on entry, in one multiply-add tree per value. The
 // second stage runs four decision-feedback paths along each chain, one for
 // each level assumed before its oldest symbol, and keeps the path with the
-// smallest summed error. Errors are against the expected levels of the same bank.
+// smallest summed error. Errors are against the expected levels of the same bank, and the
+// bank is read only in the cycle in which the beat enters.
 module ajr_slicer #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -41,6 +42,8 @@ module ajr_slicer #(
   localparam int unsigned DIFF_W = EXP_W + 1;
   localparam int unsigned COST_W = 5;
   localparam int unsigned METRIC_W = COST_W + $clog2(CHAIN);
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned NUM_COPIES = (K + GROUP - 1) / GROUP;
 
   typedef logic [1:0] level_t;
   typedef logic signed [EQ_W-1:0] value_t;
@@ -115,14 +118,24 @@ module ajr_slicer #(
     end
   end
 
-  // Decision thresholds of the entering bank, as sums of adjacent expected levels
-  thresh_t [NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
+  // Bank constants of the entering bank: thresholds as sums of adjacent expected levels, and
+  // the expected levels. They depend only on the bank, so they are formed here beside the
+  // multiply-add trees and leave the decision stage with register outputs only. Each group of
+  // positions gets its own copy to keep the fan-out of every bit low.
+  thresh_t [NUM_COPIES-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
+  expected_t [NUM_COPIES-1:0][NUM_EXPECTED-1:0] expected;
 
-  for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
-    for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
-      always_ff @(posedge clk) begin
-        thresholds[b][a] <= THRESH_W'($signed(banks[active_sel].expected[4*a+b])) +
-            THRESH_W'($signed(banks[active_sel].expected[4*(a+1)+b]));
+  for (genvar g = 0; g < NUM_COPIES; g++) begin : g_copy
+    always_ff @(posedge clk) begin
+      expected[g] <= banks[active_sel].expected;
+    end
+
+    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
+      for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
+        always_ff @(posedge clk) begin
+          thresholds[g][b][a] <= THRESH_W'($signed(banks[active_sel].expected[4*a+b])) +
+              THRESH_W'($signed(banks[active_sel].expected[4*(a+1)+b]));
+        end
       end
     end
   end
@@ -143,22 +156,6 @@ module ajr_slicer #(
     end
   end
 
-  // Decision stage, expected levels of the beat's own bank
-  expected_t [NUM_EXPECTED-1:0] expected;
-
-  assign expected = banks[value_tag].expected;
-
-  function automatic level_t slice(value_t value, thresh_t [NUM_LEVELS-2:0] levels_above);
-    level_t level;
-    level = '0;
-    for (int a = 0; a < NUM_LEVELS - 1; a++) begin
-      if ((THRESH_W'(value) <<< 1) > levels_above[a]) begin
-        level = level + 1'b1;
-      end
-    end
-    return level;
-  endfunction
-
   function automatic diff_t difference(value_t value, expected_t level);
     return DIFF_W'(value) - DIFF_W'(level);
   endfunction
@@ -173,27 +170,51 @@ module ajr_slicer #(
     end
   endfunction
 
+  function automatic cost_t limit(diff_t value);
+    diff_t magnitude;
+    magnitude = value < 0 ? -value : value;
+    return magnitude > DIFF_W'(COST_MAX) ? COST_MAX : magnitude[COST_W-1:0];
+  endfunction
+
+  // Decision stage
   ajr_pd_pos_t [K-1:0] decided;
 
   for (genvar i = 0; i < K; i++) begin : g_decide
+    localparam int unsigned COPY = i / GROUP;
+
     level_t [CHAIN-1:0][NUM_LEVELS-1:0] candidate;
-    diff_t [CHAIN-1:0][NUM_LEVELS-1:0] error;
+    logic signed [CHAIN-1:0][NUM_LEVELS-1:0][ERR_W-1:0] error;
     cost_t [CHAIN-1:0][NUM_LEVELS-1:0] cost;
     level_t [NUM_LEVELS-1:0][CHAIN-1:0] path;
     cost_t [NUM_LEVELS-1:0][CHAIN-1:0] path_cost;
+    logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err;
+    logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err_prev;
     metric_t [NUM_LEVELS-1:0] metric;
-    level_t [2:0] best_path;
-    metric_t best_metric;
+    logic [NUM_LEVELS-1:0] best;
 
-    // Decision and error of every symbol for every previous level
+    // Decision, error and cost of every symbol for every previous level. The differences to
+    // all four levels are formed beside the threshold compares, and the decision only selects.
     for (genvar c = 0; c < CHAIN; c++) begin : g_symbol
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
-        diff_t magnitude;
+        logic [NUM_LEVELS-2:0] above;
+        diff_t [NUM_LEVELS-1:0] diff;
+        cost_t [NUM_LEVELS-1:0] level_cost;
+        logic signed [NUM_LEVELS-1:0][ERR_W-1:0] level_err;
 
-        assign candidate[c][b] = slice(values[i][c], thresholds[b]);
-        assign error[c][b] = difference(values[i][c], expected[4*candidate[c][b]+b]);
-        assign magnitude = error[c][b] < 0 ? -error[c][b] : error[c][b];
-        assign cost[c][b] = magnitude > DIFF_W'(COST_MAX) ? COST_MAX : magnitude[COST_W-1:0];
+        for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_compare
+          assign above[a] = (THRESH_W'(values[i][c]) <<< 1) > thresholds[COPY][b][a];
+        end
+
+        for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
+          assign diff[a] = difference(values[i][c], expected[COPY][4*a+b]);
+          assign level_cost[a] = limit(diff[a]);
+          assign level_err[a] = saturate(diff[a]);
+        end
+
+        // Disordered levels are allowed, so the passed thresholds are counted
+        assign candidate[c][b] = level_t'(above[0]) + level_t'(above[1]) + level_t'(above[2]);
+        assign cost[c][b] = level_cost[candidate[c][b]];
+        assign error[c][b] = level_err[candidate[c][b]];
       end
     end
 
@@ -215,6 +236,9 @@ module ajr_slicer #(
         assign path_cost[h][c] = cost[c][prior];
       end
 
+      assign path_err[h] = error[0][path[h][1]];
+      assign path_err_prev[h] = error[1][path[h][2]];
+
       always_comb begin
         metric[h] = '0;
         for (int c = 0; c < CHAIN; c++) begin
@@ -223,24 +247,35 @@ module ajr_slicer #(
       end
     end
 
-    // Path with the smallest summed error, the lowest assumed level on a tie
+    // Path with the smallest summed error, the lowest assumed level on a tie. All pairs are
+    // compared at once instead of in a chain of running minima.
     always_comb begin
-      best_path   = path[0][2:0];
-      best_metric = metric[0];
-      for (int h = 1; h < NUM_LEVELS; h++) begin
-        if (metric[h] < best_metric) begin
-          best_path   = path[h][2:0];
-          best_metric = metric[h];
+      for (int h = 0; h < NUM_LEVELS; h++) begin
+        best[h] = 1'b1;
+        for (int j = 0; j < NUM_LEVELS; j++) begin
+          if (j < h && metric[j] <= metric[h]) begin
+            best[h] = 1'b0;
+          end
+          if (j > h && metric[j] < metric[h]) begin
+            best[h] = 1'b0;
+          end
         end
       end
     end
 
-    assign decided[i].level = best_path[0];
-    assign decided[i].level_prev = best_path[1];
-    assign decided[i].err = saturate(error[0][best_path[1]]);
-    assign decided[i].err_prev = saturate(error[1][best_path[2]]);
-    assign decided[i].value = values[i][0];
-    assign decided[i].x_sign = signs[i];
+    always_comb begin
+      decided[i] = '0;
+      for (int h = 0; h < NUM_LEVELS; h++) begin
+        if (best[h]) begin
+          decided[i].level = decided[i].level | path[h][0];
+          decided[i].level_prev = decided[i].level_prev | path[h][1];
+          decided[i].err = decided[i].err | path_err[h];
+          decided[i].err_prev = decided[i].err_prev | path_err_prev[h];
+        end
+      end
+      decided[i].value  = values[i][0];
+      decided[i].x_sign = signs[i];
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -8,6 +8,8 @@ module tb_cdr
 );
 
   localparam int unsigned WATCHDOG = 400000;
+  // Gain bases of the loop equations drop by one for each doubling of K above 16
+  localparam int K_SCALE = (K > 16) ? $clog2(K / 16) : 0;
   localparam int unsigned TRIAL_BEATS = 1024;
   localparam longint STEP_ONE = 64'sd1 << STEP_FRAC;
   localparam longint STEP_LIMIT = 4 * STEP_ONE;
@@ -156,7 +158,7 @@ module tb_cdr
     track_now = cdr_run && signal_detect && !soft_reset;
     pd_now = detector();
     if (m_tracking) begin
-      total = m_freq_prev + m_integ + scale(3 * pd_now, 11, int'(kp_shift));
+      total = m_freq_prev + m_integ + scale(3 * pd_now, 11 - K_SCALE, int'(kp_shift));
     end else begin
       total = longint'(common_step);
     end
@@ -173,7 +175,7 @@ module tb_cdr
     end
 
     integ_next = m_integ;
-    if (m_pd_prev_valid && !m_search) integ_next += scale(m_pd_prev, 15, int'(ki_shift));
+    if (m_pd_prev_valid && !m_search) integ_next += scale(m_pd_prev, 15 - K_SCALE, int'(ki_shift));
     if (m_tracking) integ_next -= longint'(transfer);
     integ_next = saturate_integ(integ_next);
     if (m_tracking && track_now && m_search && !leave_search) integ_next = 0;

@@ -22,6 +22,7 @@ module tb_timing_dut
     input logic       cdr_en,
     input logic       lms_en,
     input logic       level_adapt_en,
+    input logic [3:0] lms_shift,
     input logic [3:0] kp_shift,
     input logic [3:0] ki_shift,
     input logic [7:0] lock_thresh,
@@ -37,18 +38,19 @@ module tb_timing_dut
     input logic signed [STEP_W-1:0] common_step,
     input logic signed [STEP_W-1:0] transfer,
 
-    output logic        [   PI_W-1:0] pi_code,
-    output logic signed [ STEP_W-1:0] step,
-    output logic signed [INTEG_W-1:0] integrator,
-    output logic                      tracking,
-    output logic                      cdr_lock,
-    output logic        [        2:0] train_state,
-    output logic        [ GAIN_W-1:0] agc_gain,
-    output logic                      agc_settled,
-    output logic                      active_sel,
-    output logic                      swap_pending,
-    output logic        [       31:0] build_p,
-    output logic        [       31:0] build_k
+    output logic        [    PI_W-1:0]            pi_code,
+    output logic signed [  STEP_W-1:0]            step,
+    output logic signed [ INTEG_W-1:0]            integrator,
+    output logic                                  tracking,
+    output logic                                  cdr_lock,
+    output logic        [         2:0]            train_state,
+    output logic        [  GAIN_W-1:0]            agc_gain,
+    output logic                                  agc_settled,
+    output logic                                  active_sel,
+    output logic                                  swap_pending,
+    output logic        [MAX_TAPS-1:0][TAP_W-1:0] active_taps,
+    output logic        [        31:0]            build_p,
+    output logic        [        31:0]            build_k
 );
 
   assign build_p = CFG.P;
@@ -93,6 +95,7 @@ module tb_timing_dut
   assign bank_wr.index = bank_wr_index;
   assign bank_wr.data  = bank_wr_data;
   assign train_state   = train;
+  assign active_taps   = banks[active_sel].taps;
 
   ajr_adapt #(
       .CFG(CFG)
@@ -102,7 +105,7 @@ module tb_timing_dut
       .soft_reset(soft_reset),
       .lms_en(lms_en),
       .level_adapt_en(level_adapt_en),
-      .lms_shift(4'd8),
+      .lms_shift(lms_shift),
       .swap_interval(16'd256),
       .train_en(train_en),
       .agc_en(agc_en),

@@ -8,6 +8,12 @@
 
 namespace timing {
 
+// Reference channel of the verification plan: the 1+0.6D target with three pre-cursors and
+// eight post-cursors of residual ISI
+const std::vector<double> kReferenceCursors = {0.01, -0.03, 0.08, 1.00, 0.70,  0.12,
+                                               0.06, 0.03,  -0.02, 0.015, -0.01, 0.005};
+constexpr int kReferencePre = 3;
+
 struct ChannelParams {
   int p = 160;                       // samples per beat
   double symbol_rate = 53.125e9;     // reference symbol rate, 1/Tref

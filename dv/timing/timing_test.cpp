@@ -27,15 +27,20 @@ struct Options {
   int64_t settle = 4000;
   int runs = 1;
   double ppm = 200.0;
-  double noise = 0.15;
+  std::string channel = "reference";
+  double snr_db = 25.0;
+  double noise = -1.0;
   double sj_ui_pp = 0.2;
   double sj_hz = 2e6;
   uint64_t seed = 1;
   int kp_shift = 4;
   int ki_shift = 10;
   int lock_thresh = 16;
+  int lms_shift = 11;
   double start_phase = 0.11;
   bool seeded = false;
+  std::string sweep;
+  int64_t lock_limit = 60000;
 };
 
 std::string plusarg(VerilatedContext* ctx, const char* name) {
@@ -54,13 +59,18 @@ Options parse(VerilatedContext* ctx) {
   if (!(v = plusarg(ctx, "settle")).empty()) o.settle = std::stoll(v);
   if (!(v = plusarg(ctx, "runs")).empty()) o.runs = std::stoi(v);
   if (!(v = plusarg(ctx, "ppm")).empty()) o.ppm = std::stod(v);
+  if (!(v = plusarg(ctx, "channel")).empty()) o.channel = v;
+  if (!(v = plusarg(ctx, "snr")).empty()) o.snr_db = std::stod(v);
   if (!(v = plusarg(ctx, "noise")).empty()) o.noise = std::stod(v);
+  if (!(v = plusarg(ctx, "sweep")).empty()) o.sweep = v;
+  if (!(v = plusarg(ctx, "lock_limit")).empty()) o.lock_limit = std::stoll(v);
   if (!(v = plusarg(ctx, "sj_ui_pp")).empty()) o.sj_ui_pp = std::stod(v);
   if (!(v = plusarg(ctx, "sj_hz")).empty()) o.sj_hz = std::stod(v);
   if (!(v = plusarg(ctx, "seed")).empty()) o.seed = std::stoull(v);
   if (!(v = plusarg(ctx, "kp_shift")).empty()) o.kp_shift = std::stoi(v);
   if (!(v = plusarg(ctx, "ki_shift")).empty()) o.ki_shift = std::stoi(v);
   if (!(v = plusarg(ctx, "lock_thresh")).empty()) o.lock_thresh = std::stoi(v);
+  if (!(v = plusarg(ctx, "lms_shift")).empty()) o.lms_shift = std::stoi(v);
   if (!(v = plusarg(ctx, "start_phase")).empty()) o.start_phase = std::stod(v);
   if (!(v = plusarg(ctx, "seeded")).empty()) o.seeded = std::stoi(v) != 0;
   return o;
@@ -183,6 +193,14 @@ class Lane {
   int code_jumps_ = 0;
 };
 
+// Noise in level units: +noise directly, otherwise from +snr as E[a^2]/sigma^2 with E[a^2] = 5
+double noise_rms(const Options& o) {
+  if (o.noise >= 0.0) return o.noise;
+  return std::sqrt(5.0 / std::pow(10.0, o.snr_db / 10.0));
+}
+
+double snr_of(const Options& o) { return 10.0 * std::log10(5.0 / (noise_rms(o) * noise_rms(o))); }
+
 struct Setup {
   timing::ChannelParams params;
   std::vector<int> taps;
@@ -195,7 +213,14 @@ Setup make_setup(const Options& o, int p, int num_taps, int pre, uint64_t seed,
   Setup s;
   s.params.p = p;
   s.params.ppm = o.ppm;
-  s.params.noise_rms = o.noise;
+  s.params.noise_rms = noise_rms(o);
+  if (o.channel == "reference") {
+    s.params.cursors = timing::kReferenceCursors;
+    s.params.pre = timing::kReferencePre;
+  } else if (o.channel != "short") {
+    std::printf("ERROR: unknown channel %s\n", o.channel.c_str());
+    std::exit(1);
+  }
   s.params.sj_ui_pp = o.sj_ui_pp;
   s.params.sj_hz = o.sj_hz;
   s.params.seed = seed;
@@ -223,6 +248,7 @@ void configure(Lane& lane, const Options& o, const Setup& s) {
   d.cdr_en = 1;
   d.lms_en = 0;
   d.level_adapt_en = 0;
+  d.lms_shift = o.lms_shift;
   d.kp_shift = o.kp_shift;
   d.ki_shift = o.ki_shift;
   d.lock_thresh = o.lock_thresh;
@@ -316,53 +342,125 @@ int64_t wait_lock(Lane& lane, int64_t limit) {
   return -1;
 }
 
-int run_jitter(VerilatedContext* ctx, const Options& o) {
-  for (int run = 0; run < o.runs; run++) {
-    uint64_t seed = o.seed + run;
-    double ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
-    Options local = o;
-    local.ppm = ppm;
-    Setup s = make_setup(local, 160, 12, 3, seed, 0.37 * run);
-    Lane lane(ctx, "lane", s.params);
-    lane.dut().eval();
-    if (lane.dut().build_p != 160) {
-      check(false, "harness expects P = 160");
-      return 1;
-    }
-    configure(lane, local, s);
-    lane.start();
-    release_reset(lane);
-    load_bank(lane, s);
-    int64_t lock = wait_lock(lane, kMaxLockBeats * 2);
-    if (lock < 0) {
-      std::printf("run %d: no lock within %d beats\n", run, kMaxLockBeats * 2);
-      check(false, "jitter run did not lock");
-      continue;
-    }
+struct JitterResult {
+  int64_t lock = -1;
+  double rms = 0.0;
+  double mean = 0.0;
+  int64_t slips = 0;
+  int64_t lock_drops = 0;
+  int code_jumps = 0;
+  bool stable() const { return lock >= 0 && slips == 0 && lock_drops == 0 && code_jumps == 0; }
+};
+
+// One tracking run: lock, settle, then the phase error over o.beats beats
+JitterResult jitter_run(VerilatedContext* ctx, const Options& o, int run) {
+  JitterResult r;
+  uint64_t seed = o.seed + run;
+  Options local = o;
+  local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
+  Setup s = make_setup(local, 160, 12, 3, seed, 0.37 * run);
+  Lane lane(ctx, "lane", s.params);
+  configure(lane, local, s);
+  lane.start();
+  release_reset(lane);
+  load_bank(lane, s);
+  r.lock = wait_lock(lane, o.lock_limit);
+  if (r.lock >= 0) {
     for (int64_t i = 0; i < o.settle; i++) lane.cycle();
     PhaseStats stats;
-    int64_t lock_drops = 0;
     bool locked = true;
     for (int64_t i = 0; i < o.beats; i++) {
       lane.cycle();
       stats.add(lane.offset());
-      if (locked && !lane.dut().cdr_lock) lock_drops++;
+      if (locked && !lane.dut().cdr_lock) r.lock_drops++;
       locked = lane.dut().cdr_lock;
     }
-    std::printf(
-        "RESULT jitter run=%d ppm=%+.0f sj=%.2fUIpp@%.1fMHz noise=%.3f lock_beat=%lld "
-        "beats=%lld symbols=%lld rms_ui=%.4f mean_ui=%+.4f slips=%lld lock_drops=%lld "
-        "integrator=%.4f codes/beat freq_needed=%.4f\n",
-        run, ppm, o.sj_ui_pp, o.sj_hz / 1e6, o.noise, static_cast<long long>(lock),
-        static_cast<long long>(o.beats), static_cast<long long>(o.beats * 160), stats.rms(),
-        stats.mean(), static_cast<long long>(stats.slips), static_cast<long long>(lock_drops),
-        integrator_codes(lane.dut()),
-        static_cast<double>(s.freq) / (1 << kStepFrac));
-    check(stats.slips == 0, "cycle slip");
-    check(stats.rms() < kMaxRmsUi, "RMS phase error at or above 0.02 UI");
-    check(lock_drops == 0, "lock dropped while tracking");
-    check(lane.code_jumps() == 0, "code moved more than 4 codes in a beat");
+    r.rms = stats.rms();
+    r.mean = stats.mean();
+    r.slips = stats.slips;
   }
+  r.code_jumps = lane.code_jumps();
+  std::printf(
+      "RESULT jitter run=%d channel=%s K=%u snr_db=%.2f noise=%.3f ppm=%+.0f "
+      "sj=%.2fUIpp@%.1fMHz kp=%d ki=%d lock_beat=%lld beats=%lld symbols=%lld rms_ui=%.4f "
+      "mean_ui=%+.4f slips=%lld lock_drops=%lld integrator=%.4f codes/beat freq_needed=%.4f\n",
+      run, o.channel.c_str(), lane.dut().build_k, snr_of(o), noise_rms(o), local.ppm, o.sj_ui_pp,
+      o.sj_hz / 1e6, o.kp_shift, o.ki_shift, static_cast<long long>(r.lock),
+      static_cast<long long>(o.beats), static_cast<long long>(o.beats * 160), r.rms, r.mean,
+      static_cast<long long>(r.slips), static_cast<long long>(r.lock_drops),
+      integrator_codes(lane.dut()), static_cast<double>(s.freq) / (1 << kStepFrac));
+  std::fflush(stdout);
+  return r;
+}
+
+int run_jitter(VerilatedContext* ctx, const Options& o) {
+  double worst = 0.0;
+  for (int run = 0; run < o.runs; run++) {
+    JitterResult r = jitter_run(ctx, o, run);
+    check(r.lock >= 0, "jitter run did not lock");
+    check(r.slips == 0, "cycle slip");
+    check(r.rms < kMaxRmsUi, "RMS phase error at or above 0.02 UI");
+    check(r.lock_drops == 0, "lock dropped while tracking");
+    check(r.code_jumps == 0, "code moved more than 4 codes in a beat");
+    worst = std::max(worst, r.rms);
+  }
+  std::printf("RESULT jitter worst_rms_ui=%.4f snr_db=%.2f limit=%.2f\n", worst, snr_of(o),
+              kMaxRmsUi);
+  return 0;
+}
+
+// Loop-gain sweep. Each setting KP:KI is run like a jitter run, and a setting is unstable when
+// it does not lock, slips, drops lock or moves the code by more than 4 codes in a beat. The
+// first setting is the default, and the one with both gains doubled must still be stable.
+int run_sweep(VerilatedContext* ctx, const Options& o) {
+  std::vector<std::pair<int, int>> settings;
+  size_t start = 0;
+  while (start < o.sweep.size()) {
+    size_t end = o.sweep.find(',', start);
+    if (end == std::string::npos) end = o.sweep.size();
+    std::string item = o.sweep.substr(start, end - start);
+    size_t colon = item.find(':');
+    if (colon == std::string::npos) {
+      check(false, "sweep setting is not KP:KI");
+      return 1;
+    }
+    settings.push_back({std::stoi(item.substr(0, colon)), std::stoi(item.substr(colon + 1))});
+    start = end + 1;
+  }
+  if (settings.empty()) {
+    check(false, "no sweep settings");
+    return 1;
+  }
+  const int kp0 = settings[0].first;
+  const int ki0 = settings[0].second;
+  bool doubled_seen = false;
+  for (const auto& setting : settings) {
+    Options local = o;
+    local.kp_shift = setting.first;
+    local.ki_shift = setting.second;
+    bool stable = true;
+    double worst = 0.0;
+    for (int run = 0; run < o.runs; run++) {
+      JitterResult r = jitter_run(ctx, local, run);
+      stable = stable && r.stable();
+      worst = std::max(worst, r.rms);
+    }
+    // Gains relative to the default: each shift step is a factor of two
+    double kp_factor = std::pow(2.0, kp0 - setting.first);
+    double ki_factor = std::pow(2.0, ki0 - setting.second);
+    std::printf("RESULT sweep kp=%d ki=%d kp_gain=%.3gx ki_gain=%.3gx stable=%d worst_rms_ui=%.4f\n",
+                setting.first, setting.second, kp_factor, ki_factor, stable ? 1 : 0, worst);
+    std::fflush(stdout);
+    if (setting == settings[0]) {
+      check(stable, "the default gains are not stable");
+      check(worst < kMaxRmsUi, "RMS phase error at or above 0.02 UI at the default gains");
+    }
+    if (setting.first == kp0 - 1 && setting.second == ki0 - 1) {
+      doubled_seen = true;
+      check(stable, "doubled gains are unstable: margin under a factor of two");
+    }
+  }
+  check(doubled_seen, "the sweep has no setting with both gains doubled");
   return 0;
 }
 
@@ -394,9 +492,9 @@ int run_cold(VerilatedContext* ctx, const Options& o) {
     double integ = o.beats > 0 ? integ_sum / o.beats : 0.0;
     double needed = static_cast<double>(s.freq) / (1 << kStepFrac);
     std::printf(
-        "RESULT cold run=%d ppm=%+.0f lock_beats=%lld slips_after=%lld lock_drops=%lld "
-        "rms_ui=%.4f integrator=%.4f needed=%.4f\n",
-        run, local.ppm, static_cast<long long>(lock_beats), static_cast<long long>(stats.slips),
+        "RESULT cold run=%d channel=%s snr_db=%.2f ppm=%+.0f lock_beats=%lld slips_after=%lld "
+        "lock_drops=%lld rms_ui=%.4f integrator=%.4f needed=%.4f\n",
+        run, o.channel.c_str(), snr_of(o), local.ppm, static_cast<long long>(lock_beats), static_cast<long long>(stats.slips),
         static_cast<long long>(lock_drops), stats.rms(), integ, needed);
     check(lock >= 0, "no cold lock");
     check(lock_beats >= 0 && lock_beats <= kMaxLockBeats, "cold lock slower than 30,000 beats");
@@ -475,9 +573,9 @@ int run_seeded(VerilatedContext* ctx, const Options& o) {
       lane.cycle();
       stats.add(lane.offset());
     }
-    std::printf("RESULT seeded run=%d ppm=%+.0f start_phase=%.3f lock_beats=%lld slips_after=%lld "
-                "rms_ui=%.4f integrator=%.4f\n",
-                run, local.ppm, s.params.start_phase, static_cast<long long>(lock_beats),
+    std::printf("RESULT seeded run=%d channel=%s snr_db=%.2f ppm=%+.0f start_phase=%.3f "
+                "lock_beats=%lld slips_after=%lld rms_ui=%.4f integrator=%.4f\n",
+                run, o.channel.c_str(), snr_of(o), local.ppm, s.params.start_phase, static_cast<long long>(lock_beats),
                 static_cast<long long>(stats.slips), stats.rms(),
                 integrator_codes(d));
     check(lock_beats >= 0, "no seeded lock");
@@ -488,6 +586,120 @@ int run_seeded(VerilatedContext* ctx, const Options& o) {
   }
   std::printf("RESULT seeded worst_lock_beats=%lld limit=%d\n", static_cast<long long>(worst),
               kMaxSeededBeats);
+  return 0;
+}
+
+// Tap j of the active bank
+int active_tap(Vtb_timing_dut& d, int j) {
+  uint32_t word = d.active_taps[j / 4];
+  return static_cast<int8_t>((word >> (8 * (j % 4))) & 0xFF);
+}
+
+// Long run with tap and level LMS on through the training sequence. From the first beat of
+// the TRACK state the sampling phase is averaged over blocks of 1,000 beats and every tap is
+// watched. The bounds are the specification's: each block mean within 0.05 UI of the first
+// one, the held first pre-cursor and the main tap never moving, and every adapted tap within
+// 8 LSB of its value at the start of TRACK.
+int run_lms(VerilatedContext* ctx, const Options& o) {
+  constexpr int kTrainTrack = 4;
+  constexpr int kBlock = 1000;
+  constexpr double kMaxPhaseWander = 0.05;
+  constexpr int kMaxTapWander = 8;
+  constexpr int kTaps = 12;
+  constexpr int kPre = 3;
+  for (int run = 0; run < o.runs; run++) {
+    Options local = o;
+    local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
+    Setup s = make_setup(local, 160, kTaps, kPre, o.seed + run, 0.23 * run + 0.05);
+    Lane lane(ctx, "lane", s.params);
+    configure(lane, local, s);
+    auto& d = lane.dut();
+    d.lms_en = 1;
+    d.level_adapt_en = 1;
+    lane.start();
+    release_reset(lane);
+    load_bank(lane, s);
+    int64_t track = -1;
+    for (int64_t i = 0; i < 4 * kMaxLockBeats && track < 0; i++) {
+      lane.cycle();
+      if (d.train_state == kTrainTrack) track = lane.beat();
+    }
+    if (track < 0) {
+      std::printf("run %d: training never reached TRACK\n", run);
+      check(false, "no TRACK state");
+      continue;
+    }
+    std::vector<int> start_taps(kTaps);
+    std::vector<int> low(kTaps);
+    std::vector<int> high(kTaps);
+    for (int j = 0; j < kTaps; j++) start_taps[j] = low[j] = high[j] = active_tap(d, j);
+    PhaseStats stats;
+    double first_block = 0.0;
+    double block_sum = 0.0;
+    double block_square = 0.0;
+    double block_total = 0.0;
+    double block_low = 0.0;
+    double block_high = 0.0;
+    int64_t blocks = 0;
+    int64_t lock_drops = 0;
+    bool held_moved = false;
+    for (int64_t i = 0; i < o.beats; i++) {
+      lane.cycle();
+      double offset = lane.offset();
+      stats.add(offset);
+      if (!d.cdr_lock) lock_drops++;
+      block_sum += offset - stats.ref;
+      if ((i + 1) % kBlock == 0) {
+        double mean = block_sum / kBlock;
+        if (blocks == 0) first_block = mean;
+        block_total += mean;
+        block_square += mean * mean;
+        block_low = std::min(block_low, mean - first_block);
+        block_high = std::max(block_high, mean - first_block);
+        block_sum = 0.0;
+        blocks++;
+      }
+      for (int j = 0; j < kTaps; j++) {
+        int tap = active_tap(d, j);
+        low[j] = std::min(low[j], tap);
+        high[j] = std::max(high[j], tap);
+      }
+      if (active_tap(d, kPre - 1) != s.taps[kPre - 1] || active_tap(d, kPre) != 64) {
+        held_moved = true;
+      }
+    }
+    double block_mean = blocks ? block_total / blocks : 0.0;
+    double block_rms =
+        blocks ? std::sqrt(std::max(0.0, block_square / blocks - block_mean * block_mean)) : 0.0;
+    int tap_wander = 0;
+    std::string taps_text;
+    for (int j = 0; j < kTaps; j++) {
+      tap_wander = std::max(tap_wander, std::max(high[j] - start_taps[j], start_taps[j] - low[j]));
+      taps_text += " " + std::to_string(j) + ":" + std::to_string(start_taps[j]) + "[" +
+                   std::to_string(low[j]) + "," + std::to_string(high[j]) + "]";
+    }
+    std::printf(
+        "RESULT lms run=%d channel=%s K=%u snr_db=%.2f ppm=%+.0f lms_shift=%d track_beat=%lld "
+        "beats=%lld symbols=%lld rms_ui=%.4f slips=%lld lock_drops=%lld phase_block_low=%+.4f "
+        "phase_block_high=%+.4f phase_block_rms=%.4f tap_wander=%d held_moved=%d\n",
+        run, o.channel.c_str(), d.build_k, snr_of(o), local.ppm, o.lms_shift,
+        static_cast<long long>(track), static_cast<long long>(o.beats),
+        static_cast<long long>(o.beats * 160), stats.rms(), static_cast<long long>(stats.slips),
+        static_cast<long long>(lock_drops), block_low, block_high, block_rms, tap_wander, held_moved ? 1 : 0);
+    std::printf("RESULT lms run=%d taps start[low,high]:%s loaded:", run, taps_text.c_str());
+    for (int j = 0; j < kTaps; j++) std::printf(" %d", s.taps[j]);
+    std::printf("\n");
+    std::fflush(stdout);
+    check(blocks > 0, "no complete phase block");
+    check(stats.slips == 0, "cycle slip with LMS on");
+    check(lock_drops == 0, "lock dropped with LMS on");
+    check(block_high - block_low <= 2 * kMaxPhaseWander && block_low >= -kMaxPhaseWander &&
+              block_high <= kMaxPhaseWander,
+          "sampling phase wandered more than 0.05 UI");
+    check(!held_moved, "held first pre-cursor or main tap moved");
+    check(tap_wander <= kMaxTapWander, "an adapted tap wandered more than 8 LSB");
+    check(lane.code_jumps() == 0, "code moved more than 4 codes in a beat");
+  }
   return 0;
 }
 
@@ -586,6 +798,10 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(o.seed));
   if (o.mode == "jitter") {
     run_jitter(ctx.get(), o);
+  } else if (o.mode == "sweep") {
+    run_sweep(ctx.get(), o);
+  } else if (o.mode == "lms") {
+    run_lms(ctx.get(), o);
   } else if (o.mode == "cold") {
     run_cold(ctx.get(), o);
   } else if (o.mode == "seeded") {
