@@ -138,10 +138,8 @@ ajr_slicer
   in: ``in_valid``, ``in_data[P][FE_W]``, ``active_sel``, ``banks``.
   out: ``pd_valid``, ``pd_tag``, ``pd[K]`` of ``ajr_pd_pos_t`` (decision and
   previous decision, errors, equalized value, and the signs of the front-end
-  samples under each tap for LMS). The second stage reads
-  ``banks[pd_tag].expected`` one beat after the beat entered, so a bank must
-  stay unchanged for one beat after the last beat that entered with its tag,
-  which the swap guard covers.
+  samples under each tap for LMS). Like the FFE, it reads the bank only in
+  the cycle in which the beat enters.
 
 ajr_adapt
   in: ``lms_en``, ``level_adapt_en``, ``lms_shift``, ``swap_interval``,

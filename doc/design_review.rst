@@ -4,10 +4,12 @@ Design review
 Before any RTL was written the plan was reviewed by working concrete cases
 through it: operations that meet on the same state, full windows, errors and
 resets in mid-operation, and the budgets recomputed. A second reading of the
-plan against the requirements added the cases marked S1 to S5. Each row gives
-the failing case, its severity, the fix in the design, and the test or run
-that covers it. "Open" in the last column means that the covering test does
-not exist yet or does not pass, and the README's known-issues list says so.
+plan against the requirements added the cases marked S1 to S5, and case R14
+is a design change made once the timing loop had been measured at the
+operating SNR. Each row gives the failing case, its severity, the fix in the
+design, and the test or run that covers it. "Open" in the last column means
+that the covering test does not exist yet or does not pass, and the README's
+known-issues list says so.
 
 .. list-table::
    :header-rows: 1
@@ -47,8 +49,8 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - A 5-beat round trip: front end in the input stage, a two-stage timing
        branch fed straight from the front end, and a last stage that only
        sums, clamps and accumulates.
-     - ``timing_round_trip`` (5 beats), ``timing_jitter`` (0.016 UI
-       at 25 dB). At 20 dB the figure is 0.022 UI: open
+     - ``timing_round_trip`` (5 beats), ``timing_jitter_low_snr``
+       (0.0185 UI at the operating SNR, see R14)
    * - R4
      - With a free-running clock at +200 ppm each lane receives 160.032
        symbols per beat, which the plan's PHY model hid.
@@ -124,7 +126,9 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - The first pre-cursor tap is also held at a programmed value outside
        LMS.
      - ``adapt_*`` (first pre-cursor and main tap never move under
-       LMS). A long adaptation run at the SER operating point: open
+       LMS), ``timing_lms_long`` (10^7 symbols at the operating SNR,
+       phase and taps within the bounds of the clock-recovery chapter).
+       The RMS phase error with LMS on is 0.0202 UI: open
    * - R13
      - Asserting the global reset moves a PI code from 40 to 0 at once.
      - Low
@@ -132,6 +136,21 @@ not exist yet or does not pass, and the README's known-issues list says so.
        reset. The 4-code rule holds in every beat outside ``rst_n`` and the
        PHY is reset with the block.
      - ``timing_cold_lock`` (``rst_n`` in mid-traffic with the step check from the first beat after it), ``top_reset_traffic``
+   * - R14
+     - At the operating SNR (19.45 dB, where the detector's SER is 1e-4 on
+       the reference channel) 16 detector positions per beat give 0.0235 UI
+       RMS against 0.02 UI, because noise on the detector dominates. The
+       timing branch's decision stage also misses the period by 453 ps
+       before repair.
+     - High
+     - 32 positions at P = 160, with the gain bases of clock recovery
+       scaled so the gain registers keep their meaning. The thresholds and
+       expected levels are registered in the entry stage, a copy per four
+       positions, and the decision stage compares its four path metrics
+       pairwise.
+     - ``timing_jitter_low_snr`` (0.0180 to 0.0185 UI), ``slicer_*``,
+       ``cdr_*``, synthesis of the timing branch alone (+84 ps before
+       repair at ``pd``)
    * - S1
      - F settles short of the true frequency by less than one transfer step
        and the remainder stays in the master's integrator, so ``clk`` and

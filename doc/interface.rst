@@ -23,7 +23,7 @@ NUM_LANES        8       Logical lanes, 1 to 8. There are NUM_LANES + 1
 P                160     Symbols per lane per beat: 32, 64 or 160.
 NUM_TAPS         12      FFE taps, 8 to 16.
 NUM_PRE          3       Pre-cursor taps. Tap NUM_PRE is the main tap.
-K                16      Phase-detector positions per beat.
+K                32      Phase-detector positions per beat.
 MLSE_BLOCK       16      Decided symbols per trellis block.
 MLSE_OVERLAP     8       Trellis overlap on each side of a block.
 ACS_PER_STAGE    1       Add-compare-select steps per pipeline stage.

@@ -137,17 +137,26 @@ P          K  S  Positions (FFE output index)
 ========== == == ======================================
 32         8  4  3, 7, 11, ..., 31
 64         16 4  3, 7, 11, ..., 63
-160        16 10 9, 19, 29, ..., 159
+160        32 5  4, 9, 14, ..., 159
 ========== == == ======================================
+
+K is a power of two and the positions are at least four symbols apart, so
+no symbol belongs to two chains (below). At P = 160 that gives K = 32, which
+``ajr_cfg_small`` also picks for other builds of 128 symbols or more.
 
 For each position the first stage computes the equalized value of the
 position's symbol and of the three symbols before it, with exactly the FFE's
 formula, taps and rounding, straight from the front-end samples in one
 multiply-add tree per value. It keeps enough history of the previous beat
-for the first position. It also registers, for the entering bank, the sums
-of adjacent expected levels E[4a + b] + E[4(a + 1) + b] that serve as
-decision thresholds, and the sign bits of the samples under each tap of the
-position's own value.
+for the first position. It also registers the sign bits of the samples
+under each tap of the position's own value, and two sets of bank constants
+of the entering bank: the sixteen expected levels, and the sums of adjacent
+expected levels E[4a + b] + E[4(a + 1) + b] that serve as decision
+thresholds. The constants depend only on the bank, so we form them here,
+beside the multiply-add trees, and the decision stage starts from registers
+alone. Every group of four positions has its own copy of the constants, so
+each bit drives sixteen comparators or subtracters instead of a tree of
+buffers.
 
 The second stage decides the chain of four symbols. The rule for one symbol
 is a 1+αD slicer: given the previous decision b, a symbol with value y gets
@@ -163,9 +172,13 @@ symbol. Each pass sums its four errors the magnitude of y - E[4a + b], each limi
 and the pass with the smallest sum gives the decisions. On a tie the pass
 with the lowest assumed level wins.
 
-The slicer result is computed for all four b of every symbol at once, so each
-pass is only a row of 4:1 multiplexers, followed by a 7-bit sum and a
-four-way compare.
+The slicer result is computed for all four b of every symbol at once. For
+each b the differences to all four expected levels, their limited
+magnitudes and their saturated values are formed beside the threshold
+compares, and the decision only selects among them. Each pass is then a row
+of 4:1 multiplexers and a 7-bit sum of four costs. The four sums are
+compared pairwise, all six compares at once, and the winning pass selects
+the decisions and errors.
 
 ============ =============================================================
 Field        Content
@@ -181,10 +194,9 @@ x_sign[j]    sign bit of x[n + NUM_PRE - j], the sample under tap j, for
 ============ =============================================================
 
 ``pd_tag`` is ``active_sel`` of the cycle in which the beat entered. The
-thresholds and taps come from that bank in the first stage, and the second
-stage reads ``banks[pd_tag].expected`` for the errors. A bank must therefore
-stay unchanged for the beat after the last beat that entered with its tag.
-The swap spacing of the adaptation unit is far longer than that.
+taps, thresholds and expected levels all come from that bank in that cycle,
+so, as in the FFE, a bank is never read after the cycle in which its beat
+enters.
 
 On a noiseless 1+0.6D signal at the default levels every decision is right
 and every error is zero. With noise, a single pass started from a guessed
@@ -194,11 +206,11 @@ tends to travel along the chain. The four passes avoid that, because the
 wrong ones pile up large errors. The table gives the share of wrong
 tentative decisions on a 1+0.6D signal at the default levels, with Gaussian
 noise of the given RMS added at the front-end output. It was measured with
-the timing-branch testbench at P = 160 and 12 taps over 20,000 beats
+the timing-branch testbench at P = 160, K = 16 and 12 taps over 20,000 beats
 (``+noise=30``, ``42`` and ``60`` with ``+seed=5``). At 4.2 LSB a PAM4 slicer
 with exact feedback would have a symbol error rate of about 1e-4. The
 ``slicer_noise_p160_t12`` test of ``make test`` repeats the 4.2 LSB case over
-10,000 beats and gave 2.9e-3 (93 of 31,984). A single pass started from the
+10,000 beats and gave 2.7e-3 (175 of 63,936) at K = 32. A single pass started from the
 nearest of the sixteen expected levels gave 3.9e-2 at 3.0 LSB.
 
 ============ ============================ =================================
@@ -276,13 +288,30 @@ Unit           Cells    Registers Slack by layout   Slack before repair
 ============== ======== ========= ================= =====================
 ajr_frontend   35,713   1,523     +7                -133
 ajr_ffe        267,051  30,812    +16               -395
-ajr_slicer     123,561  1,436     +42               -223
+ajr_slicer     292,417  2,718     +30               -346
 ajr_eye_hist   9,701    1,465     +1,590            +1,756
 ============== ======== ========= ================= =====================
 
+The timing branch's row is for K = 32 and the current decision stage. The
+other rows, and the timing branch's earlier figures at K = 16 (123,561
+cells, -223 ps before repair), come from runs before that change.
+
 The worst paths are the multipliers behind the late inputs: ``fe_offset`` to
 ``fe_data`` in the front end, and ``in_data`` through the product stage of
-the FFE and the multiply-add tree of the timing branch. In the FFE most of
+the FFE and the multiply-add tree of the timing branch. In the lane,
+``in_data`` comes from the front end's output register.
+
+The decision stage of the timing branch runs between its own registers, so
+its slack does not depend on the input delay. It ends at ``pd`` with +84 ps
+before repair at K = 32, and its latest path runs from a value register
+through the differences, the limited costs, a pass sum and the metric
+compares. The same run of the earlier timing branch (``ajr_slicer.sv`` of
+commit b566458, with K = 32), which read the expected levels from the bank
+input in its second stage and took its thresholds from one register set for
+all positions, gave -288 ps at ``pd``, and the lane run of the chapter "Synthesis and timing of one lane"
+found -453 ps there at K = 16. The group figures come from
+``make synth SYNTH_TOP=ajr_slicer SYNTH_KEEP= SYNTH_SCRIPT=tools/synth_groups.tcl``,
+which gives the worst slack of every register group. In the FFE most of
 the registers hold the P x NUM_TAPS products, which the two-stage split
 costs.
 

@@ -153,6 +153,10 @@ The detector term counts only once the integrator is released (below), and
 ``transfer`` is subtracted in every beat the lane tracks, so a movement of F
 by the shared unit leaves the lane's total frequency unchanged.
 
+Above 16 positions the bases 12 and 15 of both terms drop by log2(K/16), one
+at K = 32, so a setting gives the same loop in every build of 16 positions
+or more. Builds with fewer positions keep the bases.
+
 The phase accumulator holds the 6-bit code and 16 fractional bits and wraps
 modulo 64 codes. ``pi_code`` is its integer part and ``step`` this beat's
 total step. Only ``rst_n`` resets it. It moves in every beat, so a lane in
@@ -209,13 +213,12 @@ ADAPT_CFG.SHIFT  11     LMS step 2^-SHIFT of a tap or level LSB per unit gradien
 ADAPT_CFG.SWAP   256    Beats of adaptation between LMS swaps
 ================ ====== ============================================================
 
-At the default channel of the timing testbench the proportional gain seen in
-the round-trip measurement is 0.10 to 0.17 codes per code of phase error,
-and the integral gain about a twelfth of that per beat. These defaults sit a
-factor of two from instability: with KI = 9 the lane does not lock and with
-KP = 5 it slips, while KP = 3 gives 0.055 UI and KI = 11 gives 0.018 UI
-(timing_jitter settings, 25 dB). A channel whose detector gain differs much
-from the default one needs the gains retuned.
+On the reference channel of the timing-loop testbench the proportional gain
+seen in the round-trip measurement is 0.10 to 0.17 codes per code of phase
+error. The defaults have less than a factor of two of margin: doubling KI,
+or both gains, makes the lane slip at the operating SNR (the loop-gain sweep
+below). A channel whose detector gain differs much from the default one
+needs the gains retuned.
 
 Timing
 ------
@@ -228,48 +231,80 @@ timing of one lane".
 Timing-loop testbench
 ---------------------
 
-The testbench in dv/timing runs one lane's front end, adaptation sequencer
-(holding a fixed bank), slicer and clock recovery against a C++ model of the
-partner, channel and PHY. The model follows the PHY contract of the
-interface specification: sample k of the word delivered in beat b + 1 is
-taken at (P·(b + 1) + k + Φ(b)/64)·Tref, the partner's symbols arrive every
+The testbench in dv/timing runs one lane's front end, adaptation sequencer,
+slicer and clock recovery against a C++ model of the partner, channel and
+PHY. The model follows the PHY contract of the interface specification:
+sample k of the word delivered in beat b + 1 is taken at
+(P·(b + 1) + k + Φ(b)/64)·Tref, the partner's symbols arrive every
 Tref/(1 + δ) with a sinusoidal jitter added to their timing, and Φ is the
-running sum of the code steps read in -32 to +31. The pulse is the 1+0.6D
-target with small extra cursors (-0.04 before the main one, 0.07, -0.03 and
-0.02 after the second), each shaped as a raised cosine with a roll-off of
-0.5. Gaussian noise is added before a 7-bit ADC at 8 LSB per level unit. The
-harness loads a least-squares FFE for this channel through the shadow and a
-commit, and sets the AGC target to the mean absolute sample.
+running sum of the code steps read in -32 to +31. The channel is the
+reference channel of the verification plan (the 1+0.6D target with three
+pre-cursors and eight post-cursors of residual ISI), each cursor shaped as a
+raised cosine with a roll-off of 0.5. Gaussian noise is added before a 7-bit
+ADC at 8 LSB per level unit, and the SNR is E[a²]/σ² with E[a²] = 5, as in
+the verification plan. The harness loads a least-squares FFE for this
+channel through the shadow and a commit, and sets the AGC target to the mean
+absolute sample. Unless a test turns LMS on, the sequencer holds that bank.
+``+channel=short`` selects the shorter channel of earlier runs (-0.04 before
+the main cursor, 0.07, -0.03 and 0.02 after the second), and ``+noise``
+sets the noise in level units directly.
 
 The phase error is the partner's symbol position of the mid-beat sample
 minus its locked mean, and a cycle slip is a change of the nearest symbol
-index. Noise of 0.15 level units RMS gives an SNR at the ADC of about 25 dB,
-and 0.25 level units about 20 dB.
+index.
 
-============================== =================================== ============ ==============
-Measurement                    Condition                           Target       Measured
-============================== =================================== ============ ==============
-RMS phase error and slips      ±200 ppm, 0.2 UIpp at 2 MHz, 25 dB, < 0.02 UI,   0.0159 to
-(make test, timing_jitter)     2 runs of 3.2·10^6 symbols          no slip      0.0161 UI, 0
-RMS phase error and slips      as above, 4 runs of 10^7 symbols    < 0.02 UI,   0.0159 to
-(make test-long,                                                   no slip      0.0164 UI, 0
-timing_jitter_long)
-RMS phase error and slips      as above at 20 dB, 2 runs of 10^7   < 0.02 UI,   0.0222 UI, 0
-(make test-long,               symbols                             no slip      (missed)
+Operating point
+~~~~~~~~~~~~~~~
+
+The link runs at the SNR where the detector's symbol error rate is 1e-4 on
+the reference channel, so that is where the jitter target is measured. The
+model's floating-point receiver (12 taps, the MLSE of the design) reaches
+SER 1e-4 at 19.45 dB: its curve, printed by ``top_ser`` (seed 21, run on the
+2-lane build), gives 2.6e-4 at 19.0 dB and 9.1e-5 at 19.5 dB. The union
+bound for an ideally equalized 1+0.6D signal reaches 1e-4 at 17.65 dB
+(``top_model``), and the 1.8 dB between the two is the FFE's noise
+enhancement and residual ISI. Every loop figure below is at 19.45 dB unless
+it says 25 dB.
+
+The loop runs at the register reset values, KP = 4 and KI = 10. With
+K = 32 the detector sum has twice as many terms as at K = 16, and clock
+recovery drops its gain bases by one for each doubling of K above 16, so
+these settings give the same loop as at K = 16. The proportional gain seen
+in the round-trip measurement is 0.10 to 0.17 codes per code of phase
+error.
+
+Figures
+~~~~~~~
+
+================================ =================================== ============ ==================
+Measurement                      Condition                           Target       Measured
+================================ =================================== ============ ==================
+RMS phase error and slips        ±200 ppm, 0.2 UIpp at 2 MHz,        < 0.02 UI,   0.0180 to 0.0185
+(make test-long,                 19.45 dB, 4 runs of 10^7 symbols    no slip      UI, no slip
 timing_jitter_low_snr)
-Cold lock (make test,          ±200 ppm, jitter, 25 dB, 2 runs     30,000 beats 3,645 to 4,680
-timing_cold_lock)                                                               beats
-Cold lock (make test-long,     as above, 8 runs                    30,000 beats 3,636 to 4,891
-timing_cold_lock_long)                                                          beats
-Seeded lock (make test,        F exact, start phases 0 to 7/8 UI   3,000 beats  459 to 586
-timing_seeded_lock)                                                             beats
-Round trip (make test,         phase step of ±4 codes after lock   5 beats      5 beats
+RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0140 to 0.0142
+(make test-long,                                                     no slip      UI, no slip
+timing_jitter_long)
+RMS phase error and slips        25 dB, 2 runs of 3.2·10^6 symbols   < 0.02 UI,   0.0140 to 0.0142
+(make test, timing_jitter)                                           no slip      UI, no slip
+Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,652 to 4,797
+timing_cold_lock_long)                                                            beats
+Cold lock (make test,            as above, 2 runs                    30,000 beats 3,642 to 4,752
+timing_cold_lock)                                                                 beats
+Seeded lock (make test,          F exact, start phases 0 to 7/8 UI,  3,000 beats  469 to 617 beats
+timing_seeded_lock)              19.45 dB
+Round trip (make test,           phase step of ±4 codes after lock   5 beats      5 beats
 timing_round_trip)
-============================== =================================== ============ ==============
+================================ =================================== ============ ==================
 
-The 20 dB run misses the target and is listed as a known issue. Without
-jitter the same noise alone gives most of that error, so the detector noise
-rather than the jitter sets the figure at that SNR.
+The same gain settings at K = 16 (a hand build of the testbench with K set
+to 16 in the package, 2 runs of 3.2·10^6 symbols at 19.45 dB with seed 21)
+gave 0.0235 UI, against 0.0183 UI for the same runs at K = 32, so the doubled
+detector takes about a fifth off the phase error. Hand runs at K = 32 split the 0.0183 UI of those settings into
+its parts: without noise (``+snr=60``) 0.0123 UI remain, from the jitter,
+the PI quantization (0.0045 UI alone) and the pattern noise of the residual
+ISI, and without jitter (``+sj_ui_pp=0``) 0.0157 UI remain. Noise on the
+detector is still the largest part at the operating point.
 
 The round trip is measured with two identical lanes driven by the same
 channel, where the PHY of one adds 4 codes to the code that leaves in beat
@@ -283,6 +318,65 @@ reset and after ``rst_n`` in mid-traffic, with no code step above 4 codes
 outside reset. The lock times count from the release of ``rst_n`` for a cold
 start (AGC settling included) and from the first tracking beat for a seeded
 one.
+
+Loop-gain sweep
+~~~~~~~~~~~~~~~
+
+``timing_gain_sweep`` (make test-long) runs the jitter measurement (2 runs
+of 3.2·10^6 symbols at ±200 ppm, 19.45 dB) at each gain setting. A setting
+is unstable when the lane does not lock within 60,000 beats, slips, drops
+lock or steps the code by more than 4 codes. The registers set the gains in
+factors of two, so that is the resolution of the sweep.
+
+======= ======= =============== =============== ========= =================
+KP      KI      Proportional    Integral gain   Stable    Worst RMS phase
+                gain                                      error (UI)
+======= ======= =============== =============== ========= =================
+4       10      1 (reset)       1 (reset)       yes       0.0183
+3       10      2               1               yes       0.0345
+2       10      4               1               no lock
+4       9       1               2               no, slips 0.2904
+3       9       2               2               no, slips 0.0917
+5       10      0.5             1               no, slips 0.2846
+4       11      1               0.5             yes       0.0202
+======= ======= =============== =============== ========= =================
+
+The loop therefore goes unstable when both gains are doubled, and also when
+the integral gain alone is doubled or the proportional gain halved, so the
+reset values have less than a factor of two of margin. The test requires
+that doubled gains stay stable and is listed as a known issue. The missing
+damping is a matter of the gain settings of clock recovery, not of the
+detector.
+
+Adaptation and phase together
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the main tap the only fixed tap, a sampling shift can be absorbed by
+the taps next to it, so phase and taps could wander together. Holding the
+first pre-cursor tap as well removes that freedom. Over 10^7 symbols from
+the first beat of the TRACK state, with tap and level LMS at the register
+step (``ADAPT_CFG.SHIFT`` 11, two shifts slower in TRACK), ±200 ppm and the
+jitter above, at 19.45 dB, the lane must keep these bounds:
+
+* the sampling phase, averaged over blocks of 1,000 beats, within ±0.05 UI
+  of its first block average, with no slip and no lock loss,
+* the first pre-cursor tap at its loaded value and the main tap at 64 in
+  every beat,
+* every other tap within ±8 LSB of its value at the start of TRACK.
+
+``timing_lms_long`` (make test-long, 2 runs) measured block averages
+between -0.0227 and +0.0029 UI of the first one, no slip, and at most 2 LSB
+of movement of any tap. The first post-cursor tap has moved from the loaded
+-5 to -11 by the start of TRACK, where sign-sign LMS settles away from the
+least-squares taps. The RMS phase error over these runs is 0.0200 and
+0.0202 UI, against 0.0180 to 0.0185 UI with the bank held, and it misses
+the jitter target by a small amount. The block averages of the phase vary
+by 0.0054 UI RMS, which gives about 40% of the added variance. Where the
+rest comes from (a different detector gain or noise with the adapted taps,
+for example) has not been analysed. Because the gradients are summed over
+the K positions, K = 32 doubles the LMS step per beat. A hand run of the
+same test at ``+lms_shift=12``, which restores the step per beat of K = 16,
+gave 0.0203 and 0.0205 UI, so a slower LMS does not help.
 
 Unit tests
 ----------

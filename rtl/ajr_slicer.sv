@@ -183,7 +183,7 @@ module ajr_slicer #(
     localparam int unsigned COPY = i / GROUP;
 
     level_t [CHAIN-1:0][NUM_LEVELS-1:0] candidate;
-    logic signed [CHAIN-1:0][NUM_LEVELS-1:0][ERR_W-1:0] error;
+    logic signed [1:0][NUM_LEVELS-1:0][ERR_W-1:0] error;
     cost_t [CHAIN-1:0][NUM_LEVELS-1:0] cost;
     level_t [NUM_LEVELS-1:0][CHAIN-1:0] path;
     cost_t [NUM_LEVELS-1:0][CHAIN-1:0] path_cost;
@@ -196,10 +196,9 @@ module ajr_slicer #(
     // all four levels are formed beside the threshold compares, and the decision only selects.
     for (genvar c = 0; c < CHAIN; c++) begin : g_symbol
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
-        logic [NUM_LEVELS-2:0] above;
+        logic  [NUM_LEVELS-2:0] above;
         diff_t [NUM_LEVELS-1:0] diff;
         cost_t [NUM_LEVELS-1:0] level_cost;
-        logic signed [NUM_LEVELS-1:0][ERR_W-1:0] level_err;
 
         for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_compare
           assign above[a] = (THRESH_W'(values[i][c]) <<< 1) > thresholds[COPY][b][a];
@@ -208,13 +207,22 @@ module ajr_slicer #(
         for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
           assign diff[a] = difference(values[i][c], expected[COPY][4*a+b]);
           assign level_cost[a] = limit(diff[a]);
-          assign level_err[a] = saturate(diff[a]);
         end
 
         // Disordered levels are allowed, so the passed thresholds are counted
         assign candidate[c][b] = level_t'(above[0]) + level_t'(above[1]) + level_t'(above[2]);
         assign cost[c][b] = level_cost[candidate[c][b]];
-        assign error[c][b] = level_err[candidate[c][b]];
+
+        // Only the position's symbol and the one before it leave with their errors
+        if (c < 2) begin : g_error
+          logic signed [NUM_LEVELS-1:0][ERR_W-1:0] level_err;
+
+          for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_saturate
+            assign level_err[a] = saturate(diff[a]);
+          end
+
+          assign error[c][b] = level_err[candidate[c][b]];
+        end
       end
     end
 
