@@ -4,8 +4,8 @@
 // taps of the bank active on entry, in one multiply-add tree per value. The
 // second stage runs four decision-feedback paths along each chain, one for
 // each level assumed before its oldest symbol, and keeps the path with the
-// smallest summed error. Errors are against the expected levels of the same bank, and the
-// bank is read only in the cycle in which the beat enters.
+// smallest summed error. Errors are against the expected levels of the same
+// bank, and the bank is read only in the cycle in which the beat enters.
 module ajr_slicer #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -339,6 +339,11 @@ module ajr_slicer #(
   endproperty
   a_soft_reset_clears :
   assert property (p_soft_reset_clears);
+
+  for (genvar i = 0; i < K; i++) begin : g_check
+    a_one_best_path :
+    assert property (@(posedge clk) disable iff (!rst_n) value_valid |-> $onehot(g_decide[i].best));
+  end
 `endif
 
 endmodule
