@@ -328,18 +328,20 @@ is unstable when the lane does not lock within 60,000 beats, slips, drops
 lock or steps the code by more than 4 codes. The registers set the gains in
 factors of two, so that is the resolution of the sweep.
 
-======= ======= =============== =============== ========= =================
-KP      KI      Proportional    Integral gain   Stable    Worst RMS phase
-                gain                                      error (UI)
-======= ======= =============== =============== ========= =================
-4       10      1 (reset)       1 (reset)       yes       0.0183
-3       10      2               1               yes       0.0345
-2       10      4               1               no lock
-4       9       1               2               no, slips 0.2904
-3       9       2               2               no, slips 0.0917
-5       10      0.5             1               no, slips 0.2846
-4       11      1               0.5             yes       0.0202
-======= ======= =============== =============== ========= =================
+======= ======= ============ ============ ==================== =================
+KP      KI      Proportional Integral     Stable               Worst RMS phase
+                gain         gain                              error (UI)
+======= ======= ============ ============ ==================== =================
+4       10      1 (reset)    1 (reset)    yes                  0.0183
+3       10      2            1            yes                  0.0345
+2       10      4            1            no lock
+4       9       1            2            no lock in one run,  0.2904
+                                          slips in the other
+3       9       2            2            slips in one run     0.0917
+5       10      0.5          1            no lock in one run,  0.2846
+                                          slips in the other
+4       11      1            0.5          yes                  0.0202
+======= ======= ============ ============ ==================== =================
 
 The loop therefore goes unstable when both gains are doubled, and also when
 the integral gain alone is doubled or the proportional gain halved, so the
