@@ -42,6 +42,11 @@ health monitor. The shared part holds frequency sharing, the deskew buffers,
 the crossbar and output stage, the lane manager, the eye histogram and the
 register block.
 
+A lane registers its settings from the register block (gains, shifts,
+enables, offsets, trims and targets) once at its boundary, so they reach the
+units one beat after the register write. Soft reset and the bank handshake
+(``SW_OWN``, commit and shadow writes) are not delayed.
+
 Fixed point
 -----------
 

@@ -66,6 +66,20 @@ module ajr_lane #(
 
   assign soft_reset = lane_cfg.soft_reset;
 
+  // Settings registered at the lane boundary, so that no unit's path starts at the register
+  // block. Soft reset and the bank handshake keep their specified timing and are taken directly.
+  // verilator lint_off UNUSEDSIGNAL
+  ajr_lane_cfg_t setting;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setting <= '0;
+    end else begin
+      setting <= lane_cfg;
+    end
+  end
+
   // Adaptation and training
   ajr_bank_t [1:0] banks;
   ajr_bank_t shadow;
@@ -90,11 +104,11 @@ module ajr_lane #(
       .soft_reset(soft_reset),
       .adc_valid(adc_valid),
       .adc_data(adc_data),
-      .fe_offset(lane_cfg.fe_offset),
-      .fe_gain_trim(lane_cfg.fe_gain_trim),
+      .fe_offset(setting.fe_offset),
+      .fe_gain_trim(setting.fe_gain_trim),
       .agc_run(agc_run),
-      .agc_target(lane_cfg.agc_target),
-      .agc_shift(lane_cfg.agc_shift),
+      .agc_target(setting.agc_target),
+      .agc_shift(setting.agc_shift),
       .fe_valid(fe_valid),
       .fe_data(fe_data),
       .agc_gain(agc_gain),
@@ -143,13 +157,13 @@ module ajr_lane #(
       .clk(clk),
       .rst_n(rst_n),
       .soft_reset(soft_reset),
-      .lms_en(lane_cfg.lms_en),
-      .level_adapt_en(lane_cfg.level_adapt_en),
-      .lms_shift(lane_cfg.lms_shift),
-      .swap_interval(lane_cfg.swap_interval),
-      .train_en(lane_cfg.train_en),
-      .agc_en(lane_cfg.agc_en),
-      .cdr_en(lane_cfg.cdr_en),
+      .lms_en(setting.lms_en),
+      .level_adapt_en(setting.level_adapt_en),
+      .lms_shift(setting.lms_shift),
+      .swap_interval(setting.swap_interval),
+      .train_en(setting.train_en),
+      .agc_en(setting.agc_en),
+      .cdr_en(setting.cdr_en),
       .bank_sw_own(lane_cfg.bank_sw_own),
       .bank_commit(lane_cfg.bank_commit),
       .bank_wr(lane_cfg.bank_wr),
@@ -194,9 +208,9 @@ module ajr_lane #(
       .soft_reset(soft_reset),
       .cdr_run(cdr_run),
       .signal_detect(adc_valid),
-      .kp_shift(lane_cfg.cdr_kp_shift),
-      .ki_shift(lane_cfg.cdr_ki_shift),
-      .lock_thresh(lane_cfg.cdr_lock_thresh),
+      .kp_shift(setting.cdr_kp_shift),
+      .ki_shift(setting.cdr_ki_shift),
+      .lock_thresh(setting.cdr_lock_thresh),
       .pd_valid(pd_valid),
       .pd(pd),
       .freq(freq),
