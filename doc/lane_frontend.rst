@@ -311,7 +311,16 @@ input in its second stage and took its thresholds from one register set for
 all positions, gave -288 ps at ``pd``, and the lane run of the chapter "Synthesis and timing of one lane"
 found -453 ps there at K = 16. The group figures come from
 ``make synth SYNTH_TOP=ajr_slicer SYNTH_KEEP= SYNTH_SCRIPT=tools/synth_groups.tcl``,
-which gives the worst slack of every register group. In the FFE most of
+which gives the worst slack of every register group.
+
+In a flat lane at K = 32 (``make synth SYNTH_TOP=ajr_lane SYNTH_KEEP=
+SYNTH_SCRIPT=tools/synth_units.tcl``, two runs, the second with the lane's
+settings registered at its boundary) the timing branch's worst path before
+repair is the multiply-add tree from the front end's output register into
+``values``, at -84 and -164 ps. Its start is a sample that feeds every tree
+of its window, so its fan-out is the larger part of the shortfall, which
+repair buffers. The decision stage is not the timing branch's worst path in
+either run. In the FFE most of
 the registers hold the P x NUM_TAPS products, which the two-stage split
 costs.
 
