@@ -262,8 +262,9 @@ model's floating-point receiver (12 taps, the MLSE of the design) reaches
 SER 1e-4 at 19.45 dB: its curve, printed by ``top_ser`` (seed 21, run on the
 2-lane build), gives 2.6e-4 at 19.0 dB and 9.1e-5 at 19.5 dB. The union
 bound for an ideally equalized 1+0.6D signal reaches 1e-4 at 17.65 dB
-(``top_model``), and the 1.8 dB between the two is the FFE's noise
-enhancement and residual ISI. Every loop figure below is at 19.45 dB unless
+(``top_model``). The 1.8 dB between the two is what the FFE's noise
+enhancement, the residual ISI and the receiver's own timing and adaptation
+cost. Every loop figure below is at 19.45 dB unless
 it says 25 dB.
 
 The loop runs at the register reset values, KP = 4 and KI = 10. With
@@ -293,8 +294,8 @@ Cold lock (make test,            as above, 2 runs                    30,000 beat
 timing_cold_lock)                                                                 beats
 Seeded lock (make test,          F exact, start phases 0 to 7/8 UI,  3,000 beats  469 to 617 beats
 timing_seeded_lock)              19.45 dB
-Round trip (make test,           phase step of ±4 codes after lock   5 beats      5 beats
-timing_round_trip)
+Round trip (make test,           phase step of ±4 codes after lock,  5 beats      5 beats
+timing_round_trip)               25 dB
 ================================ =================================== ============ ==================
 
 The same gain settings at K = 16 (a hand build of the testbench with K set
@@ -379,12 +380,14 @@ for example) has not been analysed. Because the gradients are summed over
 the K positions, K = 32 doubles the LMS step per beat. A hand run of the
 same test at ``+lms_shift=12``, which restores the step per beat of K = 16,
 gave 0.0203 and 0.0205 UI, so a slower LMS does not help.
+``timing_jitter_lms_long`` repeats the runs and also requires the jitter
+target, and it is listed as a known issue.
 
 Unit tests
 ----------
 
 dv/cdr checks ``ajr_cdr`` beat by beat against a model of the equations
-above, for K = 16 and K = 8: the clamp on random inputs (common steps far
+above, for K = 32 and K = 8: the clamp on random inputs (common steps far
 outside the limit included), the accumulator through soft resets and a
 ``rst_n`` in mid-traffic, the common step of lanes that do not track, the
 transfer subtraction, the cleared integrator of a seeded start, the hold at F

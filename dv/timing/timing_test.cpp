@@ -40,6 +40,7 @@ struct Options {
   double start_phase = 0.11;
   bool seeded = false;
   std::string sweep;
+  bool check_rms = false;
   int64_t lock_limit = 60000;
 };
 
@@ -63,6 +64,7 @@ Options parse(VerilatedContext* ctx) {
   if (!(v = plusarg(ctx, "snr")).empty()) o.snr_db = std::stod(v);
   if (!(v = plusarg(ctx, "noise")).empty()) o.noise = std::stod(v);
   if (!(v = plusarg(ctx, "sweep")).empty()) o.sweep = v;
+  if (!(v = plusarg(ctx, "check_rms")).empty()) o.check_rms = std::stoi(v) != 0;
   if (!(v = plusarg(ctx, "lock_limit")).empty()) o.lock_limit = std::stoll(v);
   if (!(v = plusarg(ctx, "sj_ui_pp")).empty()) o.sj_ui_pp = std::stod(v);
   if (!(v = plusarg(ctx, "sj_hz")).empty()) o.sj_hz = std::stod(v);
@@ -599,7 +601,8 @@ int active_tap(Vtb_timing_dut& d, int j) {
 // the TRACK state the sampling phase is averaged over blocks of 1,000 beats and every tap is
 // watched. The bounds are the specification's: each block mean within 0.05 UI of the first
 // one, the held first pre-cursor and the main tap never moving, and every adapted tap within
-// 8 LSB of its value at the start of TRACK.
+// 8 LSB of its value at the start of TRACK. With +check_rms=1 the RMS phase error must also
+// meet the jitter target.
 int run_lms(VerilatedContext* ctx, const Options& o) {
   constexpr int kTrainTrack = 4;
   constexpr int kBlock = 1000;
@@ -698,6 +701,7 @@ int run_lms(VerilatedContext* ctx, const Options& o) {
           "sampling phase wandered more than 0.05 UI");
     check(!held_moved, "held first pre-cursor or main tap moved");
     check(tap_wander <= kMaxTapWander, "an adapted tap wandered more than 8 LSB");
+    if (o.check_rms) check(stats.rms() < kMaxRmsUi, "RMS phase error at or above 0.02 UI with LMS on");
     check(lane.code_jumps() == 0, "code moved more than 4 codes in a beat");
   }
   return 0;
