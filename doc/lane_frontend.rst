@@ -142,7 +142,8 @@ P          K  S  Positions (FFE output index)
 
 K is a power of two and the positions are at least four symbols apart, so
 no symbol belongs to two chains (below). At P = 160 that gives K = 32, which
-``ajr_cfg_small`` also picks for other builds of 128 symbols or more.
+``ajr_cfg_small`` also picks for every P of 128 or more that is a multiple
+of 32.
 
 For each position the first stage computes the equalized value of the
 position's symbol and of the three symbols before it, with exactly the FFE's
