@@ -56,6 +56,8 @@ module ajr_csr #(
   localparam logic [11:0] G_EYE_CTRL = 12'h050;
   localparam logic [11:0] G_EYE_WINDOW = 12'h054;
   localparam logic [11:0] G_EYE_STATUS = 12'h058;
+  localparam logic [11:0] G_REPAIR_HOLDOFF = 12'h05C;
+  localparam logic [11:0] G_ACQ_TIMEOUT = 12'h060;
   localparam logic [11:0] G_EYE_BIN = 12'h100;
 
   // Lane offsets
@@ -86,8 +88,10 @@ module ajr_csr #(
   localparam logic [31:0] FREQ_CTRL_RESET = 32'h0000_080F;
   localparam logic [31:0] REPAIR_TIMEOUT_RESET = 32'h0000_4000;
   localparam logic [31:0] HEALTH_MSE_RESET = 32'h0000_0400;
-  localparam logic [31:0] HEALTH_CFG_RESET = 32'h0004_0408;
+  localparam logic [31:0] HEALTH_CFG_RESET = {CLOSED_THRESH_DEFAULT, 24'h04_0408};
   localparam logic [31:0] EYE_WINDOW_RESET = 32'h0000_0100;
+  localparam logic [31:0] REPAIR_HOLDOFF_RESET = 32'(REPAIR_HOLDOFF_DEFAULT);
+  localparam logic [31:0] ACQ_TIMEOUT_RESET = 32'(ACQ_TIMEOUT_DEFAULT);
   localparam logic [31:0] LANE_CTRL_RESET = 32'h0000_003E;
   localparam logic [31:0] FE_TRIM_RESET = 32'h0000_0080;
   localparam logic [31:0] AGC_CFG_RESET = 32'h0000_0423;
@@ -111,6 +115,8 @@ module ajr_csr #(
     logic [31:0] health_cfg;
     logic [31:0] eye_ctrl;
     logic [31:0] eye_window;
+    logic [31:0] repair_holdoff;
+    logic [31:0] acq_timeout;
   } glob_regs_t;
 
   typedef struct packed {
@@ -272,6 +278,8 @@ module ajr_csr #(
         glob_rdata[1] = glob_stat.eye_done;
         glob_access   = ACCESS_READ_ONLY;
       end
+      G_REPAIR_HOLDOFF: glob_rdata = glob_regs.repair_holdoff;
+      G_ACQ_TIMEOUT: glob_rdata = glob_regs.acq_timeout;
       default: begin
         if (glob_offset >= G_EYE_BIN && glob_offset < G_EYE_BIN + 12'(4 * EYE_BINS)) begin
           glob_rdata  = 32'(glob_stat.eye_bins[glob_offset[7:2]]);
@@ -310,7 +318,7 @@ module ajr_csr #(
         lane_rdata[0] = stat.signal_detect;
         lane_rdata[1] = stat.cdr_lock;
         lane_rdata[2] = stat.marker_lock;
-        lane_rdata[3] = stat.aligned;
+        lane_rdata[3] = stat.aligned && stat.marker_lock;
         lane_rdata[4] = stat.failed;
         lane_rdata[5] = stat.master;
         lane_rdata[6] = stat.good;
@@ -318,6 +326,9 @@ module ajr_csr #(
         lane_rdata[8] = stat.reserved;
         lane_rdata[11:9] = stat.train_state;
         lane_rdata[15:12] = stat.marker_id;
+        lane_rdata[16] = stat.phase_alarm;
+        lane_rdata[17] = stat.quality_alarm;
+        lane_rdata[18] = stat.acq_failed;
         lane_access = ACCESS_READ_ONLY;
       end
       L_FE_OFFSET: lane_rdata = regs.fe_offset;
@@ -462,6 +473,8 @@ module ajr_csr #(
       glob_regs.health_cfg <= HEALTH_CFG_RESET;
       glob_regs.eye_ctrl <= '0;
       glob_regs.eye_window <= EYE_WINDOW_RESET;
+      glob_regs.repair_holdoff <= REPAIR_HOLDOFF_RESET;
+      glob_regs.acq_timeout <= ACQ_TIMEOUT_RESET;
     end else begin
       glob_regs.eye_ctrl[0] <= 1'b0;
       if (glob_write) begin
@@ -493,7 +506,7 @@ module ajr_csr #(
           G_HEALTH_CFG:
           glob_regs.health_cfg <= merge_strobes(
               glob_regs.health_cfg, req_q.pwdata, req_q.pstrb
-          ) & 32'h000F_0F0F;
+          ) & 32'hFF0F_0F0F;
           G_EYE_CTRL:
           glob_regs.eye_ctrl <= merge_strobes(
               glob_regs.eye_ctrl, req_q.pwdata, req_q.pstrb
@@ -501,6 +514,14 @@ module ajr_csr #(
           G_EYE_WINDOW:
           glob_regs.eye_window <= merge_strobes(
               glob_regs.eye_window, req_q.pwdata, req_q.pstrb
+          ) & 32'hFFFF;
+          G_REPAIR_HOLDOFF:
+          glob_regs.repair_holdoff <= merge_strobes(
+              glob_regs.repair_holdoff, req_q.pwdata, req_q.pstrb
+          ) & 32'hFFFF;
+          G_ACQ_TIMEOUT:
+          glob_regs.acq_timeout <= merge_strobes(
+              glob_regs.acq_timeout, req_q.pwdata, req_q.pstrb
           ) & 32'hFFFF;
           default: ;
         endcase
@@ -667,6 +688,9 @@ module ajr_csr #(
     glob_cfg.mse_window_log2 = glob_regs.health_cfg[3:0];
     glob_cfg.burst_err_thresh = 8'(glob_regs.health_cfg[11:8]);
     glob_cfg.bad_marker_thresh = glob_regs.health_cfg[19:16];
+    glob_cfg.closed_thresh = glob_regs.health_cfg[31:24];
+    glob_cfg.repair_holdoff = glob_regs.repair_holdoff[15:0];
+    glob_cfg.acq_timeout = glob_regs.acq_timeout[15:0];
     glob_cfg.eye_start = glob_regs.eye_ctrl[0];
     glob_cfg.eye_lane = glob_regs.eye_ctrl[7:4];
     glob_cfg.eye_window = glob_regs.eye_window[15:0];

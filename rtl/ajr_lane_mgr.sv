@@ -66,12 +66,20 @@ module ajr_lane_mgr #(
   lane_status_t [NUM_PHYS-1:0] status;
   logic         [NUM_PHYS-1:0] in_reset;
 
+  // A lane that has lost its lock stays aligned in the deskew unit until the
+  // group's next marker read, while its marker ID already shows the new hunt
+  // candidate. We report it aligned only while it is locked, so that the
+  // link manager and software never see a lane aligned with an ID that it has
+  // not locked to.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status   <= '0;
       in_reset <= '1;
     end else begin
-      status   <= lane_status;
+      for (int p = 0; p < int'(NUM_PHYS); p++) begin
+        status[p]         <= lane_status[p];
+        status[p].aligned <= lane_status[p].aligned && lane_status[p].marker_lock;
+      end
       in_reset <= lane_reset;
     end
   end

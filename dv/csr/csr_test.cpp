@@ -129,6 +129,14 @@ void test_reset_values(Harness& h) {
   h.expect_read(AJR_EYE_CTRL, 0, "EYE_CTRL");
   h.expect_read(AJR_REPAIR_RELEASE, 0, "REPAIR_RELEASE");
   h.expect_read(AJR_EYE_WINDOW, AJR_EYE_WINDOW_RESET, "EYE_WINDOW");
+  h.expect_read(AJR_REPAIR_HOLDOFF, AJR_REPAIR_HOLDOFF_RESET, "REPAIR_HOLDOFF");
+  h.expect_read(AJR_ACQ_TIMEOUT, AJR_ACQ_TIMEOUT_RESET, "ACQ_TIMEOUT");
+  h.check(h.dut.closed_thresh == AJR_HEALTH_CFG_CLOSED_THRESH(AJR_HEALTH_CFG_RESET),
+          "closed_thresh out", h.dut.closed_thresh, AJR_HEALTH_CFG_CLOSED_THRESH(AJR_HEALTH_CFG_RESET));
+  h.check(h.dut.repair_holdoff == AJR_REPAIR_HOLDOFF_RESET, "repair_holdoff out",
+          h.dut.repair_holdoff, AJR_REPAIR_HOLDOFF_RESET);
+  h.check(h.dut.acq_timeout == AJR_ACQ_TIMEOUT_RESET, "acq_timeout out", h.dut.acq_timeout,
+          AJR_ACQ_TIMEOUT_RESET);
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
     h.expect_read(AJR_LANE_REG(lane, AJR_LANE_CTRL), AJR_LANE_CTRL_RESET, "LANE_CTRL");
     h.expect_read(AJR_LANE_REG(lane, AJR_FE_OFFSET), 0, "FE_OFFSET");
@@ -159,8 +167,14 @@ void test_status_fields(Harness& h) {
     h.expect_read(AJR_EYE_BIN(i), i * 3 + 1, "EYE_BIN");
   }
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
-    h.expect_read(AJR_LANE_REG(lane, AJR_LANE_STATUS), AJR_LANE_STATUS_CDR_LOCK | (lane << 12),
-                  "LANE_STATUS");
+    // The pattern sets marker lock on odd lanes and aligned on lanes 2, 3, 6
+    // and 7, and aligned reads 1 only together with marker lock
+    uint32_t status = AJR_LANE_STATUS_CDR_LOCK | (lane << 12);
+    if (lane & 1) status |= AJR_LANE_STATUS_MARKER_LOCK | AJR_LANE_STATUS_ACQ_TIMEOUT;
+    if ((lane & 3) == 3) status |= AJR_LANE_STATUS_ALIGNED;
+    if (lane & 2) status |= AJR_LANE_STATUS_QUALITY_ALARM;
+    if (lane & 4) status |= AJR_LANE_STATUS_PHASE_ALARM;
+    h.expect_read(AJR_LANE_REG(lane, AJR_LANE_STATUS), status, "LANE_STATUS");
     h.expect_read(AJR_LANE_REG(lane, AJR_AGC_GAIN), lane * 37 + 5, "AGC_GAIN");
     h.expect_read(AJR_LANE_REG(lane, AJR_CDR_STATUS), (lane + 1) | ((lane * 1000u) << 8),
                   "CDR_STATUS");
@@ -178,7 +192,7 @@ void test_status_fields(Harness& h) {
 }
 
 void test_errors(Harness& h) {
-  const uint32_t unmapped[] = {0x05C, 0x0FC, 0x200, 0x0FFC,
+  const uint32_t unmapped[] = {0x064, 0x0FC, 0x200, 0x0FFC,
                                AJR_LANE_REG(kNumPhys, 0), AJR_LANE_REG(kNumPhys + 3, 0x10),
                                0xFFFC, AJR_LANE_REG(0, 0x020), AJR_LANE_REG(0, 0x03C),
                                AJR_LANE_REG(0, AJR_SHADOW_TAP(kNumTaps)),
@@ -229,8 +243,9 @@ void test_read_write(Harness& h, std::mt19937& rng) {
   std::vector<Rw> registers = {{AJR_CTRL, 0x7},           {AJR_MAP_SHADOW, 0xFFFFFFFFu},
                                {AJR_LANES_SHADOW, 0xF},   {AJR_IRQ_ENABLE, AJR_IRQ_ALL},
                                {AJR_FREQ_CTRL, 0x0F0F},   {AJR_REPAIR_TIMEOUT, 0xFFFF},
-                               {AJR_HEALTH_MSE, 0xFFFF},  {AJR_HEALTH_CFG, 0x000F0F0F},
-                               {AJR_EYE_WINDOW, 0xFFFF}};
+                               {AJR_HEALTH_MSE, 0xFFFF},  {AJR_HEALTH_CFG, 0xFF0F0F0Fu},
+                               {AJR_EYE_WINDOW, 0xFFFF},  {AJR_REPAIR_HOLDOFF, 0xFFFF},
+                               {AJR_ACQ_TIMEOUT, 0xFFFF}};
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
     registers.push_back({AJR_LANE_REG(lane, AJR_FE_OFFSET), 0xFF});
     registers.push_back({AJR_LANE_REG(lane, AJR_FE_TRIM), 0xFF});
@@ -253,6 +268,14 @@ void test_read_write(Harness& h, std::mt19937& rng) {
     shadow[i] &= registers[i].mask;
     h.expect_read(registers[i].address, shadow[i], "read back");
   }
+
+  // The new global fields reach the configuration
+  h.write(AJR_HEALTH_CFG, 0x5A040408u);
+  h.write(AJR_REPAIR_HOLDOFF, 0x1234);
+  h.write(AJR_ACQ_TIMEOUT, 0xBEEF);
+  h.check(h.dut.closed_thresh == 0x5A, "closed_thresh out", h.dut.closed_thresh, 0x5A);
+  h.check(h.dut.repair_holdoff == 0x1234, "repair_holdoff out", h.dut.repair_holdoff, 0x1234);
+  h.check(h.dut.acq_timeout == 0xBEEF, "acq_timeout out", h.dut.acq_timeout, 0xBEEF);
 }
 
 void test_irq(Harness& h) {

@@ -28,7 +28,10 @@ module tb_csr_dut
     output logic [NUM_PHYS-1:0] soft_reset,
     output logic [        31:0] last_bank_wr_data,
     output logic [         3:0] last_bank_wr_index,
-    output logic [         1:0] last_bank_wr_kind
+    output logic [         1:0] last_bank_wr_kind,
+    output logic [         7:0] closed_thresh,
+    output logic [        15:0] repair_holdoff,
+    output logic [        15:0] acq_timeout
 );
 
   ajr_apb_req_t apb_req;
@@ -76,6 +79,11 @@ module tb_csr_dut
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
       lane_stat[p] = '0;
       lane_stat[p].cdr_lock = 1'b1;
+      lane_stat[p].marker_lock = p[0];
+      lane_stat[p].aligned = p[1];
+      lane_stat[p].phase_alarm = p[2];
+      lane_stat[p].quality_alarm = p[1];
+      lane_stat[p].acq_failed = p[0];
       lane_stat[p].marker_id = 4'(p);
       lane_stat[p].agc_gain = 10'(p * 37 + 5);
       lane_stat[p].pi_code = 6'(p + 1);
@@ -109,6 +117,9 @@ module tb_csr_dut
   );
 
   assign commit = glob_cfg.commit;
+  assign closed_thresh = glob_cfg.closed_thresh;
+  assign repair_holdoff = glob_cfg.repair_holdoff;
+  assign acq_timeout = glob_cfg.acq_timeout;
 
   always_comb begin
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
