@@ -180,3 +180,63 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - A commit is rejected when two physical lanes of the new map are
        marker-locked with the same ID.
      - ``lane_mgr`` (commit rejected with RESULT 4)
+   * - V5
+     - A planned switch commits map[l] = s as soon as s reads aligned with
+       ID l. After the partner switches s to lane l, s drops its old lock,
+       shows the new candidate ID at once, and stays aligned in the deskew
+       unit until the group's next marker read, so it reads aligned with ID
+       l about one marker period before it has locked. The commit passes
+       and lane l is erased until s has locked and joined.
+     - High
+     - The lane manager reports a lane aligned (in ``lm_status`` and
+       ``LANE_STATUS``) only while it is marker-locked, and the interface
+       specification names the three bits a planned switch waits for.
+     - ``top_planned_switch`` passes in strict mode, ``csr_header``
+       (aligned read only with marker lock), ``lane_mgr`` (``lm_status``
+       against the model)
+   * - V7
+     - With every mapped lane failed the group goes down, only a mapped
+       lane can form it again, and the spare of an accepted repair can
+       never align, so the repair times out.
+     - High
+     - The lane manager gives the deskew unit ``group_lanes``, the mapped
+       lanes and the spare of an accepted, outstanding repair, which may
+       form and keep the group.
+     - ``top_repair_second_failure`` passes in strict mode in the 2 + 1
+       build, ``lane_mgr`` (``group_lanes`` against the model), ``make
+       model`` (dead scope and ``fault_group_from_mapped_only``)
+   * - LM1
+     - A soft reset of a failed mapped lane takes its health monitor back
+       to acquisition, which clears the failure and with it the repair
+       need, so a lane that relocks with another ID is never repaired.
+     - Medium
+     - A lane in soft reset never counts as relocked with its own ID, so
+       the kept need and the hold survive the reset until the lane locks
+       with its own ID again.
+     - ``lane_mgr`` (soft reset waiting for a spare, with a relock under
+       another ID, and under an outstanding repair). Top-level test: open
+   * - LM2
+     - Clearing ``REPAIR_EN`` does not end an outstanding repair, and a
+       link manager that keeps refusing gets a new request in the cycle
+       after each refusal.
+     - Medium
+     - Clearing ``REPAIR_EN`` ends the repair as a timeout does, with both
+       lanes held until release or until the link manager refuses the
+       request. A refused lane waits ``REPAIR_HOLDOFF`` beats before its
+       next request.
+     - ``lane_mgr`` (hold-off length, cancel before the request is taken
+       and after the accept, and a late refusal), ``make model`` (cancel
+       scope, ``fault_cancel_frees_lanes`` and
+       ``fault_cancel_release_on_accept``), ``top_repair_refused``.
+       Top-level tests of the cancel with an accepting or silent link
+       manager: open
+   * - LM3
+     - A lane dead from reset is never declared failed, so it is never
+       repaired, and in a build where it is the only mapped lane the group
+       never forms.
+     - Medium
+     - The health monitor declares it failed after ``ACQ_TIMEOUT``, the
+       lane manager repairs it like any failed lane, and the spare of the
+       accepted repair may form the group (V7).
+     - ``lane_mgr`` (mapped lane dead from reset), ``make model`` (dead
+       scope). Top-level test: open

@@ -321,7 +321,17 @@ in every cycle. Lanes that leave the active count are erased at once, and
 lanes that join stay erased until aligned. Lanes that are not involved keep
 their delay, buffer and map entry. A planned switch is hitless: the partner
 sends logical lane l on both p and s, and software commits map[l] = s once s
-is aligned with ID l.
+is aligned with ID l, that is once s shows marker lock, marker ID l and
+aligned together in ``LANE_STATUS`` or ``lm_status``.
+
+A lane reads aligned (``LANE_STATUS`` bit 3, the ``aligned`` field of
+``lm_status``) only while it is also marker-locked. A lane that loses its
+lock stays in the deskew unit's alignment until the group's next marker
+read, and its marker ID already shows the candidate of its new hunt, so
+without this rule a spare that the partner has just switched to lane l
+would read aligned with ID l about one marker period before it has locked
+to l. A commit made then is accepted, but lane l stays erased until the
+spare has locked and joined the group.
 
 Repair
 ------
@@ -343,6 +353,68 @@ are then held: they stay failed, no new request is raised and a commit that
 names either of them is rejected with RESULT 3, until software writes
 ``REPAIR_RELEASE``. A released lane stays failed until its restarted hunt has
 dropped the old lock.
+
+Every failed mapped lane is repaired the same way, whatever made it fail:
+a lane that never came up after reset (no signal, or no clock lock within
+``ACQ_TIMEOUT`` beats) is repaired once the health monitor declares it
+failed, and nothing in the lane manager waits for a lane to have been up
+first.
+
+The bonding group forms from whatever lanes may belong to it and are
+aligned, and a repair never needs another healthy lane to align. The lanes
+that may form or keep the group are the mapped lanes and the spare of an
+accepted repair that is still outstanding. The spare counts from the cycle
+after the accept is taken to the cycle in which the repair ends, and after a
+completion it stays in the group as a mapped lane without a gap. So when
+every mapped lane has failed and the group has gone down, the spare of an
+accepted repair forms the group anew from its own markers, aligns and
+completes the repair.
+
+After a refusal, the next request for the same logical lane is decided no
+earlier than ``REPAIR_HOLDOFF`` beats after the cycle in which the refusal
+was taken (a value of 0 or 1 allows it in the next cycle), so for a value
+of 1 or more ``lm_req_valid`` rises at the earliest ``REPAIR_HOLDOFF`` + 1
+beats after that cycle. A failed lane in its hold-off is not pending, and another
+logical lane that needs a repair may be served in the meantime. When a
+second lane is refused during a hold-off, the hold-off of both lanes runs
+from the second refusal, so each lane waits at least ``REPAIR_HOLDOFF``
+beats after its own refusal.
+
+Clearing ``CTRL.REPAIR_EN`` stops new requests and ends an outstanding
+repair as a timeout does, but without ``IRQ_REPAIR_TIMEOUT``.
+``REPAIR_STATUS.OUTSTANDING`` reads 0 and both lanes read
+``LANE_STATUS.RESERVED`` from the cycle after the ``CTRL`` write
+completes:
+
+* The reservation ends, and the spare and the failed lane are both held
+  (``LANE_STATUS.RESERVED`` reads 1 on both), because the link manager may
+  still take and accept the request.
+* A request still waiting for ``lm_req_ready`` stays on ``lm_req``, unchanged,
+  until the link manager takes it. No new request is raised while the lanes
+  are held.
+* A refusal of that request that arrives afterwards (tag, l, p and s all
+  matching) is taken: ``IRQ_REPAIR_REFUSED`` pulses, the hold-off of l
+  starts, and both lanes are released at once, with no restarted hunt,
+  because the partner has changed neither of them. Any other response,
+  the accept of that request included, is dropped and counted in
+  ``RSP_DROPPED`` with ``IRQ_RSP_DROPPED``, and the lanes then stay held
+  until software writes ``REPAIR_RELEASE``.
+* The logical lane under repair stays on its failed lane and stays erased.
+  The spare's expected ID is withdrawn, and the spare no longer counts for
+  the group.
+
+A response or a completion in the same cycle as the clear is handled first,
+as at a timeout. Software releases the lanes once the link manager has
+confirmed that nothing naming them is left, and with ``REPAIR_EN`` set again
+a lane that is still failed is then repaired anew.
+
+A soft reset does not end a repair. A failed mapped lane that is put into
+soft reset keeps needing its repair and stays held (erased, and failed
+towards the crossbar) during the soft reset and the acquisition after it,
+until it is marker-locked again with the ID of its logical lane. It is then
+released like a failed lane that recovers with its own ID. If it locks with
+another ID instead, the repair goes on. The failed lane of an outstanding
+repair stays held until the repair ends in any case.
 
 The request's ``tag`` flips with every new request, so a retry of the same
 (l, p, s) after a refusal carries the other tag, and a response must echo the
@@ -414,6 +486,11 @@ Software map commit and repair completion        The repair completes first, the
                                                  checked against the updated map
 Software map commit and repair request           The commit is checked with the spare reserved
 Remap response and new lane failure              The response is handled, the failure waits
+``REPAIR_EN`` cleared and a matching response    The response is handled first, and an accept
+                                                 then ends with both lanes held in the next
+                                                 cycle
+``REPAIR_EN`` cleared and repair completion      The completion wins
+``REPAIR_EN`` cleared and repair timeout         The timeout wins, with ``IRQ_REPAIR_TIMEOUT``
 Lane soft reset and marker read of the group     The lane drops from alignment, counted
 Counter increment and counter clear              The clear wins
 IRQ status set and W1C write of the same bit     The bit stays set
@@ -502,7 +579,8 @@ Offset Name            Type Reset       Fields
 0x000  LANE_CTRL       RW   0x0000003E  [0] SOFT_RESET, [1] AGC_EN, [2] CDR_EN,
                                         [3] LMS_EN, [4] LEVEL_EN, [5] TRAIN_EN
 0x004  LANE_STATUS     RO   0x0         [0] signal detect, [1] CDR lock,
-                                        [2] marker lock, [3] aligned, [4] failed,
+                                        [2] marker lock, [3] aligned (only while
+                                        marker-locked), [4] failed,
                                         [5] master, [6] good, [7] skew error,
                                         [8] reserved, [11:9] training state,
                                         [15:12] marker ID, [16] phase alarm,

@@ -115,7 +115,12 @@ marker lock and ID, aligned, failed, master, soft reset) and acts on that
 copy, so it reacts to a status change one cycle after the change is
 presented. The one exception is the failed bit that starts a repair, which
 is read as presented, for the reason given under "Holding a failure".
-The same copy goes out on ``lm_status``. A lane is healthy when
+The same copy goes out on ``lm_status``, with one change: the ``aligned``
+bit is registered as aligned and marker-locked. After a lock loss the
+deskew unit keeps a lane aligned until the group's next marker read, while
+the marker unit already shows the ID of its new hunt candidate, and the
+link manager or software would otherwise see a lane aligned with an ID it
+has not locked to. ``LANE_STATUS`` reads the same way. A lane is healthy when
 it has signal detect and CDR lock and is neither failed nor in soft reset,
 and good when it is also marker-locked and aligned.
 
@@ -157,10 +162,14 @@ Repair
 ~~~~~~
 
 With repair enabled, the manager looks in every cycle for the lowest
-logical lane below the active count whose physical lane is failed. If no
-repair is outstanding, no older request is still waiting on the request
+logical lane below the active count that needs a repair, which is when its
+physical lane is failed or is still kept failed through a soft reset (see
+"Holding a failure"), and which is not in its hold-off after a refusal. If
+no repair is outstanding, no older request is still waiting on the request
 port, no lane is held, and a spare is eligible, it reserves the lowest
-eligible spare and raises request (l, p, s). A spare is eligible when it is healthy and
+eligible spare and raises request (l, p, s). A lane that never came up
+after reset is treated like any other once its health monitor declares it
+failed. Nothing here waits for a lane to have been up or locked first. A spare is eligible when it is healthy and
 neither mapped nor reserved. If no spare is eligible, the repair is pending
 (``REPAIR_STATUS.PENDING``) and ``IRQ_REPAIR_NO_SPARE`` pulses once. The
 repair starts as soon as a spare becomes eligible, and the pending state
@@ -182,21 +191,43 @@ Completion           Once s has dropped its old lock and is good again with ID
                      restarts without an expected ID. ``IRQ_REPAIR_DONE`` and
                      s's repair count pulse.
 Refusal              The reservation ends, l stays on its failed lane (so it
-                     stays erased), and ``IRQ_REPAIR_REFUSED`` pulses.
+                     stays erased), ``IRQ_REPAIR_REFUSED`` pulses, and l's
+                     hold-off starts.
 Timeout              ``REPAIR_TIMEOUT`` beats after the request was first
                      presented the repair ends with ``IRQ_REPAIR_TIMEOUT``,
                      and both p and s are held. A request that was not yet
                      taken stays on the port until it is, and no new request
                      is raised before that.
+Cancel               In a cycle in which ``REPAIR_EN`` is clear, an
+                     outstanding repair ends exactly as at a timeout, but
+                     without an interrupt. The request's fields and tag stay
+                     in their registers, and a later refusal that matches
+                     them is taken: it releases both lanes at once and
+                     pulses ``IRQ_REPAIR_REFUSED``. A software release, a new
+                     request or that refusal closes the cancelled request,
+                     and any other response is dropped.
 ==================== =========================================================
 
-A response that arrives in the same cycle as the timeout wins over it, and a
-completion in the timeout cycle also wins. After a refusal the lane is still
-failed, so the manager asks again as soon as the rules above allow. Software
-that wants the retries to stop clears ``REPAIR_EN``. One repair is outstanding at a
-time, so a second failure waits until the first repair ends. Clearing
-``REPAIR_EN`` stops new requests but lets an outstanding repair finish.
-Only logical lanes below the active count are repaired.
+A response that arrives in the same cycle as the timeout or the cancel wins
+over it, and a completion in that cycle also wins. An accept taken that way
+moves the repair to waiting for the spare's lock, and the cancel then ends
+it in the next cycle if ``REPAIR_EN`` is still clear. One repair is
+outstanding at a time, so a second failure waits until the first repair
+ends. Only logical lanes below the active count are repaired.
+
+After a refusal the lane is still failed. The refused logical lane is
+marked for a hold-off and a 16-bit timer is loaded with
+``REPAIR_HOLDOFF``. The timer counts down once per cycle, the mark blocks
+the lane only while the timer is above 1, and the marks are cleared when it
+gets there. So a refusal taken in cycle t allows the next request for the
+same lane to be decided in cycle t + ``REPAIR_HOLDOFF`` at the earliest, and
+in cycle t + 1 for a value of 0 or 1. We keep one timer for all lanes: a
+refusal of another lane during the hold-off reloads it, which lengthens the
+first lane's wait but never shortens it. A lane in its hold-off is neither
+pending nor raised, and other lanes that need a repair go ahead. Software
+that wants the retries to stop clears ``REPAIR_EN``, and it can write
+``REPAIR_RELEASE`` once the link manager has confirmed that nothing naming
+the held lanes is left.
 
 A failed lane that relocks with its own ID cancels a pending repair, and one
 that relocks with another ID is still repaired, as "Holding a failure"
@@ -225,8 +256,17 @@ repaired. We do not wait for alignment here, because the deskew unit only
 joins a lane that is no longer failed. The hold ends as well when the map
 entry changes or the lane leaves the active count.
 
-A timeout leaves the same risk for longer, because the link manager may
-still accept the old request at any time. After a timeout both p and s are
+A soft reset takes the health monitor back to acquisition, which clears the
+failure without any relock. The manager therefore never counts a lane whose
+soft reset is set, as presented or as registered, as relocked with its own
+ID. A failed lane that is reset keeps its need and its hold through the
+reset and the acquisition after it, until its restarted hunt locks with ID
+l, and it is repaired meanwhile like a failed lane. The hold keeps the lane
+erased at the crossbar, which erases every failed or held lane, while its
+health monitor is acquiring.
+
+A timeout, or clearing ``REPAIR_EN``, leaves the same risk for longer,
+because the link manager may still accept the old request at any time. After a timeout both p and s are
 held (``held`` and ``hold_failed``), a commit that maps either of them to a
 new entry is rejected as a reserved lane, and no request is raised while
 any lane is held. Software releases them with ``repair_release`` once the
@@ -235,6 +275,20 @@ release restarts both lanes' hunts without an expected ID, and each lane
 keeps its held failure until the manager has seen its marker lock low. The
 partner may have changed a held lane, and without this wait the lane could
 turn good for a cycle or two on its old lock.
+
+Group lanes
+~~~~~~~~~~~
+
+The deskew unit forms the bonding group from the first lane of
+``group_lanes`` that writes a good marker, and keeps the group up while one
+of them is aligned. ``group_lanes`` is the mapped set together with the
+spare of an accepted repair, from the cycle after the accept to the cycle in
+which the repair ends (the spare's ``hunt_id_valid``). At a completion the
+spare's map entry takes over in the next cycle, so it never leaves the set.
+With every mapped lane failed the group goes down, the spare of the accepted
+repair forms it anew from its own markers, aligns, and the repair completes.
+The crossbar then reads it at the new group phase, and the lanes still
+failed rejoin at their next good marker once they recover.
 
 Request tag
 ~~~~~~~~~~~
@@ -323,17 +377,18 @@ and 1.0 ns of output delay on every output, so the paths that run straight
 from an input to an output (``transfer`` and ``hold_failed``) get about one
 nanosecond, which is pessimistic because both ends are registers of other
 units in the chip. The layout estimate of the lane manager's
-``hold_failed`` output is +13 ps under those constraints, the smallest
-margin of the three units.
+``hold_failed`` output is +3 ps under those constraints, the smallest
+margin of the three units. The lane manager's row was measured again after
+the hold-off, the cancel, the soft-reset rule and ``group_lanes`` were
+added, and the other two rows are older.
 
 ============== ====== ========= ============ ===========================
 Unit           Cells  Registers Slack (ps)   Worst path
 ============== ====== ========= ============ ===========================
 ajr_health     2,247  325       +1,007       MSE accumulator to ``mse``
 ajr_freq_share 774    101       +368         ``healthy`` to ``freq``
-ajr_lane_mgr   2,791  308       +37          lane status through the
-                                                commit check to the hold
-                                                of a repair need
+ajr_lane_mgr   2,984  332       +86          lane status to the kept
+                                                repair need (``keep``)
 ============== ====== ========= ============ ===========================
 
 Ports beyond the unit interfaces
@@ -352,7 +407,11 @@ ajr_health     mapped             in   The lane is in the active map, so it
 ajr_health     hold_failed        in   Keeps a failed lane failed
 ajr_lane_mgr   lane_reset         in   Soft reset of each lane
 ajr_lane_mgr   repair_release     in   Pulse that releases the held lanes
+ajr_lane_mgr   repair_holdoff     in   Beats from a refusal to the next
+                                       request for the same lane
 ajr_lane_mgr   mapped             out  Lane is in the active map
+ajr_lane_mgr   group_lanes        out  Lanes that may form or keep the
+                                       bonding group, to the deskew unit
 ajr_lane_mgr   held               out  Lane held after a repair timeout
 ajr_lane_mgr   hold_failed        out  Per lane, to the health monitor
 ajr_lane_mgr   repair_event       out  One-cycle pulse on s when a repair
@@ -401,15 +460,23 @@ lane_mgr         ci    Commits and every rejection reason, repairs that are
                        the counterexamples C1 to C7 of the repair protocol
                        chapter (C4 is the duplicate-ID case, and C5 is run
                        with the link manager's copies arriving before the
-                       retry is taken), and 200,000 random beats against the
-                       model
+                       retry is taken), the hold-off after a refusal (its
+                       exact length, and another failed lane served during
+                       it), repair enable cleared while the request waits for
+                       ready and while the accepted spare relocks, soft resets
+                       of a failed lane (waiting for a spare, relocking with
+                       another ID, and under an outstanding repair), a mapped
+                       lane dead from reset, and 200,000 random beats against
+                       the model with random hold-offs, soft resets and
+                       repair enable toggles
 lane_mgr_l2,     ci    The same in the 2 + 1 and 1 + 1 builds (cases that need
 lane_mgr_l1            three lanes are left out)
 lane_mgr_long    long  4,000,000 random beats
 ================ ===== =========================================================
 
-Besides the model, the lane manager's bench checks in every cycle that the
-map is one-to-one, that a reserved lane is never mapped, that a request
+The model also gives ``group_lanes`` and the ``aligned`` bit of ``lm_status``
+in every cycle. Besides the model, the lane manager's bench checks in every
+cycle that the map is one-to-one, that a reserved lane is never mapped, that a request
 holds until it is taken, and that no logical lane is unflagged on a
 physical lane that carries another lane's words. For the last check the
 bench's lanes keep a stale lock for a few beats after the partner changes
@@ -419,20 +486,29 @@ two marker periods, and they stand in for the health monitor, the marker
 unit and the deskew unit, so the timing of a whole repair is measured only
 by the top-level tests.
 
-Line and branch coverage of the three units, from the lane_mgr, health and
-freq_share tests alone in the runner's coverage build
-(``COVERAGE=1 dv/run_tests.sh ci``), is below. The lines missed are the
-``default`` arms of the two state machines, which no reachable state enters.
+Line and branch coverage comes from the runner's coverage build
+(``COVERAGE=1 dv/run_tests.sh ci``), counted as ``make coverage`` counts it
+(DA lines, and BRDA branches other than blocks). The health monitor and
+frequency sharing rows are from their own tests, run before the latest
+lane-manager changes. The lane manager's rows are from the lane_mgr test
+alone, run after the hold-off, the cancel on a cleared ``REPAIR_EN``, the
+soft-reset rule and ``group_lanes`` were added. The lines missed are the
+``default`` arms of the state machines, which no reachable state enters.
 The branch missed in ``ajr_lane_mgr.sv`` fills the map entries at and above
 NUM_LANES, which only the small builds take, and their tests were not part
-of this run.
+of these runs.
 
 ====================== ============ ==============
 File                   Lines        Branches
 ====================== ============ ==============
 ajr_health.sv          103 / 104    35 / 35
 ajr_freq_share.sv      78 / 78      31 / 31
-ajr_lane_mgr.sv        92 / 92      52 / 53
-ajr_lane_mgr_commit.sv 53 / 53      32 / 32
-ajr_lane_mgr_repair.sv 130 / 131    56 / 56
+ajr_lane_mgr.sv        95 / 95      33 / 34
+ajr_lane_mgr_commit.sv 58 / 58      17 / 17
+ajr_lane_mgr_repair.sv 151 / 152    51 / 51
 ====================== ============ ==============
+
+The earlier run gave 52 of 53, 32 of 32 and 56 of 56 branches for these
+three files. The new counts are lower although code was added, and we have
+not found out why, so the branch figures of the two runs should not be
+compared.

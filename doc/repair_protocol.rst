@@ -64,12 +64,15 @@ Starting a repair
 ~~~~~~~~~~~~~~~~~
 
 3. A repair is needed for logical lane l when l is below the active lane
-   count, repair is enabled, and map[l] = p is failed.
+   count, repair is enabled, and map[l] = p is failed. A soft reset of a
+   failed p does not end the need, although it takes p's health monitor back
+   to acquisition: p counts as failed until it is marker-locked with ID l
+   again after the reset (rule 20).
 4. The lane manager raises request (l, p, s) when a repair is needed, no
    repair is outstanding, no earlier request is still waiting on the request
-   port, no lane is held, and s is an eligible spare. It reserves s in the
-   same cycle. One repair is outstanding at a time, so a second failure
-   waits.
+   port, no lane is held, l is not in its hold-off (rule 12), and s is an
+   eligible spare. It reserves s in the same cycle. One repair is
+   outstanding at a time, so a second failure waits.
 5. If no spare is eligible, the repair stays pending. It starts as soon as
    a spare becomes eligible, for example when an unmapped failed lane
    recovers.
@@ -102,8 +105,9 @@ Request and response
     failed. The hunt of p restarts without an expected ID, because the
     partner may stop sending l on p at any time after the accept (case C7).
 12. On refusal, the reservation ends and l stays erased on p. The repair is
-    needed again at once, so a new request follows by rule 4, possibly
-    with the same (l, p, s).
+    still needed, but a new request for l follows by rule 4 only after
+    ``REPAIR_HOLDOFF`` beats, possibly with the same (l, p, s). Another
+    logical lane may be served during the hold-off.
 13. On timeout, the repair ends and both p and s are held. The link manager
     may still accept the old request, and the partner may then stop l on p
     and start it on s, so neither lane may be trusted until software
@@ -133,6 +137,28 @@ Marker lock
 17. The hardware never maps a lane whose ID duplicates that of another
     mapped good lane. A repair waits in rule 11 instead (case C4).
 
+Ending a repair early, the group and soft resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+18. Clearing repair enable ends an outstanding repair as a timeout does
+    (rule 13): both p and s are held, and a request still on the port stays
+    there until it is taken. A refusal of that request that arrives later,
+    with its tag, l, p and s, releases both lanes, because under E3 the link
+    manager then holds nothing that names them and the partner has moved
+    nothing. Every other response is dropped and counted, and the lanes stay
+    held until software releases them. Freeing the lanes at the clear, or at
+    a late accept, would let the partner move onto a lane that nothing
+    protects (case C10).
+19. The bonding group forms from, and is kept up by, the mapped lanes and
+    the spare of an accepted, outstanding repair. The spare counts from the
+    cycle after the accept until the repair ends, and by completion it has
+    become a mapped lane. A repair therefore never needs another healthy
+    lane to align, also when every mapped lane has failed or was dead from
+    reset (case C9).
+20. A soft reset of a failed mapped lane keeps its repair need and its
+    hold until the lane is marker-locked with its own ID again, so a reset
+    cannot turn a lane that needs a repair into an unrepaired, erased lane.
+
 Obligations of the other parties
 --------------------------------
 
@@ -150,8 +176,9 @@ E2 Software does not map a lane that the partner changed under E1 until
    the lane shows a marker lock taken after the change, or has had a soft
    reset after the change, so that its lock ID is not stale (case C1).
 E3 The link manager answers each request once, accept or refuse. It may
-   answer late, also after the lane manager has timed out, and it may send
-   an answer twice, but both copies go out before it takes the next request.
+   answer late, also after the lane manager has timed out or repair enable
+   was cleared, and it may send an answer twice, but both copies go out
+   before it takes the next request.
 E4 Software releases held lanes only under rule 14.
 == ==========================================================================
 
@@ -177,6 +204,9 @@ Completion and timeout                     The completion wins
 Response and a new lane failure            The response is handled, and the
                                            new failure waits for the repair
                                            to end (rule 4)
+Response and repair enable cleared         The response is handled first, as
+                                           at a timeout (rule 18)
+Completion and repair enable cleared       The completion wins
 ========================================== ====================================
 
 The models
@@ -196,6 +226,9 @@ rule of the model is one atomic step of one party:
 * the lane manager raises a request, takes or drops a response, completes
   a repair, cancels a pending one or times out (at any point of an
   outstanding repair),
+* software clears repair enable at any point of an outstanding repair,
+  which ends it with both lanes held until the link manager refuses it or
+  software releases them (rule 18),
 * the link manager takes a request and answers any request it holds, late
   or at once, accepting (with the partner keeping or idling l on p) or
   refusing, and may send an answer twice, under E3,
@@ -204,7 +237,10 @@ rule of the model is one atomic step of one party:
   a lane that does not exist (25 maps), and releases held lanes under E4,
 * every physical lane can fail, recover while unmapped, lock to the markers
   it receives (with the expected ID, if set), drop lock on a marker with
-  another ID, and drop lock for any other reason.
+  another ID, and drop lock for any other reason,
+* the group forms when a healthy, locked lane of the group (rule 19) is
+  there, and goes down when no lane of the group is good. A lane is good
+  only while the group is up.
 
 The link manager holds up to two requests and the response port up to two
 answers, which is enough for a late answer and a new request to be in
@@ -253,21 +289,33 @@ of words within a lane is left to the deskew proof.
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The two good markers of a lock, the join to the group and the alignment
-  are one step, and a skew error or lost alignment is a drop of lock.
+* The two good markers of a lock are one step, and a locked lane is aligned
+  whenever the group is up. A skew error or lost alignment is a drop of
+  lock, and the group's take-down after two marker periods is a step that
+  may come at any time once no lane of the group is good.
 * CDR loss, signal loss and a lane soft reset are folded into failure (for
   eligibility) and into a drop of lock (for the data path).
 * The deskew buffers and their delay. A word is taken as read in the step
   it is written. The read-time erasure of beats written before a lane event
   is the deskew unit's job.
 * The active lane count, and the interrupt and counter side effects.
+* The hold-off after a refusal. It only delays a request that the model
+  may already raise at any later point, so it removes behaviours and adds
+  none.
+* The soft reset of rule 20. Under E1 a failed lane that is reset can only
+  relock with its own ID or stay unlocked, which the model already has. A
+  relock with another ID needs a partner that breaks E1, and that case is in
+  the lane manager's testbench.
+* Repair enable as a register. After a clear the model may raise a request
+  again as soon as the held lanes are released, which covers software
+  setting the bit again at any time.
 * Cycle timing: registered status, the commit's two-cycle check, and the
   timeout counter. The cycle model covers these.
 
 Scopes
 ~~~~~~
 
-``make model`` runs the message model in three scopes, selected by
+``make model`` runs the message model in five scopes, selected by
 constants at the top of the file:
 
 ========== =====================================================================
@@ -278,12 +326,21 @@ links      No software commits and no partner moves outside repairs, with a
 spares     As links, with only logical lane 0 mapped at the start, so that two
            spares are free
 software   Software commits, planned switches and idle lanes, with a link
-           manager that answers each request once and never times out
+           manager that answers each request once and never times out. The
+           group never goes down in this scope, which keeps it within five
+           minutes
+dead       Both mapped lanes dead from reset (failed, unable to lock, no group
+           formed), no software and no timeout, so only the repair itself can
+           bring a logical lane back
+cancel     As dead but with every lane up at the start, and software clears
+           repair enable at any point of a repair
 ========== =====================================================================
 
-No scope has software commits together with timeouts and repeated answers.
-Cases that need both (a commit during a timed-out repair, for example) are
-left to the lane manager's testbench.
+No scope has software commits together with timeouts, repeated answers or
+a cleared repair enable. Cases that need both (a commit during a timed-out
+repair, for example) are left to the lane manager's testbench, whose random
+run commits, toggles repair enable and lets the link manager time out
+together.
 
 Cycle model
 ~~~~~~~~~~~
@@ -298,7 +355,9 @@ one clock cycle at a time, as the lane management chapter describes them:
   the reservation, the held lanes and the map that step leaves.
 * The request port holds its request until it is taken. A response is
   taken only in the wait state, and it wins over the timeout in the same
-  cycle, as a completion does.
+  cycle, as a completion does. Clearing repair enable has the same effect
+  and the same priorities as the timeout in the hardware, so the timeout
+  input, which may come in any cycle, stands for both.
 * ``hunt_restart``, ``hunt_id_valid`` and ``hunt_id`` are registered, and
   the marker unit drops lock in the cycle after it sees ``hunt_restart``.
   Completion needs the spare's registered lock to have been seen low after
@@ -328,8 +387,11 @@ What the cycle model leaves out, to stay within five minutes:
   unmapped or name a missing lane. One commit is made per run.
 * The timeout counter. The limit is an input that can come in any cycle of
   an outstanding repair, so the model does not check the timeout's length.
-* The active lane count, the deskew buffers and the lock confirmation: a
-  lock and its alignment are one event.
+* The hold-off after a refusal, which only delays a request that the model
+  may raise in any later cycle, and the soft reset of rule 20.
+* The active lane count, the deskew buffers, the group and the lock
+  confirmation: a lock and its alignment are one event. The message model
+  checks the group rule.
 
 Results
 ~~~~~~~
@@ -357,9 +419,11 @@ million states, which is why it runs in scopes.
 Counterexamples
 ---------------
 
-Each case below was found by an earlier version of a model, which lacked
-the rule named. C1 to C7 come from the message model and C8 from the cycle
-model. Each is a case for the lane manager's testbench in the
+Each case below was found by an earlier version of a model or of the
+design, which lacked the rule named. C1 to C7 come from the message model
+and C8 from the cycle model. C9 was seen first in a top-level test (case V7
+of the verification chapter) and C10 came up while rule 18 was written. The
+message model reproduces both with their fault copies. Each is a case for the lane manager's testbench in the
 2 + 1 build, unless it names another start. The scoreboard must find no
 unflagged word of another lane in every case, and the expected result
 states the rest.
@@ -460,6 +524,33 @@ C8. A stale commit checked in the completion cycle (cycle model)
    the cycles until the hunt restart landed.
    Fault copy: ``fault_old_lane_freed_at_completion``.
 
+C9. Every mapped lane failed
+   *Stimulus:* Physical 0 fails and (0, 0, 2) goes out. Physical 1 fails
+   while the link manager takes 3,000 beats to accept. With no mapped lane
+   aligned the group goes down. Physical 2 locks with ID 0. The dead scope
+   starts the same way, with both mapped lanes failed from reset.
+   *Expected:* The spare of the accepted repair forms the group anew, aligns
+   and completes the repair (rule 19). Logical 1 is repaired next, once
+   physical 0 has recovered as a spare.
+   *Seen:* Only a mapped lane could form the group, so the spare locked but
+   never aligned, and the repair timed out with both lanes held.
+   Fault copy: ``fault_group_from_mapped_only``, caught by the liveness
+   property that every failed mapped lane can be repaired.
+
+C10. Repair enable cleared while the link manager holds the request
+   *Stimulus:* Physical 0 fails and (0, 0, 2) is taken by the link manager.
+   Software clears repair enable. The link manager then accepts, and the
+   partner stops sending logical 0 on physical 0, which still holds its
+   lock with ID 0.
+   *Expected:* Physical 0 and 2 are held (rule 18), physical 0 stays
+   failed, the accept is dropped, and logical 0 stays erased until release.
+   A refusal in its place would have released both lanes.
+   *Seen (fault copy):* With the lanes freed at the clear, or by the late
+   accept as if it were a refusal, physical 0 recovered with its stale lock
+   and logical 0 left unflagged.
+   Fault copies: ``fault_cancel_frees_lanes``,
+   ``fault_cancel_release_on_accept``.
+
 Decisions
 ---------
 
@@ -467,8 +558,13 @@ These points were open in the architecture, and the models needed an
 answer:
 
 * A refusal does not end the need for a repair, so the lane manager asks
-  again at once (rule 12). A link manager that keeps refusing is answered
-  by software clearing repair enable.
+  again after the hold-off (rule 12). A link manager that keeps refusing is
+  answered by software clearing repair enable.
+* Clearing repair enable ends a repair at once and holds both lanes, as a
+  timeout does (rule 18), rather than waiting for the link manager's answer.
+  The hardware cannot withdraw a request that the link manager may already
+  hold. A later refusal of that request releases the lanes, so a link
+  manager that keeps refusing needs no release from software.
 * A timeout holds both lanes rather than releasing the spare, and hands the
   decision to software, which can ask the link manager what happened. The
   hardware has no other way to learn whether a late accept is coming.

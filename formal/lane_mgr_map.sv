@@ -10,6 +10,7 @@ module lane_mgr_map #(
     input logic commit,
     input logic repair_en,
     input logic [15:0] repair_timeout,
+    input logic [15:0] repair_holdoff,
     input logic repair_release,
     input ajr_pkg::ajr_lane_status_t [NUM_LANES:0] lane_status,
     input logic [NUM_LANES:0] lane_reset,
@@ -35,6 +36,7 @@ module lane_mgr_map #(
   logic commit_pending;
   ajr_commit_result_e commit_result;
   logic [NUM_PHYS-1:0] mapped;
+  logic [NUM_PHYS-1:0] group_lanes;
   logic repair_outstanding;
   logic repair_pending;
   ajr_remap_req_t repair_req;
@@ -62,6 +64,7 @@ module lane_mgr_map #(
       .commit            (commit),
       .repair_en         (repair_en),
       .repair_timeout    (repair_timeout),
+      .repair_holdoff    (repair_holdoff),
       .repair_release    (repair_release),
       .lane_status       (lane_status),
       .lane_reset        (lane_reset),
@@ -70,6 +73,7 @@ module lane_mgr_map #(
       .commit_pending    (commit_pending),
       .commit_result     (commit_result),
       .mapped            (mapped),
+      .group_lanes       (group_lanes),
       .repair_outstanding(repair_outstanding),
       .repair_pending    (repair_pending),
       .repair_req        (repair_req),

@@ -12,6 +12,15 @@ const
   SLOW_LINK: true;
   MAPPED_AT_START: NUM_LOG;
 
+  -- scope: software clears repair enable during a repair
+  CANCEL: false;
+
+  -- scope: every mapped lane dead from reset, so no group has formed
+  DEAD_AT_START: false;
+
+  -- the group may go down; the software scope keeps it up to stay small
+  GROUP_DOWN: true;
+
 type
   phys_t: 0..NUM_PHYS-1;
   log_t: 0..NUM_LOG-1;
@@ -58,6 +67,10 @@ var
   repair: repair_state_t;
   outstanding: request_t;
   next_tag: tag_t;
+
+  -- request of a repair ended by clearing repair enable, until it is refused
+  cancelled: request_t;
+  cancel_open: boolean;
   quarantined: array [phys_t] of boolean;
 
   -- physical lanes as the lane manager sees them
@@ -79,6 +92,10 @@ var
 
   -- software knows the partner changed this locked lane before its next marker
   moved: array [phys_t] of boolean;
+
+  -- bonding group, and lanes with no signal that cannot lock
+  group_up: boolean;
+  dead: array [phys_t] of boolean;
 
 -- Lane state
 
@@ -113,9 +130,18 @@ begin
   return !is_mapped(p) & !is_blocked(p) & healthy(p);
 end;
 
+-- Lanes that may form or keep the bonding group: the mapped lanes and the
+-- spare of an accepted repair
+function group_lane(p: phys_t): boolean;
+begin
+  return is_mapped(p) | (repair = WAIT_LOCK & outstanding.s = p);
+end;
+
+-- Alignment needs the group, so a good lane is a healthy, locked lane while
+-- the group is up
 function good(p: phys_t): boolean;
 begin
-  return healthy(p) & lane[p].locked;
+  return healthy(p) & lane[p].locked & group_up;
 end;
 
 -- Output erasure as the crossbar forms it
@@ -194,11 +220,21 @@ startstate "lanes up, spares idle"
   endfor;
   repair := IDLE;
   undefine outstanding;
+  undefine cancelled;
+  cancel_open := false;
   next_tag := 0;
+  group_up := !DEAD_AT_START;
   for p: phys_t do
     quarantined[p] := false;
     lane[p].failed := false;
-    if p < MAPPED_AT_START then
+    dead[p] := false;
+    if p < MAPPED_AT_START & DEAD_AT_START then
+      lane[p].failed := true;
+      lane[p].locked := false;
+      undefine lane[p].lock_id;
+      carries[p] := p;
+      dead[p] := true;
+    elsif p < MAPPED_AT_START then
       lane[p].locked := true;
       lane[p].lock_id := p;
       carries[p] := p;
@@ -231,6 +267,8 @@ ruleset l: log_t; s: phys_t do
   ==>
   begin
     clear_current();
+    cancel_open := false;
+    undefine cancelled;
     outstanding.l := l;
     outstanding.p := map[l];
     outstanding.s := s;
@@ -297,6 +335,22 @@ begin
   undefine outstanding;
 end;
 
+-- Software clears repair enable. The repair ends as it does at a timeout,
+-- because the link manager may still take and accept the request. Its
+-- refusal, which leaves nothing in flight, releases both lanes.
+rule "software clears repair enable"
+  CANCEL & repair != IDLE
+==>
+begin
+  for q: phys_t do
+    if names(outstanding, q) then quarantined[q] := true; endif;
+  endfor;
+  cancelled := outstanding;
+  cancel_open := true;
+  repair := IDLE;
+  undefine outstanding;
+end;
+
 rule "response delivered"
   response_count > 0
 ==>
@@ -315,6 +369,14 @@ begin
       repair := IDLE;
       undefine outstanding;
     endif;
+  elsif cancel_open & r.req.l = cancelled.l & r.req.p = cancelled.p
+     & r.req.s = cancelled.s & r.req.tag = cancelled.tag
+     & !r.accepted then
+    assert r.req.current "response taken for a request it does not answer";
+    quarantined[cancelled.p] := false;
+    quarantined[cancelled.s] := false;
+    cancel_open := false;
+    undefine cancelled;
   else
     -- stale: dropped and counted
     assert !(r.req.current & repair = WAIT_RESPONSE) "response for the outstanding request dropped";
@@ -433,6 +495,12 @@ ruleset p: phys_t do
   begin
     quarantined[p] := false;
     drop_lock(p);
+    if cancel_open then
+      if names(cancelled, p) then
+        cancel_open := false;
+        undefine cancelled;
+      endif;
+    endif;
   end;
 endruleset;
 
@@ -453,16 +521,26 @@ ruleset p: phys_t do
   ==>
   begin
     lane[p].failed := false;
+    dead[p] := false;
   end;
 
-  -- Two good markers with an acceptable ID and the join to the group, taken as one step
+  -- Two good markers with an acceptable ID, taken as one step. The join to
+  -- the group follows from the group being up.
   rule "marker lock"
-    !lane[p].locked & carries[p] != NUM_LOG
+    !lane[p].locked & carries[p] != NUM_LOG & !dead[p]
     & (expect_any(p) | outstanding.l = carries[p])
   ==>
   begin
     lane[p].locked := true;
     lane[p].lock_id := carries[p];
+  end;
+
+  -- The first good marker of a healthy, locked group lane forms the group
+  rule "group forms"
+    !group_up & group_lane(p) & healthy(p) & lane[p].locked
+  ==>
+  begin
+    group_up := true;
   end;
 
   rule "good-CRC marker with another ID"
@@ -480,6 +558,14 @@ ruleset p: phys_t do
     drop_lock(p);
   end;
 endruleset;
+
+-- The group goes down once no group lane has been good for a while
+rule "group goes down"
+  GROUP_DOWN & group_up & !(exists q: phys_t do group_lane(q) & good(q) endexists)
+==>
+begin
+  group_up := false;
+end;
 
 -- Properties
 

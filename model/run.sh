@@ -70,19 +70,27 @@ check() {
     fi
 }
 
-# message model scopes: software or the slow link manager switched off, and
-# one lane with two spares; the cycle model runs as it is
+# message model scopes: software or the slow link manager switched off, one
+# lane with two spares, and, with neither software nor timeouts, every mapped
+# lane dead from reset or repair enable cleared during a repair. The software
+# scope keeps the group up. The cycle model runs as it is.
 messages=$here/repair_messages.m
 make_copy "$messages" links "  SOFTWARE: true;" "  SOFTWARE: false;" || status=1
-make_copy "$messages" software "  SLOW_LINK: true;" "  SLOW_LINK: false;" || status=1
+make_copy "$messages" software_group "  SLOW_LINK: true;" "  SLOW_LINK: false;" || status=1
+make_copy "$build/software_group.m" software "  GROUP_DOWN: true;" "  GROUP_DOWN: false;" || status=1
 
 make_copy "$build/links.m" spares "  MAPPED_AT_START: NUM_LOG;" "  MAPPED_AT_START: 1;" || status=1
+make_copy "$build/links.m" dead_links "  SLOW_LINK: true;" "  SLOW_LINK: false;" || status=1
+make_copy "$build/dead_links.m" dead "  DEAD_AT_START: false;" "  DEAD_AT_START: true;" || status=1
+make_copy "$build/dead_links.m" cancel "  CANCEL: false;" "  CANCEL: true;" || status=1
 
 cp "$here/repair_cycles.m" "$build/cycles.m"
 
 check links ""
 check spares ""
 check software ""
+check dead ""
+check cancel ""
 check cycles ""
 
 # deliberate protocol faults, each in the scope that reaches it
@@ -114,6 +122,14 @@ fault spares fault_request_while_lanes_held \
     "    & !(exists q: phys_t do quarantined[q] endexists)" "" "$pairing"
 fault software fault_old_lane_keeps_lock \
     "    drop_lock(map[l]);" "" "$data"
+fault cancel fault_cancel_frees_lanes \
+    "    if names(outstanding, q) then quarantined[q] := true; endif;" \
+    "    if false then quarantined[q] := true; endif;" "$data"
+fault cancel fault_cancel_release_on_accept \
+    "     & !r.accepted then" "     then" "$data"
+fault dead fault_group_from_mapped_only \
+    "  return is_mapped(p) | (repair = WAIT_LOCK & outstanding.s = p);" \
+    "  return is_mapped(p);" "every failed mapped lane can be repaired"
 fault cycles fault_old_lane_freed_at_completion \
     "    old_lane_held := relocked;" "    old_lane_held := false;" "$data"
 

@@ -20,6 +20,7 @@ module ajr_lane_mgr #(
     input logic                             commit,
     input logic                             repair_en,
     input logic [15:0]                      repair_timeout,
+    input logic [15:0]                      repair_holdoff,
     input logic                             repair_release,
 
     // Lanes
@@ -32,6 +33,7 @@ module ajr_lane_mgr #(
     output logic                                                            commit_pending,
     output ajr_pkg::ajr_commit_result_e                                     commit_result,
     output logic                        [NUM_PHYS-1:0]                      mapped,
+    output logic                        [NUM_PHYS-1:0]                      group_lanes,
 
     // Repair status and hunt control
     output logic                                                    repair_outstanding,
@@ -107,7 +109,7 @@ module ajr_lane_mgr #(
                    !in_reset[p];
       good[p] = healthy[p] && status[p].marker_lock && status[p].aligned;
       relocked_own[p] = status[p].signal_detect && status[p].cdr_lock && !in_reset[p] &&
-                        status[p].marker_lock;
+                        !lane_reset[p] && status[p].marker_lock;
       failed_now[p] = lane_status[p].failed;
       marker_lock[p] = status[p].marker_lock;
       marker_id[p] = status[p].marker_id;
@@ -165,6 +167,7 @@ module ajr_lane_mgr #(
       .rst_n(rst_n),
       .repair_en(repair_en),
       .repair_timeout(repair_timeout),
+      .repair_holdoff(repair_holdoff),
       .map_current(map),
       .lanes_active(lanes_active),
       .entry_changed(entry_changed),
@@ -209,6 +212,12 @@ module ajr_lane_mgr #(
       hunt_id[p] = hunt_id_shared;
     end
   end
+
+  // Lanes that may form or keep the bonding group. The spare of an accepted
+  // repair counts from the cycle after the accept, so a repair never waits
+  // for another healthy lane to hold the group up, and it hands over to its
+  // map entry in the cycle after completion without a gap.
+  assign group_lanes = mapped | hunt_id_valid;
 
   always_comb begin
     map_repaired = map;
@@ -354,6 +363,16 @@ module ajr_lane_mgr #(
     a_reserved_never_mapped :
     assert property (@(posedge clk) disable iff (!rst_n) reserved_next[p] |=> !mapped[p]);
   end
+
+  // The only unmapped lane of the group is the reserved spare
+  a_group_beyond_map_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) (group_lanes & ~mapped & ~reserved) == '0);
+
+  a_completed_spare_stays_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      complete && !commit_accept |=> group_lanes[$past(
+      complete_spare
+  )]);
 
   a_untouched_entries_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !check_valid && !complete |=> $stable(map));

@@ -2,9 +2,10 @@
 // When a mapped lane fails we reserve the lowest eligible spare and send
 // (l, p, s) to the link manager. On an accept we restart the spare's hunt for
 // ID l, and once the spare has relocked with that ID and aligned we hand the
-// owner the move of map[l]. A refusal or a missing spare ends in an
-// interrupt, a timeout also holds both lanes until software releases them,
-// and only one repair is ever outstanding.
+// owner the move of map[l]. A refusal ends the repair and holds off the next
+// request for l, while a timeout or clearing repair enable holds both lanes
+// until software releases them, or for a cleared enable until the link
+// manager refuses the request. Only one repair is ever outstanding.
 module ajr_lane_mgr_repair #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     parameter type remap_req_t = ajr_pkg::ajr_remap_req_t,
@@ -16,6 +17,7 @@ module ajr_lane_mgr_repair #(
 
     input logic        repair_en,
     input logic [15:0] repair_timeout,
+    input logic [15:0] repair_holdoff,
     input logic        release_held,
 
     // Map and lanes as the owner holds them
@@ -104,11 +106,19 @@ module ajr_lane_mgr_repair #(
   // because a recovery with another ID still leaves l without its words.
   // Alignment cannot be asked for here, because the deskew unit only joins a
   // lane that is no longer failed.
+  // A soft reset puts the health monitor back into acquisition, which clears
+  // the failure. The kept need survives it, because the owner never counts a
+  // lane in soft reset as relocked.
 
   logic          [CFG.NUM_LANES-1:0] need_lanes;
   logic          [CFG.NUM_LANES-1:0] keep;
   logic          [CFG.NUM_LANES-1:0] keep_now;
   logic          [     NUM_PHYS-1:0] keep_hold;
+  logic          [CFG.NUM_LANES-1:0] holdoff_lanes;
+  logic          [             15:0] holdoff_timer;
+  logic                              holdoff_active;
+
+  assign holdoff_active = holdoff_timer > 16'd1;
 
   always_comb begin
     keep_hold = '0;
@@ -117,7 +127,8 @@ module ajr_lane_mgr_repair #(
       logic back;
       entry_valid = 32'(l) < 32'(lanes_active) && 32'(map_current[l]) < NUM_PHYS;
       back = relocked_own_all[map_current[l]] && marker_id_all[map_current[l]] == LANE_ID_W'(l);
-      need_lanes[l] = entry_valid && failed_now_all[map_current[l]];
+      need_lanes[l] = entry_valid && (failed_now_all[map_current[l]] || (keep[l] && !back)) &&
+                      !(holdoff_active && holdoff_lanes[l]);
       keep_now[l] = entry_valid && (keep[l] || failed_now_all[map_current[l]]) && !back;
       if (keep_now[l]) begin
         keep_hold[map_current[l]] = 1'b1;
@@ -177,6 +188,10 @@ module ajr_lane_mgr_repair #(
   logic take_accept;
   logic take_refuse;
   logic expired;
+  logic cancelled;
+  logic ended_held;
+  logic cancel_open;
+  logic late_refuse;
   logic relocked;
   logic duplicate_blocks;
 
@@ -210,6 +225,21 @@ module ajr_lane_mgr_repair #(
   assign expired = (state != REPAIR_IDLE) && !response_match && !relocked &&
                    ({1'b0, timer} + 17'd1 >= {1'b0, repair_timeout});
 
+  // Clearing repair enable ends the repair as a timeout does, because the
+  // link manager may still take and accept the request
+  assign cancelled = (state != REPAIR_IDLE) && !response_match && !relocked && !expired &&
+                     !repair_en;
+  assign ended_held = expired || cancelled;
+
+  // The link manager answers a request once, so its refusal of a cancelled
+  // request leaves nothing in flight that names the two held lanes. The
+  // request fields stay in their registers, because no new request can start
+  // while lanes are held.
+  assign late_refuse = lm_rsp_valid && (state == REPAIR_IDLE) && cancel_open &&
+                       (lm_rsp.tag == tag) && (lm_rsp.logical == logical) &&
+                       (lm_rsp.failed_phys == failed_phys) &&
+                       (lm_rsp.spare_phys == spare_phys) && !lm_rsp.accept;
+
   assign complete = relocked;
   assign complete_logical = logical;
   assign complete_spare = spare_phys;
@@ -220,14 +250,18 @@ module ajr_lane_mgr_repair #(
     if (start) begin
       outstanding_next = 1'b1;
       outstanding_logical_next = need_logical;
-    end else if (take_refuse || expired || relocked) begin
+    end else if (take_refuse || ended_held || relocked) begin
       outstanding_next = 1'b0;
     end
   end
 
   always_comb begin
     held_next = release_held ? '0 : held;
-    if (expired) begin
+    if (late_refuse) begin
+      held_next[spare_phys]  = 1'b0;
+      held_next[failed_phys] = 1'b0;
+    end
+    if (ended_held) begin
       held_next[spare_phys]  = 1'b1;
       held_next[failed_phys] = 1'b1;
     end
@@ -266,14 +300,32 @@ module ajr_lane_mgr_repair #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= REPAIR_IDLE;
-      logical     <= '0;
-      failed_phys <= '0;
-      spare_phys  <= '0;
-      timer       <= '0;
-      fresh       <= 1'b0;
-      tag         <= 1'b0;
+      state         <= REPAIR_IDLE;
+      logical       <= '0;
+      failed_phys   <= '0;
+      spare_phys    <= '0;
+      timer         <= '0;
+      fresh         <= 1'b0;
+      tag           <= 1'b0;
+      holdoff_lanes <= '0;
+      holdoff_timer <= '0;
+      cancel_open   <= 1'b0;
     end else begin
+      if (cancelled) begin
+        cancel_open <= 1'b1;
+      end else if (late_refuse || release_held || start) begin
+        cancel_open <= 1'b0;
+      end
+
+      if (take_refuse || late_refuse) begin
+        holdoff_lanes[logical] <= 1'b1;
+        holdoff_timer <= repair_holdoff;
+      end else if (holdoff_active) begin
+        holdoff_timer <= holdoff_timer - 16'd1;
+      end else begin
+        holdoff_lanes <= '0;
+      end
+
       if (state != REPAIR_IDLE) begin
         timer <= timer + 16'd1;
       end
@@ -293,7 +345,7 @@ module ajr_lane_mgr_repair #(
           end
         end
         REPAIR_REQUEST: begin
-          if (expired) begin
+          if (ended_held) begin
             state <= REPAIR_IDLE;
           end else if (lm_req_ready) begin
             state <= REPAIR_RESPONSE;
@@ -303,12 +355,12 @@ module ajr_lane_mgr_repair #(
           if (take_accept) begin
             state <= REPAIR_WAIT_LOCK;
             fresh <= 1'b0;
-          end else if (take_refuse || expired) begin
+          end else if (take_refuse || ended_held) begin
             state <= REPAIR_IDLE;
           end
         end
         REPAIR_WAIT_LOCK: begin
-          if (relocked || expired) begin
+          if (relocked || ended_held) begin
             state <= REPAIR_IDLE;
           end
         end
@@ -362,7 +414,7 @@ module ajr_lane_mgr_repair #(
         hunt_restart[failed_phys] <= 1'b1;
       end
       hunt_id_valid <= '0;
-      if (take_accept || (state == REPAIR_WAIT_LOCK && !relocked && !expired)) begin
+      if (take_accept || (state == REPAIR_WAIT_LOCK && !relocked && !ended_held)) begin
         hunt_id_valid[spare_phys] <= 1'b1;
       end
     end
@@ -376,11 +428,11 @@ module ajr_lane_mgr_repair #(
   // Events, registered by the owner
 
   assign event_done = relocked;
-  assign event_refused = take_refuse;
+  assign event_refused = take_refuse || late_refuse;
   assign event_timeout = expired;
   assign event_no_spare = repair_en && need && (state == REPAIR_IDLE) && (held == '0) &&
                           !spare_found && !pending;
-  assign event_dropped = lm_rsp_valid && !response_match;
+  assign event_dropped = lm_rsp_valid && !response_match && !late_refuse;
 
 `ifndef SYNTHESIS
   a_request_stable :

@@ -211,6 +211,7 @@ module ajr_top #(
   logic [NUM_PHYS-1:0] reserved;
   logic [NUM_PHYS-1:0] held;
   logic [NUM_PHYS-1:0] failed_or_held;
+  logic [NUM_PHYS-1:0] group_lanes;
   logic [NUM_PHYS-1:0] aligned;
   logic [NUM_PHYS-1:0] repair_event;
   logic [NUM_PHYS-1:0] soft_reset;
@@ -244,6 +245,7 @@ module ajr_top #(
       .commit(glob_cfg.commit),
       .repair_en(glob_cfg.repair_en),
       .repair_timeout(glob_cfg.repair_timeout),
+      .repair_holdoff(glob_cfg.repair_holdoff),
       .repair_release(glob_cfg.repair_release),
       .lane_status(lane_status),
       .lane_reset(soft_reset),
@@ -252,6 +254,7 @@ module ajr_top #(
       .commit_pending(glob_stat.commit_pending),
       .commit_result(glob_stat.commit_result),
       .mapped(mapped),
+      .group_lanes(group_lanes),
       .repair_outstanding(glob_stat.repair_outstanding),
       .repair_pending(glob_stat.repair_pending),
       .repair_req(glob_stat.repair_req),
@@ -306,7 +309,7 @@ module ajr_top #(
       .wr_seq(beat_seq),
       .wr_good(good_now),
       .lane_reset(soft_reset),
-      .mapped(mapped),
+      .mapped(group_lanes),
       .rd_data(rd_data),
       .rd_marker(rd_marker),
       .rd_seq(rd_seq),

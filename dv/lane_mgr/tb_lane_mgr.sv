@@ -24,6 +24,7 @@ module tb_lane_mgr #(
   logic commit = 1'b0;
   logic repair_en = 1'b1;
   logic [15:0] repair_timeout = 16'd2000;
+  logic [15:0] repair_holdoff = 16'd0;
   logic repair_release = 1'b0;
   ajr_lane_status_t [NUM_PHYS-1:0] lane_status = '0;
   logic [NUM_PHYS-1:0] lane_reset = '0;
@@ -33,6 +34,7 @@ module tb_lane_mgr #(
   logic commit_pending;
   ajr_commit_result_e commit_result;
   logic [NUM_PHYS-1:0] mapped;
+  logic [NUM_PHYS-1:0] group_lanes;
   logic repair_outstanding;
   logic repair_pending;
   ajr_remap_req_t repair_req;
@@ -63,6 +65,7 @@ module tb_lane_mgr #(
       .commit(commit),
       .repair_en(repair_en),
       .repair_timeout(repair_timeout),
+      .repair_holdoff(repair_holdoff),
       .repair_release(repair_release),
       .lane_status(lane_status),
       .lane_reset(lane_reset),
@@ -71,6 +74,7 @@ module tb_lane_mgr #(
       .commit_pending(commit_pending),
       .commit_result(commit_result),
       .mapped(mapped),
+      .group_lanes(group_lanes),
       .repair_outstanding(repair_outstanding),
       .repair_pending(repair_pending),
       .repair_req(repair_req),
@@ -198,6 +202,8 @@ module tb_lane_mgr #(
         fail_flag[p] = 0;
         heal[p] = 0;
       end
+      // A soft reset takes the health monitor back to acquisition, held or not
+      if (in_reset[p]) fail_flag[p] = 0;
     end
     for (int p = 0; p < NUM_PHYS; p++) begin
       bit accept;
@@ -391,12 +397,18 @@ module tb_lane_mgr #(
   bit m_irq[NUM_IRQ];
   int m_dropped;
   bit m_rsp_ready;
+  bit m_holdoff_lanes[NUM_LANES];
+  int m_holdoff_timer;
+  bit m_cancel_open;
 
   function automatic void model_reset();
     for (int l = 0; l < int'(NUM_LANES); l++) begin
-      m_map[l]  = l;
+      m_map[l] = l;
       m_kept[l] = 0;
+      m_holdoff_lanes[l] = 0;
     end
+    m_holdoff_timer = 0;
+    m_cancel_open = 0;
     m_count = NUM_LANES;
     for (int p = 0; p < NUM_PHYS; p++) begin
       m_view[p] = '{0, 0, 0, 0, 0, 0, 1};
@@ -466,6 +478,9 @@ module tb_lane_mgr #(
     bit take_accept;
     bit take_refuse;
     bit expired;
+    bit cancelled;
+    bit ended_held;
+    bit late_refuse;
     bit relocked;
     bit blocker;
     bit out_next;
@@ -487,13 +502,14 @@ module tb_lane_mgr #(
       presented[p].cdr = lane_status[p].cdr_lock;
       presented[p].lock = lane_status[p].marker_lock;
       presented[p].id = int'(lane_status[p].marker_id);
-      presented[p].aligned = lane_status[p].aligned;
+      presented[p].aligned = lane_status[p].aligned && lane_status[p].marker_lock;
       presented[p].failed = lane_status[p].failed;
       presented[p].reset = lane_reset[p];
     end
 
     // Logical lanes that need a repair. A failure is held until the lane
-    // has relocked with its own ID.
+    // has relocked with its own ID, also through a soft reset, and a refused
+    // lane waits out its hold-off.
     for (int p = 0; p < NUM_PHYS; p++) keep_hold[p] = 0;
     for (int l = 0; l < int'(NUM_LANES); l++) begin
       int p;
@@ -502,9 +518,10 @@ module tb_lane_mgr #(
       need_lane[l] = 0;
       keep_now[l] = 0;
       if (l < m_count && p != NONE && p < NUM_PHYS) begin
-        back = m_view[p].sd && m_view[p].cdr && !m_view[p].reset && m_view[p].lock &&
-            m_view[p].id == l;
-        need_lane[l] = presented[p].failed;
+        back = m_view[p].sd && m_view[p].cdr && !m_view[p].reset && !presented[p].reset &&
+            m_view[p].lock && m_view[p].id == l;
+        need_lane[l] = (presented[p].failed || (m_kept[l] && !back)) &&
+            !(m_holdoff_timer > 1 && m_holdoff_lanes[l]);
         keep_now[l] = (m_kept[l] || presented[p].failed) && !back;
         if (keep_now[l]) keep_hold[p] = 1;
       end
@@ -542,19 +559,25 @@ module tb_lane_mgr #(
     relocked = m_state == R_WAIT_LOCK && m_fresh && v_good(m_s) && m_view[m_s].id == m_l &&
         !blocker;
     expired = m_state != R_IDLE && !match && !relocked && (m_timer + 1 >= int'(repair_timeout));
+    cancelled = m_state != R_IDLE && !match && !relocked && !expired && !repair_en;
+    ended_held = expired || cancelled;
+    late_refuse = lm_rsp_valid && m_state == R_IDLE && m_cancel_open && lm_rsp.tag == m_tag &&
+        int'(lm_rsp.logical) == m_l && int'(lm_rsp.failed_phys) == m_p &&
+        int'(lm_rsp.spare_phys) == m_s && !lm_rsp.accept;
 
     out_next = m_state != R_IDLE;
     out_l_next = m_l;
     if (start) begin
       out_next   = 1;
       out_l_next = need_l;
-    end else if (take_refuse || expired || relocked) begin
+    end else if (take_refuse || ended_held || relocked) begin
       out_next = 0;
     end
     for (int p = 0; p < NUM_PHYS; p++) begin
       reserved_next[p] = out_next && (p == (start ? spare : m_s));
       held_next[p] = !repair_release && m_held[p];
-      if (expired && (p == m_s || p == m_p)) held_next[p] = 1;
+      if (late_refuse && (p == m_s || p == m_p)) held_next[p] = 0;
+      if (ended_held && (p == m_s || p == m_p)) held_next[p] = 1;
     end
 
     for (int l = 0; l < int'(NUM_LANES); l++) map_repaired[l] = m_map[l];
@@ -614,12 +637,12 @@ module tb_lane_mgr #(
     m_irq[IRQ_COMMIT_DONE] = accept_commit;
     m_irq[IRQ_COMMIT_ERR] = m_cap_valid && !accept_commit;
     m_irq[IRQ_REPAIR_DONE] = relocked;
-    m_irq[IRQ_REPAIR_REFUSED] = take_refuse;
+    m_irq[IRQ_REPAIR_REFUSED] = take_refuse || late_refuse;
     m_irq[IRQ_REPAIR_TIMEOUT] = expired;
     m_irq[IRQ_REPAIR_NO_SPARE] = repair_en && need && m_state == R_IDLE && !any_held && spare == NONE && !m_pending;
     m_irq[IRQ_DUP_ID] = any_new_dup;
-    m_irq[IRQ_RSP_DROPPED] = lm_rsp_valid && !match;
-    if (lm_rsp_valid && !match && m_dropped < 65535) m_dropped++;
+    m_irq[IRQ_RSP_DROPPED] = lm_rsp_valid && !match && !late_refuse;
+    if (lm_rsp_valid && !match && !late_refuse && m_dropped < 65535) m_dropped++;
 
     for (int p = 0; p < NUM_PHYS; p++) begin
       next_hunt_restart[p] = repair_release && m_held[p];
@@ -631,7 +654,8 @@ module tb_lane_mgr #(
       m_hunt_id = m_l;
     end
     if (relocked) next_hunt_restart[m_p] = 1;
-    if (take_accept || (m_state == R_WAIT_LOCK && !relocked && !expired)) next_hunt_valid[m_s] = 1;
+    if (take_accept || (m_state == R_WAIT_LOCK && !relocked && !ended_held))
+      next_hunt_valid[m_s] = 1;
     m_hunt_restart = next_hunt_restart;
     m_hunt_valid = next_hunt_valid;
 
@@ -676,6 +700,18 @@ module tb_lane_mgr #(
       m_req_valid = 0;
     end
 
+    // Hold-off of refused lanes, and a cancelled request still open to its refusal
+    if (cancelled) m_cancel_open = 1;
+    else if (late_refuse || repair_release || start) m_cancel_open = 0;
+    if (take_refuse || late_refuse) begin
+      m_holdoff_lanes[m_l] = 1;
+      m_holdoff_timer = int'(repair_holdoff);
+    end else if (m_holdoff_timer > 1) begin
+      m_holdoff_timer--;
+    end else begin
+      for (int l = 0; l < int'(NUM_LANES); l++) m_holdoff_lanes[l] = 0;
+    end
+
     // Repair state
     if (m_state == R_WAIT_LOCK && !m_view[m_s].lock) m_fresh = 1;
     if (m_state != R_IDLE) m_timer++;
@@ -689,14 +725,14 @@ module tb_lane_mgr #(
         m_s = spare;
         m_timer = 0;
       end
-      R_REQUEST: if (expired) m_state = R_IDLE;
+      R_REQUEST: if (ended_held) m_state = R_IDLE;
  else if (lm_req_ready) m_state = R_RESPONSE;
       R_RESPONSE:
       if (take_accept) begin
         m_state = R_WAIT_LOCK;
         m_fresh = 0;
-      end else if (take_refuse || expired) m_state = R_IDLE;
-      default:   if (relocked || expired) m_state = R_IDLE;
+      end else if (take_refuse || ended_held) m_state = R_IDLE;
+      default:   if (relocked || ended_held) m_state = R_IDLE;
     endcase
 
     // Commit capture and status register
@@ -753,6 +789,9 @@ module tb_lane_mgr #(
         fail($sformatf("hunt_id[%0d] %0d, model %0d", p, hunt_id[p], m_hunt_id));
       if (repair_event[p] != m_repair_event[p]) fail($sformatf("repair_event[%0d] differs", p));
       if (mapped[p] != m_mapped(p)) fail($sformatf("mapped[%0d] differs", p));
+      if (group_lanes[p] != (m_mapped(p) || m_hunt_valid[p]))
+        fail($sformatf("group_lanes[%0d] %b, model %b", p, group_lanes[p],
+                       m_mapped(p) || m_hunt_valid[p]));
       if (lm_status[p].signal_detect != m_view[p].sd || lm_status[p].cdr_lock != m_view[p].cdr ||
           lm_status[p].marker_lock != m_view[p].lock || lm_status[p].aligned != m_view[p].aligned ||
           lm_status[p].failed != m_view[p].failed)
@@ -789,12 +828,15 @@ module tb_lane_mgr #(
     end
 
     // No logical lane leaves unflagged with another lane's words, as the
-    // crossbar forms its erasure from the same status
+    // crossbar forms its erasure from the same status. The top level erases
+    // a held lane as well, which matters after a soft reset has taken its
+    // health monitor back to acquisition.
     for (int l = 0; l < int'(lanes_active) && l < int'(NUM_LANES); l++) begin
       int p;
       p = entry(int'(map_active[l]));
       if (p == NONE) continue;
-      if (world_healthy(p) && locked[p] && aligned[p] && lock_id[p] == l && !rogue[p]) begin
+      if (world_healthy(p) && !hold_failed[p] && locked[p] && aligned[p] && lock_id[p] == l &&
+          !rogue[p]) begin
         unflagged_beats++;
         if (carries[p] != l)
           fail($sformatf("logical %0d unflagged on physical %0d that carries %0d", l, p, carries[p]
@@ -1538,6 +1580,202 @@ module tb_lane_mgr #(
     if (met_response_timeout == 0) fail("no response met its timeout");
   endtask
 
+
+  // A refused lane is asked for again exactly REPAIR_HOLDOFF beats later,
+  // while another failed lane may be served in the meantime
+  task automatic case_holdoff();
+    int refused_at;
+    $display("case: hold-off after a refusal");
+    lm_mode = LM_REFUSE;
+    lm_delay_min = 3;
+    lm_delay_max = 3;
+    repair_holdoff = 16'd300;
+    fail_lane(0);
+    while (!irq_event[IRQ_REPAIR_REFUSED] && cycle < WATCHDOG) beat();
+    refused_at = int'(cycle);
+    while (!lm_req_valid && int'(cycle) - refused_at < 1000) beat();
+    $display("  new request %0d beats after the refusal was reported", int'(cycle) - refused_at);
+    if (int'(cycle) - refused_at != 300) fail("request not exactly REPAIR_HOLDOFF beats later");
+    if (lm_req.logical != 0) fail("request after the hold-off is not for logical 0");
+    repair_en = 0;
+    restore_world();
+
+    if (NUM_LANES >= 2) begin
+      lm_mode = LM_REFUSE;
+      repair_holdoff = 16'd400;
+      fail_lane(0);
+      while (!irq_event[IRQ_REPAIR_REFUSED] && cycle < WATCHDOG) beat();
+      refused_at = int'(cycle);
+      fail_lane(1);
+      while (!lm_req_valid && int'(cycle) - refused_at < 1000) beat();
+      if (int'(cycle) - refused_at >= 400) fail("other failed lane waited for the hold-off");
+      if (lm_req.logical != 1) fail("request during the hold-off is not for logical 1");
+      repair_en = 0;
+      restore_world();
+    end
+    repair_holdoff = 16'd0;
+  endtask
+
+  // Clearing repair enable ends an outstanding repair with both lanes held
+  task automatic case_repair_disable();
+    int dropped_before;
+    int spare;
+    spare = NUM_LANES;
+
+    $display("case: repair enable cleared while the request waits for ready");
+    lm_mode = LM_ACCEPT;
+    lm_ready_percent = 0;
+    fail_lane(0);
+    while (!lm_req_valid && cycle < WATCHDOG) beat();
+    beats(5);
+    repair_en = 0;
+    beats(2);
+    if (repair_outstanding) fail("repair still outstanding after repair enable was cleared");
+    if (!held[0] || !held[spare]) fail("lanes not held after repair enable was cleared");
+    if (reserved != '0) fail("reservation kept after repair enable was cleared");
+    if (!lm_req_valid) fail("request withdrawn before it was taken");
+    if (!hold_failed[0]) fail("failed lane not kept failed");
+    // The request is taken and accepted late, and the answer is dropped
+    dropped_before = dropped_responses;
+    lm_ready_percent = 100;
+    while ((lm_req_valid || lm_inbox.size() > 0) && cycle < WATCHDOG) beat();
+    beats(3);
+    if (dropped_responses == dropped_before) fail("late answer after the cancel not dropped");
+    if (entry(int'(map_active[0])) != 0) fail("map changed by a cancelled repair");
+    if (hunt_id_valid != '0) fail("hunt ID set by a cancelled repair");
+    beats(stale_beats + lock_beats + align_beats + 10);
+    if (!fail_flag[0]) fail("failed lane recovered while held");
+    if (lm_req_valid || repair_outstanding) fail("request raised with repair disabled");
+    restore_world();
+
+    $display("case: repair enable cleared, then the link manager refuses");
+    lm_mode = LM_REFUSE;
+    lm_delay_min = 40;
+    lm_delay_max = 40;
+    fail_lane(0);
+    while (!(lm_req_valid && lm_req_ready) && cycle < WATCHDOG) beat();
+    beats(3);
+    repair_en = 0;
+    beats(2);
+    if (!held[0] || !held[spare]) fail("lanes not held after repair enable was cleared");
+    dropped_before = dropped_responses;
+    while (!irq_event[IRQ_REPAIR_REFUSED] && cycle < WATCHDOG) beat();
+    beat();
+    if (held != '0) fail("refusal of the cancelled request did not release its lanes");
+    if (dropped_responses != dropped_before) fail("refusal of the cancelled request counted as dropped");
+    if (entry(int'(map_active[0])) != 0) fail("map changed by a cancelled repair");
+    beats(50);
+    if (lm_req_valid || repair_outstanding) fail("request raised with repair disabled");
+    restore_world();
+
+    $display("case: repair enable cleared while the accepted spare relocks");
+    lm_mode = LM_ACCEPT;
+    lm_delay_min = 5;
+    lm_delay_max = 5;
+    fail_lane(0);
+    while (!hunt_restart[spare] && cycle < WATCHDOG) beat();
+    beat();
+    if (!group_lanes[spare]) fail("accepted spare may not form the group");
+    repair_en = 0;
+    beats(2);
+    if (repair_outstanding || !held[0] || !held[spare]) fail("accepted repair not ended with a hold");
+    if (group_lanes[spare]) fail("spare of a cancelled repair still counts for the group");
+    beats(lock_beats + align_beats + 20);
+    if (entry(int'(map_active[0])) != 0) fail("cancelled repair completed");
+    restore_world();
+  endtask
+
+  // A soft reset of a failed lane takes its health monitor to acquisition,
+  // but the need for a repair and the hold stay until it relocks with its ID
+  task automatic case_soft_reset_failed();
+    int spare;
+    spare = NUM_LANES;
+    $display("case: soft reset of a failed lane waiting for a spare");
+    sd[spare] = 0;
+    beats(5);
+    fail_lane(0);
+    beats(30);
+    if (!repair_pending) fail("repair not pending");
+    in_reset[0] = 1;
+    beats(20);
+    if (fail_flag[0]) fail("soft reset did not clear the stand-in's failure");
+    if (!repair_pending) fail("soft reset cancelled the pending repair");
+    if (!hold_failed[0]) fail("soft reset ended the hold");
+    in_reset[0] = 0;
+    // The partner still sends logical 0 there, so the lane relocks with its ID
+    beats(lock_beats + 5);
+    if (repair_pending) fail("relock with the own ID did not cancel the need");
+    if (hold_failed[0]) fail("hold kept after the relock with the own ID");
+    sd[spare] = 1;
+    beats(50);
+    if (repair_outstanding || lm_req_valid) fail("repair raised after the lane came back");
+    restore_world();
+
+    if (NUM_LANES >= 2) begin
+      $display("case: soft reset of a failed lane that relocks with another ID");
+      sd[spare] = 0;
+      beats(5);
+      fail_lane(0);
+      beats(30);
+      in_reset[0] = 1;
+      rogue[0] = 1;
+      partner_send(0, 1);
+      beats(20);
+      in_reset[0] = 0;
+      beats(lock_beats + align_beats + 10);
+      if (!locked[0] || lock_id[0] != 1) fail("lane 0 did not relock with ID 1");
+      if (!repair_pending) fail("need ended by a soft reset and a relock with another ID");
+      if (!hold_failed[0]) fail("hold ended by a soft reset and a relock with another ID");
+      partner_send(0, 0);
+      sd[spare] = 1;
+      while (!irq_event[IRQ_REPAIR_DONE] && cycle < WATCHDOG) beat();
+      if (entry(int'(map_active[0])) != spare) fail("repair after the soft reset did not complete");
+      restore_world();
+      rogue[0] = 0;
+    end
+
+    $display("case: soft reset of the failed lane of an outstanding repair");
+    lm_mode = LM_ACCEPT;
+    lm_delay_min = 100;
+    lm_delay_max = 100;
+    fail_lane(0);
+    while (!repair_outstanding && cycle < WATCHDOG) beat();
+    in_reset[0] = 1;
+    beats(20);
+    in_reset[0] = 0;
+    while (!irq_event[IRQ_REPAIR_DONE] && cycle < WATCHDOG) beat();
+    if (entry(int'(map_active[0])) != spare) fail("repair did not survive a soft reset of its lane");
+    restore_world();
+  endtask
+
+  // A lane that never comes up after reset is repaired once it is declared
+  // failed, and the accepted spare may form the group on its own
+  task automatic case_dead_from_reset();
+    int spare;
+    spare = NUM_LANES;
+    $display("case: mapped lane dead from reset");
+    lm_mode = LM_ACCEPT;
+    sd[0] = 0;
+    @(negedge clk);
+    #2 rst_n = 0;
+    lm_inbox.delete();
+    lm_extra.delete();
+    beats(2);
+    rst_n = 1;
+    last_valid = 0;
+    beats(200);
+    if (locked[0] || lm_req_valid || repair_outstanding) fail("dead lane raised something early");
+    fail_lane(0);
+    while (!hunt_restart[spare] && cycle < WATCHDOG) beat();
+    beat();
+    if (!group_lanes[spare]) fail("accepted spare may not form the group");
+    partner_send(0, NONE);
+    while (!irq_event[IRQ_REPAIR_DONE] && cycle < WATCHDOG) beat();
+    if (entry(int'(map_active[0])) != spare) fail("dead lane not repaired");
+    sd[0] = 1;
+    restore_world();
+  endtask
+
   // ---------------------------------------------------------------------
   // Random run
   // ---------------------------------------------------------------------
@@ -1592,6 +1830,7 @@ module tb_lane_mgr #(
       if (rand_range(0, 2999) == 0) repair_en = !repair_en;
       if (rand_range(0, 199) == 0 && can_release()) repair_release = 1;
       if (rand_range(0, 4999) == 0) lm_delay_max = chance(50) ? 3000 : 400;
+      if (rand_range(0, 4999) == 0) repair_holdoff = chance(50) ? 16'(rand_range(0, 600)) : '0;
       if (rand_range(0, 999) == 0) repair_en = 1;
       if (rand_range(0, 4999) == 0) begin
         ajr_remap_rsp_t junk;
@@ -1647,6 +1886,10 @@ module tb_lane_mgr #(
       case_commit_meets_completion();
       case_races();
       case_protocol();
+      case_holdoff();
+      case_repair_disable();
+      case_soft_reset_failed();
+      case_dead_from_reset();
     end
     case_random();
     beats(5);
