@@ -397,24 +397,32 @@ Results
 ~~~~~~~
 
 These are the figures of one ``make model`` run on a shared machine, with
-two threads per model. Each run is exhaustive within its scope.
+two threads per model, while the machine's load average stood near 50 on
+eight cores. Each run is exhaustive within its scope.
 
 ========== ============ ============== =======
 Model      States       Rules fired    Time
 ========== ============ ============== =======
-links      150,384      965,856        6 s
-spares     60,816       398,472        2 s
-software   353,584      8,715,720      24 s
-cycles     571,884      9,718,908      56 s
+links      300,768      2,082,000      47 s
+spares     121,632      857,184        24 s
+software   353,584      8,715,720      71 s
+dead       27,644       169,336        3 s
+cancel     80,736       521,112        5 s
+cycles     571,884      9,718,908      216 s
 ========== ============ ============== =======
 
 ``make model`` fails when a model reports an error, runs past five
 minutes, or cannot be built, and when a fault copy below passes. The whole
-run, with the eight fault copies, took about three minutes.
-The times vary by a factor of two or more with the load on the machine. With
-commits, planned switches, timeouts and repeated answers all switched on,
-the message model had not finished after five minutes and more than six
-million states, which is why it runs in scopes.
+run, with the eleven fault copies, took 11 minutes of wall time and under 5
+minutes of processor time at that load. An earlier run of the same cycle
+model on a quiet machine took 56 s, and the times vary by a factor of four
+or more with the load. The links and spares scopes doubled in size when the
+group was added to the model. With commits, planned switches, timeouts and
+repeated answers all switched on, the message model had not finished after
+five minutes and more than six million states, which is why it runs in
+scopes. The software scope with the group allowed to go down explored about
+700,000 states and had not finished its liveness check within five minutes
+at that load, which is why that scope keeps the group up.
 
 Counterexamples
 ---------------
