@@ -169,8 +169,8 @@ no repair is outstanding, no older request is still waiting on the request
 port, no lane is held, and a spare is eligible, it reserves the lowest
 eligible spare and raises request (l, p, s). A lane that never came up
 after reset is treated like any other once its health monitor declares it
-failed. Nothing here waits for a lane to have been up or locked first. A spare is eligible when it is healthy and
-neither mapped nor reserved. If no spare is eligible, the repair is pending
+failed. Nothing here waits for a lane to have been up or locked first. A
+spare is eligible when it is healthy and neither mapped nor reserved. If no spare is eligible, the repair is pending
 (``REPAIR_STATUS.PENDING``) and ``IRQ_REPAIR_NO_SPARE`` pulses once. The
 repair starts as soon as a spare becomes eligible, and the pending state
 goes away without a request if the failed lane recovers first.
@@ -266,8 +266,8 @@ erased at the crossbar, which erases every failed or held lane, while its
 health monitor is acquiring.
 
 A timeout, or clearing ``REPAIR_EN``, leaves the same risk for longer,
-because the link manager may still accept the old request at any time. After a timeout both p and s are
-held (``held`` and ``hold_failed``), a commit that maps either of them to a
+because the link manager may still accept the old request at any time.
+After a timeout both p and s are held (``held`` and ``hold_failed``), a commit that maps either of them to a
 new entry is rejected as a reserved lane, and no request is raised while
 any lane is held. Software releases them with ``repair_release`` once the
 link manager has confirmed that nothing naming them is left in flight. The
@@ -293,14 +293,11 @@ failed rejoin at their next good marker once they recover.
 Request tag
 ~~~~~~~~~~~
 
-The repair protocol chapter asks for a one-bit tag in every request and
-response. The link-manager structs have no field for it yet, so requests
-and responses are matched on (l, p, s) alone. This is safe as long as the
-link manager sends both copies of a repeated answer before it takes the next
-request, as that chapter requires of it, because the response port has no
-queue: the second copy then reaches the manager while the retry is still on
-the request port, and it is dropped. A response port with buffering between
-the link manager and the block would need the tag.
+Every request carries a one-bit ``tag`` that flips with each new request,
+and a response is taken only when it echoes the tag as well as (l, p, s).
+The tag register is not touched by a timeout or a cancel, so the refusal of
+a cancelled request is matched on the same four fields, and no new request
+can flip it while that request's lanes are held.
 
 Duplicate IDs
 ~~~~~~~~~~~~~
