@@ -1,11 +1,10 @@
 // Lane clock recovery: Mueller-Muller phase detector, second-order loop filter, the one clamp
 // on the phase step, the phase accumulator and the lock detector.
-// The detector sum, the proportional term, the clamp and the accumulation share one stage.
-// F + Ip is registered a beat ahead so it is only an addend there, and the proportional sum is
-// one flat carry-save sum of the position terms. The integrator and the lock filter work on the
-// registered detector sum one beat later, off the loop's critical path.
-// The accumulator is reset only by rst_n and moves every beat: by the lane's own step while it
-// tracks and by the common step otherwise.
+// The detector sum, the proportional term, the clamp and the accumulation share one stage, and
+// F + Ip is registered a beat ahead so it is only an addend there. The gains count per 16
+// detector positions, so the loop gain does not change with K.
+// A lane that does not track moves by the common step and is steered back onto the common
+// phase, and a tracking lane that drifts too far from it stops tracking until it is back.
 module ajr_cdr #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -39,18 +38,22 @@ module ajr_cdr #(
   import ajr_pkg::*;
 
   localparam int unsigned K = CFG.K;
+  localparam int unsigned LOG2K = $clog2(K);
 
   // Detector widths
   localparam int unsigned TERM_W = ERR_W + 3;
   localparam int unsigned POS_W = TERM_W + 1;
-  localparam int unsigned PD_W = POS_W + $clog2(K);
+  localparam int unsigned PD_W = POS_W + LOG2K;
 
-  // Loop filter scaling: the proportional term is 1.5 * PD * 2^(KP_BASE - kp_shift) step LSB
-  // and the integral term PD * 2^(KI_BASE - ki_shift)
+  // Loop filter scaling per 16 positions: the proportional term is
+  // PD * 16/K * 2^(KP_BASE - kp_shift) step LSB and the integral term PD * 16/K * 2^(KI_BASE -
+  // ki_shift). K is a power of two, so 16/K folds into the shifts.
   localparam int unsigned KP_BASE = 12;
-  localparam int unsigned KI_BASE = 15;
-  localparam int unsigned KP_W = PD_W + KP_BASE + 3;
-  localparam int unsigned KI_W = PD_W + KI_BASE + 1;
+  localparam int unsigned KI_BASE = 14;
+  localparam int unsigned KP_LEFT = KP_BASE + 4 - LOG2K;
+  localparam int unsigned KI_LEFT = KI_BASE + 4 - LOG2K;
+  localparam int unsigned KP_W = PD_W + KP_LEFT + 1;
+  localparam int unsigned KI_W = PD_W + KI_LEFT + 2;
   localparam int unsigned BASE_W = INTEG_W + 1;
   localparam int unsigned TOTAL_W = ((KP_W > BASE_W) ? KP_W : BASE_W) + 1;
   localparam int unsigned INTEG_SUM_W = ((KI_W > INTEG_W) ? KI_W : INTEG_W) + 2;
@@ -66,6 +69,18 @@ module ajr_cdr #(
   // Accumulator: integer code and fraction, wrapping modulo 64 codes
   localparam int unsigned ACC_W = PI_W + STEP_FRAC;
 
+  // Distance from the common phase, saturating at 2^17 codes. A lane that does not track is
+  // steered by an eighth of it per beat, at most one code. A tracking lane further than
+  // GUARD_CODES stops tracking until it is back within HOME_CODES.
+  localparam int unsigned DRIFT_W = STEP_FRAC + 18;
+  localparam logic signed [DRIFT_W-1:0] DRIFT_MAX = {1'b0, {(DRIFT_W - 1) {1'b1}}};
+  localparam int unsigned STEER_SHIFT = 3;
+  localparam logic signed [STEP_W-1:0] STEER_MAX = STEP_W'(1 << STEP_FRAC);
+  localparam longint GUARD_CODES = 1536;
+  localparam longint HOME_CODES = 32;
+  localparam logic signed [DRIFT_W-1:0] GUARD = DRIFT_W'(GUARD_CODES << STEP_FRAC);
+  localparam logic signed [DRIFT_W-1:0] HOME = DRIFT_W'(HOME_CODES << STEP_FRAC);
+
   // Lock detector: the detector sum is averaged over about 2^LOCK_FILTER_SHIFT beats and
   // compared with lock_thresh * 2^LOCK_SCALE. Lock needs LOCK_DWELL beats in a row under the
   // threshold, and it is lost after UNLOCK_DWELL beats in a row over twice the threshold.
@@ -73,9 +88,9 @@ module ajr_cdr #(
   localparam int unsigned LOCK_SCALE = 1;
   localparam int unsigned LOCK_DWELL = 256;
   localparam int unsigned UNLOCK_DWELL = 16;
-  localparam int unsigned AVG_W = PD_W + LOCK_FILTER_SHIFT + 1;
+  localparam int unsigned AVG_W = PD_W + LOCK_FILTER_SHIFT + 2;
   localparam int unsigned MAG_W = AVG_W - LOCK_FILTER_SHIFT;
-  localparam int unsigned THRESH_W = 8 + LOCK_SCALE + 2;
+  localparam int unsigned THRESH_W = 8 + LOCK_SCALE + LOG2K + 2;
   localparam int unsigned DWELL_W = $clog2(LOCK_DWELL + 1);
 
   // Large-error rate: positions per beat with |err| > BIG_ERR, averaged over about
@@ -95,55 +110,41 @@ module ajr_cdr #(
   localparam int unsigned QUIET_W = $clog2(QUIET_BEATS);
   localparam int unsigned UNLOCK_W = $clog2(UNLOCK_DWELL + 1);
 
-  // Level value of a decision: -3, -1, +1, +3
-  function automatic logic signed [TERM_W-1:0] level_term(input logic [1:0] level,
-                                                          input logic signed [ERR_W-1:0] err);
-    logic signed [TERM_W-1:0] wide;
-    logic signed [TERM_W-1:0] triple;
-    wide   = TERM_W'(err);
-    triple = wide + (wide <<< 1);
-    case (level)
-      2'd0: level_term = -triple;
-      2'd1: level_term = -wide;
-      2'd2: level_term = wide;
-      default: level_term = triple;
-    endcase
-  endfunction
-
   function automatic logic signed [INTEG_W-1:0] trial_frequency(input logic [TRIAL_W-1:0] index);
     logic signed [INTEG_W-1:0] magnitude;
     magnitude = INTEG_W'((32'(index) + 1) / 2) <<< STEP_FRAC;
     return index[0] ? magnitude : -magnitude;
   endfunction
 
-  // Phase detector sum for the integrator and the lock filter
-  logic signed [PD_W-1:0] pd_sum;
+  // Configuration from the register block
+  logic [3:0] kp_shift_q;
+  logic [3:0] ki_shift_q;
+  logic [7:0] lock_thresh_q;
 
-  always_comb begin
-    pd_sum = '0;
-    if (pd_valid) begin
-      for (int k = 0; k < K; k++) begin
-        pd_sum = pd_sum + PD_W'(level_term(pd[k].level_prev, pd[k].err)) -
-            PD_W'(level_term(pd[k].level, pd[k].err_prev));
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kp_shift_q <= '0;
+      ki_shift_q <= '0;
+      lock_thresh_q <= '0;
+    end else begin
+      kp_shift_q <= kp_shift;
+      ki_shift_q <= ki_shift;
+      lock_thresh_q <= lock_thresh;
     end
   end
 
-  // Proportional sum. The loop takes three times the detector sum, because the best
-  // proportional gain for the default channel lies halfway between two shifts. We form every
-  // term 3·v·err as ±(err + err·2^j), with j = 3 on the outer levels and j = 1 on the inner
-  // ones, and a negative term as the complement of both parts plus a one for each. All parts
-  // then go into one flat sum, which synthesis builds as a single carry-save tree with one
-  // carry chain. Neither the level multiple nor its negation needs a carry chain of its own.
-  localparam int unsigned TRIPLE_W = PD_W + 2;
+  // Detector sum. Each term v·err, with v the level value -3, -1, +1 or +3, is written as
+  // ±err on the inner levels and ±(err + 2·err) on the outer ones, and a negative term as the
+  // complement of its parts plus a one for each. All parts go into one flat sum, which
+  // synthesis builds as a single carry-save tree with one carry chain.
   localparam int unsigned TERMS = 2 * K;
   localparam int unsigned PARTS = 3 * TERMS;
 
   logic signed [ERR_W-1:0] term_err[TERMS];
   logic [1:0] term_level[TERMS];
   logic term_subtract[TERMS];
-  logic [TRIPLE_W-1:0] parts[PARTS];
-  logic signed [TRIPLE_W-1:0] pd_triple;
+  logic [PD_W-1:0] parts[PARTS];
+  logic signed [PD_W-1:0] pd_sum;
 
   always_comb begin
     for (int k = 0; k < K; k++) begin
@@ -156,35 +157,96 @@ module ajr_cdr #(
     end
   end
 
-  // The first part's one fills the empty low bit of the shifted part, and the shifted part's
+  // The first part's one fills the empty low bit of the doubled part, and the doubled part's
   // one is a part of its own
   always_comb begin
     for (int t = 0; t < TERMS; t++) begin
-      logic [TRIPLE_W-1:0] value;
-      logic [TRIPLE_W-1:0] mask;
+      logic [PD_W-1:0] value;
+      logic [PD_W-1:0] mask;
       logic negative;
       logic outer;
-      value = TRIPLE_W'(term_err[t]);
+      value = PD_W'(term_err[t]);
       negative = term_level[t][1] == term_subtract[t];
       outer = term_level[t][1] == term_level[t][0];
-      mask = {TRIPLE_W{negative}};
+      mask = {PD_W{negative}};
       parts[3*t] = value ^ mask;
-      parts[3*t+1] = (outer ? ((value ^ mask) << 3) : ((value ^ mask) << 1)) | TRIPLE_W'(negative);
-      parts[3*t+2] = outer ? (TRIPLE_W'(negative) << 3) : (TRIPLE_W'(negative) << 1);
+      parts[3*t+1] = outer ? (((value ^ mask) << 1) | PD_W'(negative)) : PD_W'(negative);
+      parts[3*t+2] = outer ? (PD_W'(negative) << 1) : '0;
     end
   end
 
   always_comb begin
-    pd_triple = '0;
+    pd_sum = '0;
     for (int part = 0; part < PARTS; part++) begin
-      pd_triple = pd_triple + parts[part];
+      pd_sum = pd_sum + parts[part];
+    end
+  end
+
+  // Distance from the common phase. The step register and the held common step are the two
+  // increments of the last edge, so the distance is exact and one beat late.
+  logic signed [STEP_W-1:0] common_hold;
+  logic signed [DRIFT_W-1:0] drift;
+  logic signed [DRIFT_W:0] drift_sum;
+  logic signed [DRIFT_W-1:0] steer_raw;
+  logic signed [STEP_W-1:0] steer_next;
+  logic signed [STEP_W-1:0] steer;
+  logic drift_far;
+  logic drift_home;
+  logic recentre;
+
+  assign drift_sum  = (DRIFT_W + 1)'(drift) + (DRIFT_W + 1)'(step) - (DRIFT_W + 1)'(common_hold);
+  assign steer_raw  = -(drift >>> STEER_SHIFT);
+  assign drift_far  = drift > GUARD || drift < -GUARD;
+  assign drift_home = drift < HOME && drift > -HOME;
+
+  always_comb begin
+    if (!freq_valid) begin
+      steer_next = '0;
+    end else if (steer_raw > DRIFT_W'(STEER_MAX)) begin
+      steer_next = STEER_MAX;
+    end else if (steer_raw < -DRIFT_W'(STEER_MAX)) begin
+      steer_next = -STEER_MAX;
+    end else begin
+      steer_next = STEP_W'(steer_raw);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      common_hold <= '0;
+      drift <= '0;
+      steer <= '0;
+    end else begin
+      common_hold <= common_step;
+      steer <= steer_next;
+      if (drift_sum > (DRIFT_W + 1)'(DRIFT_MAX)) begin
+        drift <= DRIFT_MAX;
+      end else if (drift_sum < -(DRIFT_W + 1)'(DRIFT_MAX)) begin
+        drift <= -DRIFT_MAX;
+      end else begin
+        drift <= DRIFT_W'(drift_sum);
+      end
+    end
+  end
+
+  // Recentring holds a lane out of tracking. It applies only while F is valid, because the
+  // common phase does not follow the partner before that.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recentre <= 1'b0;
+    end else if (!freq_valid) begin
+      recentre <= 1'b0;
+    end else if (recentre) begin
+      recentre <= !drift_home;
+    end else begin
+      recentre <= tracking && drift_far;
     end
   end
 
   // Tracking state
   logic track_now;
 
-  assign track_now = cdr_run && signal_detect && !soft_reset;
+  assign track_now = cdr_run && signal_detect && !soft_reset && !recentre;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,15 +259,17 @@ module ajr_cdr #(
   // Total step
   logic signed [BASE_W-1:0] base;
   logic signed [KP_W-1:0] kp_term;
+  logic signed [TOTAL_W-1:0] idle_total;
   logic signed [TOTAL_W-1:0] total;
   logic signed [STEP_W-1:0] step_next;
 
   // The valid gate acts on the shifted sum, so pd_valid does not fan out into the tree
   logic signed [KP_W-1:0] kp_shifted;
 
-  assign kp_shifted = (KP_W'(pd_triple) <<< (KP_BASE - 1)) >>> kp_shift;
+  assign kp_shifted = (KP_W'(pd_sum) <<< KP_LEFT) >>> kp_shift_q;
   assign kp_term = pd_valid ? kp_shifted : '0;
-  assign total = tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : TOTAL_W'(common_step);
+  assign idle_total = TOTAL_W'(common_step) + TOTAL_W'(steer);
+  assign total = tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : idle_total;
 
   always_comb begin
     if (total > TOTAL_MAX) begin
@@ -267,8 +331,72 @@ module ajr_cdr #(
     end
   end
 
-  // Registered detector for the integrator and the lock filter
-  logic signed [PD_W-1:0] pd_hold;
+  // Gain error. With the 1+αD target a signal that is g times the slicer levels gives the
+  // detector a mean of (g - 1)·α·L·E[a²] per position, which pulls the phase whenever the AGC
+  // wanders, while Σ v(d)·err has the mean (g - 1)·L·E[a²]. We subtract α times the latter, a
+  // beat late and at the default α, from the detector. The gain error moves over tens of beats,
+  // so the delay costs nothing, and the correction stays off the loop stage.
+  localparam int unsigned GAIN_PARTS = 3 * K;
+  localparam int unsigned COMP_W = PD_W + 9;
+
+  logic [PD_W-1:0] gain_parts[GAIN_PARTS];
+  logic signed [PD_W-1:0] gain_sum;
+  logic signed [PD_W-1:0] gain_hold;
+  logic signed [COMP_W-1:0] comp_product;
+  logic signed [PD_W-1:0] comp;
+  logic signed [KP_W-1:0] kp_comp_wide;
+  logic signed [STEP_W+1:0] kp_comp;
+
+  // The correction of the proportional path is held within 8 codes per beat
+  localparam logic signed [KP_W-1:0] COMP_LIMIT = KP_W'(8 << STEP_FRAC);
+
+  assign kp_comp_wide = (KP_W'(comp) <<< KP_LEFT) >>> kp_shift_q;
+
+  always_comb begin
+    for (int k = 0; k < K; k++) begin
+      logic [PD_W-1:0] value;
+      logic [PD_W-1:0] mask;
+      logic negative;
+      logic outer;
+      value = PD_W'(pd[k].err);
+      negative = !pd[k].level[1];
+      outer = pd[k].level[1] == pd[k].level[0];
+      mask = {PD_W{negative}};
+      gain_parts[3*k] = value ^ mask;
+      gain_parts[3*k+1] = outer ? (((value ^ mask) << 1) | PD_W'(negative)) : PD_W'(negative);
+      gain_parts[3*k+2] = outer ? (PD_W'(negative) << 1) : '0;
+    end
+  end
+
+  always_comb begin
+    gain_sum = '0;
+    for (int part = 0; part < GAIN_PARTS; part++) begin
+      gain_sum = gain_sum + gain_parts[part];
+    end
+  end
+
+  assign comp_product = COMP_W'(gain_hold) * COMP_W'(ALPHA_DEFAULT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_hold <= '0;
+      comp <= '0;
+      kp_comp <= '0;
+    end else begin
+      gain_hold <= pd_valid ? gain_sum : '0;
+      comp <= PD_W'(comp_product >>> 8);
+      if (kp_comp_wide > COMP_LIMIT) begin
+        kp_comp <= (STEP_W + 2)'(COMP_LIMIT);
+      end else if (kp_comp_wide < -COMP_LIMIT) begin
+        kp_comp <= -(STEP_W + 2)'(COMP_LIMIT);
+      end else begin
+        kp_comp <= (STEP_W + 2)'(kp_comp_wide);
+      end
+    end
+  end
+
+  // Registered detector for the integrator and the lock filter, with the gain error taken out
+  logic signed [PD_W:0] pd_hold;
   logic [COUNT_W-1:0] big_hold;
   logic pd_hold_valid;
 
@@ -279,7 +407,7 @@ module ajr_cdr #(
       big_hold <= '0;
     end else begin
       pd_hold_valid <= pd_valid && tracking && track_now;
-      pd_hold <= pd_sum;
+      pd_hold <= (PD_W + 1)'(pd_sum) - (PD_W + 1)'(comp);
       big_hold <= big_count;
     end
   end
@@ -359,7 +487,7 @@ module ajr_cdr #(
   logic signed [INTEG_SUM_W-1:0] integ_sum;
   logic signed [INTEG_W-1:0] integ_next;
 
-  assign ki_term = (KI_W'(pd_hold) <<< KI_BASE) >>> ki_shift;
+  assign ki_term = (KI_W'(pd_hold) <<< KI_LEFT) >>> ki_shift_q;
 
   always_comb begin
     integ_sum = INTEG_SUM_W'(integrator);
@@ -393,21 +521,16 @@ module ajr_cdr #(
     end
   end
 
-  // F + Ip, a beat ahead. F is added to each candidate of the integrator beside its own
-  // selection, so the saturation and the trial choice do not precede a second carry chain.
+  // F + Ip, a beat ahead. Both come from registers, so this stage is one adder, and a transfer
+  // that moves F and the integrator at the same edge leaves the sum unchanged. A start takes F
+  // at once, as the integrator is cleared at the same edge.
   logic signed [BASE_W-1:0] base_next;
 
   always_comb begin
     if (track_now && !tracking) begin
       base_next = BASE_W'(freq);
-    end else if (acq_next == ACQ_SEARCH && tracking && track_now) begin
-      base_next = BASE_W'(freq) + BASE_W'(trial_frequency(trial_next));
-    end else if (integ_sum > INTEG_SUM_W'(INTEG_MAX)) begin
-      base_next = BASE_W'(freq) + BASE_W'(INTEG_MAX);
-    end else if (integ_sum < INTEG_SUM_W'(INTEG_MIN)) begin
-      base_next = BASE_W'(freq) + BASE_W'(INTEG_MIN);
     end else begin
-      base_next = BASE_W'(freq) + BASE_W'(integ_sum);
+      base_next = BASE_W'(freq) + BASE_W'(integrator) - BASE_W'(kp_comp);
     end
   end
 
@@ -442,8 +565,9 @@ module ajr_cdr #(
   assign big_next = big_average - ((big_average + BIG_AVG_W'((1 << BIG_FILTER_SHIFT) - 1)) >>
       BIG_FILTER_SHIFT) + BIG_AVG_W'(big_hold);
   assign magnitude = MAG_W'(((pd_average < 0) ? -pd_average : pd_average) >>> LOCK_FILTER_SHIFT);
-  assign thresh_low = THRESH_W'(lock_thresh) << LOCK_SCALE;
-  assign thresh_high = THRESH_W'(lock_thresh) << (LOCK_SCALE + 1);
+  // The thresholds count per 16 positions, like the gains
+  assign thresh_low = (THRESH_W'(lock_thresh_q) << (LOCK_SCALE + LOG2K)) >> 4;
+  assign thresh_high = (THRESH_W'(lock_thresh_q) << (LOCK_SCALE + LOG2K + 1)) >> 4;
   assign quiet = 32'(big_average >> BIG_FILTER_SHIFT) < BIG_LIMIT;
   assign below = 32'(magnitude) < 32'(thresh_low) && quiet && acq == ACQ_TRACK;
   assign above = 32'(magnitude) > 32'(thresh_high) ||
@@ -517,10 +641,21 @@ module ajr_cdr #(
   assert property (@(posedge clk) disable iff (!rst_n) step >= STEP_MIN && step <= STEP_MAX);
 
   a_idle_common :
-  assert property (@(posedge clk) disable iff (!rst_n) !tracking && common_step >= STEP_MIN &&
-                   common_step <= STEP_MAX |=> step == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) !tracking && steer == '0 &&
+                   common_step >= STEP_MIN && common_step <= STEP_MAX |=> step == $past(
       common_step
   ));
+
+  a_steer_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) steer >= -STEER_MAX && steer <= STEER_MAX);
+
+  a_steer_towards_common :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && steer != '0 |-> (steer > 0) == $past(
+      drift < 0
+  ));
+
+  a_recentre_stops_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) recentre |=> !tracking);
 
   a_lock_needs_tracking :
   assert property (@(posedge clk) disable iff (!rst_n) cdr_lock |-> tracking);

@@ -12,6 +12,12 @@ module tb_cdr
   localparam longint STEP_ONE = 64'sd1 << STEP_FRAC;
   localparam longint STEP_LIMIT = 4 * STEP_ONE;
   localparam longint INTEG_LIMIT = (64'sd1 << (INTEG_W - 1));
+  localparam int LOG2K = $clog2(K);
+  localparam int KP_LEFT = 12 + 4 - LOG2K;
+  localparam int KI_LEFT = 14 + 4 - LOG2K;
+  localparam longint DRIFT_LIMIT = (64'sd1 << (STEP_FRAC + 17)) - 1;
+  localparam longint GUARD = 64'sd1536 << STEP_FRAC;
+  localparam longint HOME = 64'sd32 << STEP_FRAC;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -82,7 +88,16 @@ module tb_cdr
   longint m_step;
   bit m_tracking;
   longint m_integ;
-  longint m_freq_prev;
+  longint m_base;
+  longint m_drift;
+  longint m_common_hold;
+  longint m_steer;
+  bit m_recentre;
+  longint m_gain_hold;
+  longint m_comp;
+  longint m_kp_comp;
+  int m_kp;
+  int m_ki;
   longint m_pd_prev;
   bit m_pd_prev_valid;
   bit m_search;
@@ -103,6 +118,13 @@ module tb_cdr
       sum += longint'(pd[k].err) * level_value(pd[k].level_prev) -
           longint'(pd[k].err_prev) * level_value(pd[k].level);
     end
+    return sum;
+  endfunction
+
+  function automatic longint gain_error();
+    longint sum = 0;
+    if (!pd_valid) return 0;
+    for (int k = 0; k < K; k++) sum += longint'(pd[k].err) * level_value(pd[k].level);
     return sum;
   endfunction
 
@@ -127,7 +149,16 @@ module tb_cdr
     m_step = 0;
     m_tracking = 0;
     m_integ = 0;
-    m_freq_prev = 0;
+    m_base = 0;
+    m_drift = 0;
+    m_common_hold = 0;
+    m_steer = 0;
+    m_recentre = 0;
+    m_gain_hold = 0;
+    m_comp = 0;
+    m_kp_comp = 0;
+    m_kp = 0;
+    m_ki = 0;
     m_pd_prev = 0;
     m_pd_prev_valid = 0;
     m_search = 1;
@@ -151,15 +182,29 @@ module tb_cdr
     longint pd_now;
     longint total;
     longint integ_next;
+    longint base_next;
+    longint drift_next;
+    longint steer_next;
+    bit recentre_next;
     bit quiet;
     bit leave_search;
-    track_now = cdr_run && signal_detect && !soft_reset;
+    track_now = cdr_run && signal_detect && !soft_reset && !m_recentre;
     pd_now = detector();
     if (m_tracking) begin
-      total = m_freq_prev + m_integ + scale(3 * pd_now, 11, int'(kp_shift));
+      total = m_base + scale(pd_now, KP_LEFT, m_kp);
     end else begin
-      total = longint'(common_step);
+      total = longint'(common_step) + m_steer;
     end
+
+    // Distance from the common phase over the last edge, and the steering and recentring
+    drift_next = m_drift + m_step - m_common_hold;
+    if (drift_next > DRIFT_LIMIT) drift_next = DRIFT_LIMIT;
+    if (drift_next < -DRIFT_LIMIT) drift_next = -DRIFT_LIMIT;
+    steer_next = freq_valid ? clamp(-(m_drift >>> 3), STEP_ONE) : 0;
+    if (!freq_valid) recentre_next = 0;
+    else if (m_recentre) recentre_next = !(m_drift < HOME && m_drift > -HOME);
+    else recentre_next = m_tracking && (m_drift > GUARD || m_drift < -GUARD);
+
     m_step = clamp(total, STEP_LIMIT);
     m_phase = (m_phase + m_step) & ((64'sd1 << (PI_W + STEP_FRAC)) - 1);
 
@@ -173,11 +218,16 @@ module tb_cdr
     end
 
     integ_next = m_integ;
-    if (m_pd_prev_valid && !m_search) integ_next += scale(m_pd_prev, 15, int'(ki_shift));
+    if (m_pd_prev_valid && !m_search) integ_next += scale(m_pd_prev, KI_LEFT, m_ki);
     if (m_tracking) integ_next -= longint'(transfer);
     integ_next = saturate_integ(integ_next);
     if (m_tracking && track_now && m_search && !leave_search) integ_next = 0;
     if (soft_reset || (track_now && !m_tracking)) integ_next = 0;
+
+    // F + Ip from the registers of the last beat less the gain-error correction, F alone at a
+    // start or in soft reset
+    if (soft_reset || (track_now && !m_tracking)) base_next = longint'(freq);
+    else base_next = longint'(freq) + m_integ - m_kp_comp;
 
     if (!track_now || !m_tracking) begin
       m_search = 1;
@@ -195,9 +245,18 @@ module tb_cdr
     end
     m_big_prev = big_errors();
     m_pd_prev_valid = pd_valid && m_tracking && track_now;
-    m_pd_prev = pd_now;
+    m_pd_prev = pd_now - m_comp;
+    m_kp_comp = clamp(scale(m_comp, KP_LEFT, m_kp), 8 * STEP_ONE);
+    m_comp = (m_gain_hold * 154) >>> 8;
+    m_gain_hold = gain_error();
     m_integ = integ_next;
-    m_freq_prev = longint'(freq);
+    m_base = base_next;
+    m_drift = drift_next;
+    m_steer = steer_next;
+    m_recentre = recentre_next;
+    m_common_hold = longint'(common_step);
+    m_kp = int'(kp_shift);
+    m_ki = int'(ki_shift);
     m_tracking = track_now;
   endtask
 
@@ -276,6 +335,7 @@ module tb_cdr
     cdr_run = 1'b1;
     signal_detect = 1'b1;
     soft_reset = 1'b1;
+    freq_valid = 1'b0;
     common_step = STEP_W'(3 * 65536 + 12345);
     tick("soft reset");
     start_phase = m_phase;
@@ -295,6 +355,91 @@ module tb_cdr
       $display("ERROR: accumulator did not follow the common step in soft reset");
     end
     soft_reset = 1'b0;
+  endtask
+
+  // With F valid a lane that does not track is steered onto the common phase at one code per
+  // beat at most, and then follows the common step exactly
+  task automatic steer_phase();
+    longint start;
+    int beats;
+    @(negedge clk);
+    cdr_run = 1'b0;
+    soft_reset = 1'b0;
+    freq_valid = 1'b1;
+    transfer = '0;
+    common_step = STEP_W'(-2 * 65536 - 777);
+    tick("steer");
+    start = m_drift < 0 ? -m_drift : m_drift;
+    beats = 0;
+    while ((m_drift >= STEP_ONE || m_drift <= -STEP_ONE) && beats < 300000) begin
+      @(negedge clk);
+      drive_pd(100);
+      tick("steer");
+      beats++;
+    end
+    $display("steered %0d codes onto the common phase in %0d beats", start >>> STEP_FRAC, beats);
+    checks++;
+    if (longint'(beats) > (start >>> STEP_FRAC) + 64) begin
+      errors++;
+      $display("ERROR: steering slower than one code per beat");
+    end
+    repeat (100) begin
+      @(negedge clk);
+      drive_pd(100);
+      tick("steer");
+    end
+    for (int i = 0; i < 500; i++) begin
+      @(negedge clk);
+      drive_pd(100);
+      common_step = STEP_W'(random_range(-4 * 65536, 4 * 65536));
+      tick("steer");
+      checks++;
+      if (m_drift < 0 || m_drift > 7 || step != common_step) begin
+        errors++;
+        if (errors < 10) $display("ERROR: a steered lane left the common phase (%0d)", m_drift);
+      end
+    end
+  endtask
+
+  // A tracking lane pushed away from the common phase stops tracking at the guard, is steered
+  // back and starts again
+  task automatic guard_phase();
+    longint worst = 0;
+    int drops = 0;
+    int restarts = 0;
+    bit was_tracking;
+    @(negedge clk);
+    common_step = '0;
+    freq = '0;
+    freq_valid = 1'b1;
+    kp_shift = 4'd4;
+    ki_shift = 4'd10;
+    cdr_run = 1'b1;
+    signal_detect = 1'b1;
+    tick("guard");
+    was_tracking = tracking;
+    for (int i = 0; i < 6000; i++) begin
+      @(negedge clk);
+      pd_valid = 1'b1;
+      for (int k = 0; k < K; k++) begin
+        pd[k].err = 40;
+        pd[k].err_prev = 0;
+        pd[k].level_prev = 2'd3;
+        pd[k].level = 2'(next_random());
+      end
+      tick("guard");
+      if ((m_drift < 0 ? -m_drift : m_drift) > worst) worst = m_drift < 0 ? -m_drift : m_drift;
+      if (was_tracking && !tracking) drops++;
+      if (!was_tracking && tracking) restarts++;
+      was_tracking = tracking;
+    end
+    $display("guard: %0d drops, %0d restarts, furthest %0d codes", drops, restarts,
+             worst >>> STEP_FRAC);
+    checks++;
+    if (drops < 2 || restarts < 2 || worst > GUARD + 16 * STEP_ONE) begin
+      errors++;
+      $display("ERROR: guard did not hold the tracking lane near the common phase");
+    end
   endtask
 
   // Acquisition without F: the integrator steps through the trial frequencies while the
@@ -349,7 +494,9 @@ module tb_cdr
     int loss_beat = -1;
     @(negedge clk);
     cdr_run = 1'b0;
+    freq = '0;
     freq_valid = 1'b1;
+    common_step = '0;
     signal_detect = 1'b1;
     soft_reset = 1'b0;
     @(negedge clk);
@@ -401,6 +548,9 @@ module tb_cdr
     random_phase(20000, 1'b1);
     soft_reset_phase();
     random_phase(5000, 1'b0);
+    steer_phase();
+    guard_phase();
+    steer_phase();
     lock_phase();
     acquisition_phase();
     // Reset in mid-traffic, then an access in the first beat after it
