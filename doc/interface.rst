@@ -138,17 +138,28 @@ at δ = 200 ppm every phase must move by 2.048 codes per beat (downward, since a
 fast partner must be sampled earlier and earlier).
 
 The PHY retimes each lane's ADC word into ``clk`` through a FIFO that absorbs a
-drift of ±32 UI (2,048 codes) between that lane's phase and the common phase.
+drift of ±32 UI (2,048 codes) between that lane's phase and the common phase,
+the unwrapped phase of ``ref_pi_code``. Both phases are zero after ``rst_n``.
 Before the common frequency is valid ``clk`` is not yet locked to the partner,
 so a lane that acquires on its own drifts against the common phase by as much
 as its frequency offset accumulates (a few hundred UI in a cold lock at
-200 ppm), and the PHY re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is
-set. From the beat in which F becomes valid the block keeps every lane within
-±32 UI of the difference it had in that beat, except for whole-UI slips. Lanes that
-are not tracking (signal detect low, lane in reset, clock recovery disabled)
-advance by exactly the common step, so they hold their position against the
-common phase. Tracking lanes differ from it only by their own loop's phase
-error.
+200 ppm), lanes that are not tracking advance by exactly the common step, and
+the PHY re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is set.
+
+While F is valid the block keeps every lane within 1,536 codes (24 UI) of
+the common phase, plus at most 12 codes for the steps in flight:
+
+* A lane that is not tracking (signal detect low, lane in soft reset, clock
+  recovery disabled, a dark spare) advances by the common step plus a
+  correction towards the common phase of an eighth of its distance, at most
+  one code per beat, within the same 4-code limit. It reaches the common
+  phase at up to one code per beat and then stays within one code of it
+  (exactly on it to 2^-13 code), so a spare is always where a repair needs
+  it, however long it has been dark.
+* A tracking lane differs from the common phase by the skew of its data and
+  its own loop's phase error. A lane that drifts more than 1,536 codes from
+  the common phase stops tracking and loses CDR lock, is steered back to
+  within 32 codes as above, and then acquires again.
 
 Every code, the common one included, moves by at most 4 codes per beat in
 every beat outside ``rst_n``. Asserting ``rst_n`` moves every code to zero at
@@ -372,7 +383,8 @@ while F is valid clears its integrator and uses F at once.
 The common step, which moves ``ref_pi_code`` and every lane that is not
 tracking, is the master's total step when a master exists, and F when none
 does. The common phase therefore follows the live lanes without drift, and a
-dark spare keeps its place in the deskew window however long it waits.
+dark spare, steered onto the common phase while F is valid ("Clocking and the
+PHY contract"), keeps its place in the deskew window however long it waits.
 
 Coefficient banks
 -----------------
@@ -514,7 +526,8 @@ Offset Name            Type Reset       Fields
                                         [11:8] loop shift
 0x014  AGC_GAIN        RO   0x80        [9:0] AGC gain, 128 = 1.0
 0x018  CDR_CFG         RW   0x00100A04  [3:0] Kp shift, [11:8] Ki shift,
-                                        [23:16] lock threshold
+                                        [23:16] lock threshold, all per 16
+                                        detector positions (see below)
 0x01C  CDR_STATUS      RO   0x0         [5:0] code, [31:8] integrator [23:0]
 0x024  BANK_CTRL       RW   0x0         [0] SW_OWN, [1] COMMIT (WO, self-clearing),
                                         [8] active bank (RO), [9] SWAP_PENDING (RO)
@@ -541,3 +554,12 @@ Offset Name            Type Reset       Fields
 SHADOW_TAP and ACTIVE_TAP registers at or above NUM_TAPS are unmapped. Writes to the main
 tap are ignored and it reads 64. The reset values of the taps are 1.0 on the
 main tap and zero elsewhere.
+
+``CDR_CFG`` counts per 16 detector positions, so one setting gives the same
+loop for every K: the proportional term is (16/K)·PD·2^(12-KP) and the
+integral term (16/K)·PD·2^(14-KI), in 2^-16 code, and the lock thresholds
+apply to the averaged detector scaled by 16/K. The reset values suit a
+detector gain of about 100 per UI per position, which both test channels
+have. For a channel with r times that gain, software sets KP = 4 +
+round(log2 r) and KI = KP + 6 (chapter "Lane adaptation and clock recovery",
+section "Loop gain and margin").

@@ -133,32 +133,80 @@ where d and d' are the decision and the previous decision, err and err' their
 errors, and v maps the levels to -3, -1, +1 and +3. PD is positive when the
 lane samples early, and a higher code samples later.
 
-The total step of a tracking lane in beat n, in units of 2^-16 code, is
+With the 1+αD target this detector also responds to the signal amplitude. A
+signal g times the slicer levels L gives it a mean of (g - 1)·α·L·E[a²] per
+position whatever the phase, so every movement of the AGC gain pulls the
+phase. The gain term G = Σ v(d_k)·err_k has the mean (g - 1)·L·E[a²] and
+almost no dependence on the phase, so we subtract
 
-  step(n) = clamp(F(n-1) + Ip(n) + 1.5·PD(n)·2^(12-Kp), ±4 codes)
+  C(n) = (154·G(n - 1)) >> 8
 
-and every other lane takes ``clamp(common_step)``. The factor 1.5 is part of
-the detector tree. It puts the default proportional gain halfway between two
-shifts, where the jitter target is met. F + Ip is registered a beat ahead,
-so the one stage from the slicer's register to the code sums the detector,
-adds, clamps and accumulates. The round trip from a code leaving the block
-to the first code that responds to it is therefore 5 beats: the PHY's beat,
-the front end, two slicer stages and this stage.
+from the detector, where 154/256 is the default α. The correction runs one
+beat behind the detector, because the gain error moves over tens of beats,
+and it never enters the loop stage: the proportional path takes it through
+F + Ip and the integral path through the registered detector. For example, a
+gain 8% low at P = 32 gives PD a mean of about -30 per beat, which without the
+correction moved the phase by 0.1 UI and, with the decision errors that
+followed, slipped a lane (case V6 of the verification chapter).
+
+The gains count per 16 positions, so the loop gain is the same for every K
+(a power of two, folded into the shifts). The total step of a tracking lane
+in beat n, in units of 2^-16 code, is
+
+  step(n) = clamp(F(n-1) + Ip(n-1) - Cp(n) + (16/K)·PD(n)·2^(12-KP), ±4 codes)
+
+where Cp is the correction scaled like the proportional term and held within
+8 codes. Every other lane takes the common step plus its steering term
+(below), through the same clamp. F + Ip - Cp is registered a beat ahead from
+registers only, so the one stage from the slicer's register to the code sums
+the detector, adds, clamps and accumulates. The round trip from a code
+leaving the block to the first code that responds to it is therefore 5
+beats: the PHY's beat, the front end, two slicer stages and this stage.
 
 The integrator runs one beat behind the detector, off the critical path:
 
-  Ip(n+1) = sat24(Ip(n) + PD(n-1)·2^(15-Ki) - transfer(n))
+  Ip(n+1) = sat24(Ip(n) + (16/K)·(PD(n-1) - C(n-1))·2^(14-KI) - transfer(n))
 
 The detector term counts only once the integrator is released (below), and
-``transfer`` is subtracted in every beat the lane tracks, so a movement of F
-by the shared unit leaves the lane's total frequency unchanged.
+``transfer`` is subtracted in every beat the lane tracks. F and Ip are both
+registers that the transfer moves at the same edge, so their sum, and the
+lane's total frequency, does not change.
 
 The phase accumulator holds the 6-bit code and 16 fractional bits and wraps
 modulo 64 codes. ``pi_code`` is its integer part and ``step`` this beat's
-total step. Only ``rst_n`` resets it. It moves in every beat, so a lane in
-soft reset, without signal or with clock recovery disabled follows the common
-step. The lane tracks from the beat after ``cdr_run`` and signal detect are
-both high and ``soft_reset`` is low.
+total step. Only ``rst_n`` resets it. It moves in every beat. The lane
+tracks from the beat after ``cdr_run`` and signal detect are both high,
+``soft_reset`` is low and the lane is not recentring. ``KP``, ``KI`` and
+``LOCK`` are registered at the unit's inputs, so a write takes effect one
+beat later.
+
+Distance from the common phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane keeps its distance D from the common phase, the lane's phase
+minus the reference phase of the frequency unit. Both start at zero at
+``rst_n``, and in every beat D adds the lane's step and subtracts the common
+step of the same edge, so it is exact and one beat late. It saturates at
+±2^17 codes.
+
+While F is valid, a lane that does not track (signal detect low, soft
+reset, clock recovery disabled) moves by the common step plus a steering
+term of -D/8, at most one code per beat and registered, so it returns to the
+common phase at up to one code per beat and then sits on it (D between 0 and
+7 units of 2^-16 code), moving by exactly the common step. A lane that stops
+tracking 2,000 codes away is back within a code of the common phase after
+about 2,050 beats.
+
+A tracking lane whose D passes ±1,536 codes (24 UI) while F is valid stops
+tracking and recentres: it is steered as above until D is within ±32 codes,
+and then starts again as a seeded start. Its lock drops, so the health
+monitor fails it and the lane manager repairs it. Every lane therefore stays
+within 1,536 codes plus the few codes of the steps in flight of the common
+phase once F is valid.
+
+Before F is valid the common phase does not follow the partner, so neither
+steering nor recentring applies, and a lane that does not track moves by
+exactly the common step.
 
 Acquisition
 ~~~~~~~~~~~
@@ -181,20 +229,20 @@ let the proportional path pull the phase in:
 
 Trials one code apart captured in every cold-lock run of the testbench. A
 lane that starts while F is valid only acquires phase, which is the seeded
-start.
+start. F + Ip follows a trial change one beat later.
 
 Lock detector
 ~~~~~~~~~~~~~
 
-The detector sum is averaged over about 64 beats. The lane locks after 256
-beats in a row with the released loop quiet and the average below
-2·``LOCK_THRESH``, and it loses lock after 16 beats in a row with the average
-above 4·``LOCK_THRESH`` or a large-error rate of twice the quiet limit. Lock
-is cleared whenever the lane stops tracking. A seeded lane therefore locks at
-the earliest about 55 + 128 + 256 beats, about 440, after it starts (the
-first term is the large-error average decaying from its reset value, with its
-decay rounded up so that it falls back to zero). A cold lane
-adds one 1,024-beat trial for every trial that does not capture.
+The corrected detector sum is averaged over about 64 beats. The lane locks
+after 256 beats in a row with the released loop quiet and the average below
+2·``LOCK`` per 16 positions, and it loses lock after 16 beats in a row with
+the average above 4·``LOCK`` per 16 positions or a large-error rate of twice
+the quiet limit. Lock is cleared whenever the lane stops tracking. A seeded
+lane therefore locks at the earliest about 55 + 128 + 256 beats, about 440,
+after it starts (the first term is the large-error average decaying from its
+reset value, with its decay rounded up so that it falls back to zero). A
+cold lane adds one 1,024-beat trial for every trial that does not capture.
 
 Settings
 --------
@@ -202,28 +250,71 @@ Settings
 ================ ====== ============================================================
 Field            Reset  Meaning
 ================ ====== ============================================================
-CDR_CFG.KP       4      Proportional term 1.5·PD·2^(12-KP) step LSB (2^-16 code)
-CDR_CFG.KI       10     Integral term PD·2^(15-KI) step LSB per beat
+CDR_CFG.KP       4      Proportional term (16/K)·PD·2^(12-KP) step LSB (2^-16 code)
+CDR_CFG.KI       10     Integral term (16/K)·PD·2^(14-KI) step LSB per beat
 CDR_CFG.LOCK     16     Lock below 2·LOCK, loss above 4·LOCK, of the averaged PD
+                        per 16 positions
 ADAPT_CFG.SHIFT  11     LMS step 2^-SHIFT of a tap or level LSB per unit gradient
 ADAPT_CFG.SWAP   256    Beats of adaptation between LMS swaps
 ================ ====== ============================================================
 
-At the default channel of the timing testbench the proportional gain seen in
-the round-trip measurement is 0.10 to 0.17 codes per code of phase error,
-and the integral gain about a twelfth of that per beat. These defaults sit a
-factor of two from instability: with KI = 9 the lane does not lock and with
-KP = 5 it slips, while KP = 3 gives 0.055 UI and KI = 11 gives 0.018 UI
-(timing_jitter settings, 25 dB). A channel whose detector gain differs much
-from the default one needs the gains retuned.
+Loop gain and margin
+~~~~~~~~~~~~~~~~~~~~
+
+The detector gain per position is about the same on the channels of both
+testbenches (the timing-loop testbench at P = 160 and K = 16, and the
+top-level bench at P = 32 and K = 8): the top-level lanes rang at the period
+that the loop model gives for the same gain per position. With the gains per
+16 positions the defaults give both the same loop, about 0.10 codes per code
+of phase error in the proportional path and 1/16 of that per beat in the
+integral path. The previous defaults had 1.5 times the proportional and
+twice the integral gain, which left about 20 degrees of phase margin and a
+gain margin under two, so the loop rang at about 70 beats and doubled the
+detector noise.
+
+The margins were measured with the timing-loop testbench
+(``timing_jitter`` settings, 25 dB, ±200 ppm, 2 runs of 20,000 beats),
+setting KP and KI by plusarg:
+
+============================ ========== ================================
+Gains                        KP, KI     RMS phase error, slips
+============================ ========== ================================
+Default                      4, 10      0.0165 to 0.0167 UI, none
+Twice both                   3, 9       0.0171 to 0.0173 UI, none (before
+                                        the gain-error correction)
+Twice the proportional gain  3, 10      0.0185 to 0.0187 UI, none (before
+                                        the correction)
+Twice the integral gain      4, 9       0.025 to 0.027 UI, none (before
+                                        the correction)
+Four times both              2, 8       0.09 and 0.24 UI, slips
+Half the proportional gain   5, 10      0.026 to 0.027 UI, none (before
+                                        the correction)
+============================ ========== ================================
+
+So the defaults are stable with every gain doubled and become unstable
+between twice and four times, which the loop model (a 5-beat round trip)
+puts at about three times. Half of both gains (KP 5, KI 11) is still stable
+but too weak to capture a cold start from trials one code apart under the
+test's jitter, so that setting is for seeded lanes only.
+
+A channel whose detector gain differs from these sets the gains in
+software. The detector gain per position is 80·(p'(-T) - p'(T)) per UI for
+an equalized pulse p with the main cursor at 1 (in level units, at 16 LSB
+per level unit). Software computes it from the same channel estimate that
+gives the FFE taps, and for a gain r times that of the default channels it
+sets KP = 4 + round(log2 r) and KI = KP + 6, which keeps the loop the same
+within a factor of √2.
 
 Timing
 ------
 
-The detector tree of ``ajr_cdr`` was rebuilt as one flat sum of ±3·v·err
-terms after a first synthesis missed the period by 0.15 ns there. The
-figures of both units inside a whole lane are in the chapter "Synthesis and
-timing of one lane".
+The detector tree of ``ajr_cdr`` is one flat sum of ±v·err parts, and the
+gain term has a tree of its own beside it that ends in a register. The
+configuration inputs are registered at the unit's boundary, and F + Ip is one
+adder from registers, so the only path of the unit that is longer than one
+adder and a clamp is the loop stage from the slicer's register to the code.
+Unit-level synthesis figures are in the chapter "Synthesis and timing of one
+lane".
 
 Timing-loop testbench
 ---------------------
@@ -249,27 +340,29 @@ and 0.25 level units about 20 dB.
 ============================== =================================== ============ ==============
 Measurement                    Condition                           Target       Measured
 ============================== =================================== ============ ==============
-RMS phase error and slips      ±200 ppm, 0.2 UIpp at 2 MHz, 25 dB, < 0.02 UI,   0.0159 to
-(make test, timing_jitter)     2 runs of 3.2·10^6 symbols          no slip      0.0161 UI, 0
-RMS phase error and slips      as above, 4 runs of 10^7 symbols    < 0.02 UI,   0.0159 to
-(make test-long,                                                   no slip      0.0164 UI, 0
-timing_jitter_long)
-RMS phase error and slips      as above at 20 dB, 2 runs of 10^7   < 0.02 UI,   0.0222 UI, 0
-(make test-long,               symbols                             no slip      (missed)
-timing_jitter_low_snr)
-Cold lock (make test,          ±200 ppm, jitter, 25 dB, 2 runs     30,000 beats 3,645 to 4,680
+RMS phase error and slips      ±200 ppm, 0.2 UIpp at 2 MHz, 25 dB, < 0.02 UI,   0.0165 to
+(make test, timing_jitter)     2 runs of 3.2·10^6 symbols          no slip      0.0167 UI, 0
+RMS phase error and slips      as above, 4 runs of 10^7 symbols    < 0.02 UI,   not re-run on
+(make test-long,                                                   no slip      the present
+timing_jitter_long)                                                             gains
+RMS phase error and slips      as above at 20 dB, 2 runs of 10^7   < 0.02 UI,   not re-run on
+(make test-long,               symbols                             no slip      the present
+timing_jitter_low_snr)                                                          gains
+Cold lock (make test,          ±200 ppm, jitter, 25 dB, 2 runs     30,000 beats 3,726 to 4,684
 timing_cold_lock)                                                               beats
-Cold lock (make test-long,     as above, 8 runs                    30,000 beats 3,636 to 4,891
-timing_cold_lock_long)                                                          beats
-Seeded lock (make test,        F exact, start phases 0 to 7/8 UI   3,000 beats  459 to 586
+Cold lock (make test-long,     as above, 8 runs                    30,000 beats not re-run on
+timing_cold_lock_long)                                                          the present
+                                                                                gains
+Seeded lock (make test,        F exact, start phases 0 to 7/8 UI   3,000 beats  445 to 605
 timing_seeded_lock)                                                             beats
 Round trip (make test,         phase step of ±4 codes after lock   5 beats      5 beats
 timing_round_trip)
 ============================== =================================== ============ ==============
 
-The 20 dB run misses the target and is listed as a known issue. Without
-jitter the same noise alone gives most of that error, so the detector noise
-rather than the jitter sets the figure at that SNR.
+The 20 dB run missed the target on the previous gains (0.0222 UI) and is
+listed as a known issue. Without jitter the same noise alone gave most of
+that error, so the detector noise rather than the jitter sets the figure at
+that SNR.
 
 The round trip is measured with two identical lanes driven by the same
 channel, where the PHY of one adds 4 codes to the code that leaves in beat
@@ -278,7 +371,7 @@ integer codes follow in that beat or up to two beats later, as the
 difference accumulates in the fraction.
 
 The cold-lock runs also check that a soft reset in mid-traffic moves the code
-by exactly the common step, and that the lane locks again after the soft
+by exactly the common step (F is not valid there, so no steering applies), and that the lane locks again after the soft
 reset and after ``rst_n`` in mid-traffic, with no code step above 4 codes
 outside reset. The lock times count from the release of ``rst_n`` for a cold
 start (AGC settling included) and from the first tracking beat for a seeded
@@ -291,9 +384,13 @@ dv/cdr checks ``ajr_cdr`` beat by beat against a model of the equations
 above, for K = 16 and K = 8: the clamp on random inputs (common steps far
 outside the limit included), the accumulator through soft resets and a
 ``rst_n`` in mid-traffic, the common step of lanes that do not track, the
-transfer subtraction, the cleared integrator of a seeded start, the hold at F
-during the quiet wait, the trial sequence of a cold start that never
-captures, and the lock and loss times.
+transfer subtraction, the gain-error correction, the registered settings,
+the cleared integrator of a seeded start, the hold at F during the quiet
+wait, the trial sequence of a cold start that never captures, and the lock
+and loss times. With F valid it checks that an idle lane returns to the
+common phase at one code per beat and then moves by exactly the common step,
+and that a tracking lane pushed away stops at the 1,536-code guard (at most
+12 codes past it), is steered back and starts again.
 
 dv/adapt checks ``ajr_adapt`` against a model of the shadow and the training
 sequence in the shipped build and at P = 32 with 8 taps and P = 64 with 16

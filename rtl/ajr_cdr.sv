@@ -260,7 +260,7 @@ module ajr_cdr #(
   logic signed [BASE_W-1:0] base;
   logic signed [KP_W-1:0] kp_term;
   logic signed [TOTAL_W-1:0] idle_total;
-  logic signed [TOTAL_W-1:0] total;
+  logic signed [STEP_W-1:0] total;
   logic signed [STEP_W-1:0] step_next;
 
   // The valid gate acts on the shifted sum, so pd_valid does not fan out into the tree
@@ -269,15 +269,26 @@ module ajr_cdr #(
   assign kp_shifted = (KP_W'(pd_sum) <<< KP_LEFT) >>> kp_shift_q;
   assign kp_term = pd_valid ? kp_shifted : '0;
   assign idle_total = TOTAL_W'(common_step) + TOTAL_W'(steer);
-  assign total = tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : idle_total;
+  // The low bits of the sum are all that is needed once the clamp has been decided
+  assign total = STEP_W'(tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : idle_total);
+
+  // The room between F + Ip and the clamp limits is registered with F + Ip, so the clamp of a
+  // tracking lane compares the detector term alone and waits for no carry chain of the total
+  logic signed [TOTAL_W-1:0] room_up;
+  logic signed [TOTAL_W-1:0] room_down;
+  logic over;
+  logic under;
+
+  assign over  = tracking ? TOTAL_W'(kp_term) > room_up : idle_total > TOTAL_MAX;
+  assign under = tracking ? TOTAL_W'(kp_term) < room_down : idle_total < TOTAL_MIN;
 
   always_comb begin
-    if (total > TOTAL_MAX) begin
+    if (over) begin
       step_next = STEP_MAX;
-    end else if (total < TOTAL_MIN) begin
+    end else if (under) begin
       step_next = STEP_MIN;
     end else begin
-      step_next = STEP_W'(total);
+      step_next = total;
     end
   end
 
@@ -297,9 +308,9 @@ module ajr_cdr #(
   assign pi_code = phase[ACC_W-1:STEP_FRAC];
 
   always_comb begin
-    if (total > TOTAL_MAX) begin
+    if (over) begin
       phase_next = phase_max;
-    end else if (total < TOTAL_MIN) begin
+    end else if (under) begin
       phase_next = phase_min;
     end else begin
       phase_next = phase_total;
@@ -527,7 +538,7 @@ module ajr_cdr #(
   logic signed [BASE_W-1:0] base_next;
 
   always_comb begin
-    if (track_now && !tracking) begin
+    if (soft_reset || (track_now && !tracking)) begin
       base_next = BASE_W'(freq);
     end else begin
       base_next = BASE_W'(freq) + BASE_W'(integrator) - BASE_W'(kp_comp);
@@ -537,10 +548,12 @@ module ajr_cdr #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base <= '0;
-    end else if (soft_reset) begin
-      base <= BASE_W'(freq);
+      room_up <= TOTAL_MAX;
+      room_down <= TOTAL_MIN;
     end else begin
       base <= base_next;
+      room_up <= TOTAL_MAX - TOTAL_W'(base_next);
+      room_down <= TOTAL_MIN - TOTAL_W'(base_next);
     end
   end
 
@@ -653,6 +666,10 @@ module ajr_cdr #(
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && steer != '0 |-> (steer > 0) == $past(
       drift < 0
   ));
+
+  a_room_matches_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      room_up == TOTAL_MAX - TOTAL_W'(base) && room_down == TOTAL_MIN - TOTAL_W'(base));
 
   a_recentre_stops_tracking :
   assert property (@(posedge clk) disable iff (!rst_n) recentre |=> !tracking);
