@@ -180,3 +180,51 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - A commit is rejected when two physical lanes of the new map are
        marker-locked with the same ID.
      - ``lane_mgr`` (commit rejected with RESULT 4)
+   * - V6
+     - With the 1+αD target the Mueller-Muller detector also measures the
+       signal amplitude: a signal g times the slicer levels gives it a mean
+       of (g - 1)·α·L·E[a²] per position. At P = 32 the AGC gain wanders by
+       about 6% with the data, which pulled a lane 0.1 UI off, and with the
+       loop's 20 degrees of phase margin the decision errors that followed
+       slipped it, so it walked 10 UI with its shifted beats unflagged.
+     - High
+     - Clock recovery subtracts α times the gain term Σ v(d)·err, a beat
+       late and outside the loop stage, and the gains were lowered to
+       about 0.10 codes per code and 1/16 of that per beat.
+     - ``top_skew_64_late`` (no symbol error), ``cdr_*`` (the correction
+       against the model). A slower AGC (shift 6 or 8) also removed the
+       walk, which confirmed the cause
+   * - V8
+     - Bursts of 1 to 8 wrong symbols in 32 at 26 dB on a lane that is not
+       being repaired. The steady-state runs show them at the phase
+       excursions of about 0.1 UI that the gain-error bias and the ringing
+       loop of case V6 cause, not at a repair, a handoff or a transfer.
+     - High
+     - The fix of case V6. F + Ip is also formed from the registered F and
+       integrator, so a transfer leaves every lane's total frequency
+       unchanged in every beat (it lagged by one transfer before).
+     - ``top_dark_spare``, ``top_dark_spare_minus``, ``top_repair_200``
+       (see the verification chapter for the runs)
+   * - D1
+     - A lane that is not tracking held whatever distance from the common
+       phase it had when it stopped, and a tracking lane that slipped
+       repeatedly could walk past the PHY's ±32 UI, so a spare could be
+       outside the deskew window when a repair needed it.
+     - High
+     - While F is valid an idle lane is steered onto the common phase
+       (an eighth of its distance per beat, at most one code, through the
+       one 4-code clamp), and a tracking lane more than 1,536 codes away
+       stops tracking until it is back within 32 codes.
+     - ``cdr_*`` (steering and the guard), ``top_dark_spare``,
+       ``top_dark_spare_minus``
+   * - D2
+     - The clock-recovery gains sat a factor of two from instability on
+       the default channel, and the loop gain grew with K, so a slicer with
+       more positions would have made the loop unstable.
+     - Medium
+     - The gains count per 16 positions, and the defaults are stable with
+       every gain doubled and unstable between two and four times.
+       Software sets the gains of another channel by the rule in the
+       interface specification (``CDR_CFG``).
+     - ``timing_jitter`` at the default and doubled gains (by hand),
+       ``cdr_*`` at K = 8 and 16

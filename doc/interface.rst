@@ -144,10 +144,13 @@ Before the common frequency is valid ``clk`` is not yet locked to the partner,
 so a lane that acquires on its own drifts against the common phase by as much
 as its frequency offset accumulates (a few hundred UI in a cold lock at
 200 ppm), lanes that are not tracking advance by exactly the common step, and
-the PHY re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is set.
+the PHY re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is set. From then
+on the FIFO is centred on the common phase.
 
-While F is valid the block keeps every lane within 1,536 codes (24 UI) of
-the common phase, plus at most 12 codes for the steps in flight:
+While F is valid no lane moves further than 1,536 codes (24 UI) from the
+common phase, plus at most 12 codes for the steps in flight, and a lane that
+is further away when F becomes valid is brought back at up to one code per
+beat:
 
 * A lane that is not tracking (signal detect low, lane in soft reset, clock
   recovery disabled, a dark spare) advances by the common step plus a
@@ -556,8 +559,9 @@ tap are ignored and it reads 64. The reset values of the taps are 1.0 on the
 main tap and zero elsewhere.
 
 ``CDR_CFG`` counts per 16 detector positions, so one setting gives the same
-loop for every K: the proportional term is (16/K)·PD·2^(12-KP) and the
-integral term (16/K)·PD·2^(14-KI), in 2^-16 code, and the lock thresholds
+loop for every K: the proportional term is (16/K)·PD·2^(12-KP), with KP above
+7 acting as 7, and the integral term (16/K)·PD·2^(14-KI), in 2^-16 code, and
+the lock thresholds
 apply to the averaged detector scaled by 16/K. The reset values suit a
 detector gain of about 100 per UI per position, which both test channels
 have. For a channel with r times that gain, software sets KP = 4 +

@@ -156,7 +156,7 @@ in beat n, in units of 2^-16 code, is
   step(n) = clamp(F(n-1) + Ip(n-1) - Cp(n) + (16/K)·PD(n)·2^(12-KP), ±4 codes)
 
 where Cp is the correction scaled like the proportional term and held within
-8 codes. Every other lane takes the common step plus its steering term
+8 codes. KP above 7 acts as 7. Every other lane takes the common step plus its steering term
 (below), through the same clamp. F + Ip - Cp is registered a beat ahead from
 registers only, so the one stage from the slicer's register to the code sums
 the detector, adds, clamps and accumulates. The round trip from a code
@@ -250,7 +250,8 @@ Settings
 ================ ====== ============================================================
 Field            Reset  Meaning
 ================ ====== ============================================================
-CDR_CFG.KP       4      Proportional term (16/K)·PD·2^(12-KP) step LSB (2^-16 code)
+CDR_CFG.KP       4      Proportional term (16/K)·PD·2^(12-KP) step LSB (2^-16 code),
+                        KP above 7 acting as 7
 CDR_CFG.KI       10     Integral term (16/K)·PD·2^(14-KI) step LSB per beat
 CDR_CFG.LOCK     16     Lock below 2·LOCK, loss above 4·LOCK, of the averaged PD
                         per 16 positions
@@ -308,13 +309,42 @@ within a factor of √2.
 Timing
 ------
 
-The detector tree of ``ajr_cdr`` is one flat sum of ±v·err parts, and the
-gain term has a tree of its own beside it that ends in a register. The
-configuration inputs are registered at the unit's boundary, and F + Ip is one
-adder from registers, so the only path of the unit that is longer than one
-adder and a clamp is the loop stage from the slicer's register to the code.
-Unit-level synthesis figures are in the chapter "Synthesis and timing of one
-lane".
+The loop stage forms the phase and the step each as one flat sum: the
+detector parts, with every error shifted left by the proportional shift
+before the parts are formed, plus F + Ip (and the phase, for the phase).
+Synthesis builds each as one carry-save tree with a single carry chain, so
+the stage has one carry chain after the tree instead of three (the
+detector's, the total's and the accumulator's). Only three bits of the shift
+are variable, which is why KP stops at 7. The clamp compares the unshifted
+detector sum with the room that F + Ip leaves below each limit, scaled down
+by the same shift, and both are registered or formed from registers early in
+the beat. The detector sum for the integral path and the gain term are
+separate trees that end in registers. The configuration inputs are
+registered at the unit's boundary, and F + Ip is one sum of registers.
+
+Synthesized alone at the slow corner (``make synth SYNTH_TOP=ajr_cdr
+SYNTH_KEEP= SYNTH_SCRIPT=tools/synth_units.tcl``, every input with the 1.0 ns
+input delay of the project's constraints):
+
+=============================== ======= ============ ============== =====================
+Version                         Cells   Slack before Slack by       Worst path
+                                        repair (ps)  layout
+                                                     estimate (ps)
+=============================== ======= ============ ============== =====================
+Shift after the detector sum,   4,344   -76          +39            ``pd`` to ``phase``
+clamp on the total
+Clamp against the registered    4,602   -110         +30            ``pd`` to ``phase``
+room
+Errors shifted before the tree, 8,674   +33          +44            ``pd`` to ``phase``
+three-bit shift, two trees
+=============================== ======= ============ ============== =====================
+
+The last row is the present design, and the trees cost about 4,100 cells.
+A run of the same structure one change earlier (only a reset value differed)
+gave +23 ps, with the integrator's path from ``transfer`` worst. That input
+is a combinational output of the frequency unit and gets the full input
+delay here. The lane-level figures in the chapter "Synthesis and timing of
+one lane" predate this structure.
 
 Timing-loop testbench
 ---------------------

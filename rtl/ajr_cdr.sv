@@ -117,17 +117,27 @@ module ajr_cdr #(
   endfunction
 
   // Configuration from the register block
-  logic [3:0] kp_shift_q;
+  // KP above KP_MAX acts as KP_MAX, so the variable part of the proportional shift is three
+  // bits and the rest is fixed
+  localparam int unsigned KP_MAX = 7;
+  localparam int unsigned SHIFT_W = $clog2(KP_LEFT + 1);
+  localparam int unsigned FINE_W = $clog2(KP_MAX + 1);
+
+  logic [SHIFT_W-1:0] up_shift;
+  logic [FINE_W-1:0] fine_shift;
   logic [3:0] ki_shift_q;
   logic [7:0] lock_thresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kp_shift_q <= '0;
+      up_shift <= SHIFT_W'(KP_LEFT - KP_MAX);
+      fine_shift <= '0;
       ki_shift_q <= '0;
       lock_thresh_q <= '0;
     end else begin
-      kp_shift_q <= kp_shift;
+      up_shift <= (32'(kp_shift) >= KP_MAX) ? SHIFT_W'(KP_LEFT - KP_MAX) :
+          SHIFT_W'(KP_LEFT - 32'(kp_shift));
+      fine_shift <= (32'(kp_shift) >= KP_MAX) ? '0 : FINE_W'(KP_MAX - 32'(kp_shift));
       ki_shift_q <= ki_shift;
       lock_thresh_q <= lock_thresh;
     end
@@ -256,64 +266,106 @@ module ajr_cdr #(
     end
   end
 
-  // Total step
+  // Total step. The proportional term is PD·2^m with m = KP_LEFT - kp_shift (a larger
+  // kp_shift acts as KP_LEFT). We shift the errors by m before the parts are formed, so the
+  // phase and the step each come out of one carry-save tree, with F + Ip and the phase as two
+  // more addends, and one carry chain. The clamp compares the unshifted detector sum with the
+  // room left by F + Ip scaled down by 2^m, which is ready before the detector.
   logic signed [BASE_W-1:0] base;
-  logic signed [KP_W-1:0] kp_term;
-  logic signed [TOTAL_W-1:0] idle_total;
-  logic signed [STEP_W-1:0] total;
-  logic signed [STEP_W-1:0] step_next;
-
-  // The valid gate acts on the shifted sum, so pd_valid does not fan out into the tree
-  logic signed [KP_W-1:0] kp_shifted;
-
-  assign kp_shifted = (KP_W'(pd_sum) <<< KP_LEFT) >>> kp_shift_q;
-  assign kp_term = pd_valid ? kp_shifted : '0;
-  assign idle_total = TOTAL_W'(common_step) + TOTAL_W'(steer);
-  // The low bits of the sum are all that is needed once the clamp has been decided
-  assign total = STEP_W'(tracking ? TOTAL_W'(base) + TOTAL_W'(kp_term) : idle_total);
-
-  // The room between F + Ip and the clamp limits is registered with F + Ip, so the clamp of a
-  // tracking lane compares the detector term alone and waits for no carry chain of the total
   logic signed [TOTAL_W-1:0] room_up;
   logic signed [TOTAL_W-1:0] room_down;
+  logic signed [TOTAL_W-1:0] idle_total;
+  logic signed [TOTAL_W-1:0] limit_up;
+  logic signed [TOTAL_W-1:0] limit_down;
+  logic signed [STEP_W-1:0] step_next;
   logic over;
   logic under;
 
-  assign over  = tracking ? TOTAL_W'(kp_term) > room_up : idle_total > TOTAL_MAX;
-  assign under = tracking ? TOTAL_W'(kp_term) < room_down : idle_total < TOTAL_MIN;
+  assign idle_total = TOTAL_W'(common_step) + TOTAL_W'(steer);
+  assign limit_up   = room_up >>> up_shift;
+  assign limit_down = -((-room_down) >>> up_shift);
 
   always_comb begin
-    if (over) begin
-      step_next = STEP_MAX;
-    end else if (under) begin
-      step_next = STEP_MIN;
+    if (!tracking) begin
+      over  = idle_total > TOTAL_MAX;
+      under = idle_total < TOTAL_MIN;
+    end else if (!pd_valid) begin
+      over  = room_up < 0;
+      under = room_down > 0;
     end else begin
-      step_next = total;
+      over  = TOTAL_W'(pd_sum) > limit_up;
+      under = TOTAL_W'(pd_sum) < limit_down;
+    end
+  end
+
+  // Detector parts with the errors shifted by m
+  logic [ACC_W-1:0] shifted_parts[PARTS];
+
+  always_comb begin
+    for (int t = 0; t < TERMS; t++) begin
+      logic [ACC_W-1:0] value;
+      logic [ACC_W-1:0] mask;
+      logic negative;
+      logic outer;
+      value = (ACC_W'(term_err[t]) << (KP_LEFT - KP_MAX)) << fine_shift;
+      negative = term_level[t][1] == term_subtract[t];
+      outer = term_level[t][1] == term_level[t][0];
+      mask = {ACC_W{negative}};
+      shifted_parts[3*t] = value ^ mask;
+      shifted_parts[3*t+1] = outer ? (((value ^ mask) << 1) | ACC_W'(negative)) : ACC_W'(negative);
+      shifted_parts[3*t+2] = outer ? (ACC_W'(negative) << 1) : '0;
     end
   end
 
   // Phase accumulator
-  logic [ACC_W-1:0] phase;
-  logic [ACC_W-1:0] phase_next;
+  logic [ ACC_W-1:0] phase;
+  logic [ ACC_W-1:0] phase_next;
+  logic [ ACC_W-1:0] base_bits;
+  logic [ ACC_W-1:0] phase_sum;
+  logic [ ACC_W-1:0] step_sum;
+  logic [ ACC_W-1:0] phase_track;
+  logic [STEP_W-1:0] step_track;
+  logic [ ACC_W-1:0] phase_max;
+  logic [ ACC_W-1:0] phase_min;
 
-  // The three candidate sums are formed beside the clamp's compare, so the clamp only selects
-  // one of them. Without this the accumulation adds a carry chain after the clamp.
-  logic [ACC_W-1:0] phase_total;
-  logic [ACC_W-1:0] phase_max;
-  logic [ACC_W-1:0] phase_min;
+  assign base_bits = ACC_W'(base);
 
-  assign phase_total = phase + ACC_W'(total);
+  always_comb begin
+    phase_sum = phase + base_bits;
+    step_sum  = base_bits;
+    for (int part = 0; part < PARTS; part++) begin
+      phase_sum = phase_sum + shifted_parts[part];
+      step_sum  = step_sum + shifted_parts[part];
+    end
+  end
+
+  always_comb begin
+    if (!tracking) begin
+      phase_track = phase + ACC_W'(idle_total);
+      step_track  = STEP_W'(idle_total);
+    end else if (!pd_valid) begin
+      phase_track = phase + base_bits;
+      step_track  = STEP_W'(base_bits);
+    end else begin
+      phase_track = phase_sum;
+      step_track  = STEP_W'(step_sum);
+    end
+  end
+
   assign phase_max = phase + ACC_W'(STEP_MAX);
   assign phase_min = phase + ACC_W'(STEP_MIN);
-  assign pi_code = phase[ACC_W-1:STEP_FRAC];
+  assign pi_code   = phase[ACC_W-1:STEP_FRAC];
 
   always_comb begin
     if (over) begin
       phase_next = phase_max;
+      step_next  = STEP_MAX;
     end else if (under) begin
       phase_next = phase_min;
+      step_next  = STEP_MIN;
     end else begin
-      phase_next = phase_total;
+      phase_next = phase_track;
+      step_next  = step_track;
     end
   end
 
@@ -361,7 +413,7 @@ module ajr_cdr #(
   // The correction of the proportional path is held within 8 codes per beat
   localparam logic signed [KP_W-1:0] COMP_LIMIT = KP_W'(8 << STEP_FRAC);
 
-  assign kp_comp_wide = (KP_W'(comp) <<< KP_LEFT) >>> kp_shift_q;
+  assign kp_comp_wide = KP_W'(comp) <<< up_shift;
 
   always_comb begin
     for (int k = 0; k < K; k++) begin
@@ -666,6 +718,10 @@ module ajr_cdr #(
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && steer != '0 |-> (steer > 0) == $past(
       drift < 0
   ));
+
+  a_shift_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(up_shift) == KP_LEFT - KP_MAX + 32'(fine_shift));
 
   a_room_matches_base :
   assert property (@(posedge clk) disable iff (!rst_n)

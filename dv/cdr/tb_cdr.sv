@@ -157,7 +157,7 @@ module tb_cdr
     m_gain_hold = 0;
     m_comp = 0;
     m_kp_comp = 0;
-    m_kp = 0;
+    m_kp = 7;
     m_ki = 0;
     m_pd_prev = 0;
     m_pd_prev_valid = 0;
@@ -191,7 +191,7 @@ module tb_cdr
     track_now = cdr_run && signal_detect && !soft_reset && !m_recentre;
     pd_now = detector();
     if (m_tracking) begin
-      total = m_base + scale(pd_now, KP_LEFT, m_kp);
+      total = m_base + scale(pd_now, KP_LEFT - (m_kp > 7 ? 7 : m_kp), 0);
     end else begin
       total = longint'(common_step) + m_steer;
     end
@@ -246,7 +246,7 @@ module tb_cdr
     m_big_prev = big_errors();
     m_pd_prev_valid = pd_valid && m_tracking && track_now;
     m_pd_prev = pd_now - m_comp;
-    m_kp_comp = clamp(scale(m_comp, KP_LEFT, m_kp), 8 * STEP_ONE);
+    m_kp_comp = clamp(scale(m_comp, KP_LEFT - (m_kp > 7 ? 7 : m_kp), 0), 8 * STEP_ONE);
     m_comp = (m_gain_hold * 154) >>> 8;
     m_gain_hold = gain_error();
     m_integ = integ_next;
@@ -308,7 +308,7 @@ module tb_cdr
       @(negedge clk);
       drive_pd(8);
       if (i % 97 == 0) begin
-        kp_shift = 4'(random_range(2, 8));
+        kp_shift = 4'(random_range(2, 15));
         ki_shift = 4'(random_range(6, 14));
       end
       freq = STEP_W'(random_range(-3 * 65536, 3 * 65536));
