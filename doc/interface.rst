@@ -140,12 +140,12 @@ fast partner must be sampled earlier and earlier).
 The PHY retimes each lane's ADC word into ``clk`` through a FIFO that absorbs a
 drift of ±32 UI (2,048 codes) between that lane's phase and the common phase,
 the unwrapped phase of ``ref_pi_code``. Both phases are zero after ``rst_n``.
-Before the common frequency is valid ``clk`` is not yet locked to the partner,
-so a lane that acquires on its own drifts against the common phase by as much
-as its frequency offset accumulates (a few hundred UI in a cold lock at
-200 ppm), lanes that are not tracking advance by exactly the common step, and
-the PHY re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is set. From then
-on the FIFO is centred on the common phase.
+Before the common frequency is valid the common phase follows the
+lowest-numbered tracking lane, so the other lanes that acquire on their own
+differ from it by their skew and their own slips during acquisition, lanes
+that are not tracking advance by exactly the common step, and the PHY
+re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is set. From then on the
+FIFO is centred on the common phase.
 
 While F is valid no lane moves further than 1,536 codes (24 UI) from the
 common phase, plus at most 12 codes for the steps in flight, and a lane that
@@ -385,7 +385,8 @@ while F is valid clears its integrator and uses F at once.
 
 The common step, which moves ``ref_pi_code`` and every lane that is not
 tracking, is the master's total step when a master exists, and F when none
-does. The common phase therefore follows the live lanes without drift, and a
+does, except that before F is valid it is the step of the lowest-numbered
+tracking lane. The common phase therefore follows the live lanes without drift, and a
 dark spare, steered onto the common phase while F is valid ("Clocking and the
 PHY contract"), keeps its place in the deskew window however long it waits.
 

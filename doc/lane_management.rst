@@ -308,8 +308,14 @@ F becomes valid with the first transfer. When no lane has been healthy for
 Common step and reference phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``common_step`` is registered. It is the master's total step while the
-master is a candidate, and F otherwise, clamped to ±4 codes. The reference
+``common_step`` is registered and clamped to ±4 codes. It is the master's
+total step while the master is a candidate. Without one it is F while F is
+valid, and before F is valid it is the total step of the lowest-numbered
+tracking lane (F when no lane tracks). Before the first lock every lane that
+acquires follows the same partner, so a common phase that follows one of
+them keeps the others within their skew and their own acquisition slips of
+it. A common phase that stood still would leave every lane 2 codes further
+away per beat at 200 ppm until the first lock. The reference
 phase accumulator adds ``common_step`` in every beat, and ``ref_pi_code`` is
 its integer part modulo 64. Only ``rst_n`` resets the accumulator.
 

@@ -239,8 +239,8 @@ module ajr_cdr #(
     end
   end
 
-  // Recentring holds a lane out of tracking. It applies only while F is valid, because the
-  // common phase does not follow the partner before that.
+  // Recentring holds a lane out of tracking. It applies only while F is valid, because before
+  // that the common phase follows a lane that is still acquiring.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recentre <= 1'b0;

@@ -4,7 +4,8 @@
 // lane's total frequency moves. When the master's health drops the transfer
 // stops in that beat and only resumes from the new master after a settle
 // delay, so F never jumps. The common step (the master's step, or F without a
-// master) also drives the reference phase accumulator.
+// master, or before F is valid the lowest tracking lane's step) also drives the
+// reference phase accumulator.
 module ajr_freq_share #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned NUM_PHYS = ajr_pkg::ajr_num_phys(CFG)
@@ -195,8 +196,31 @@ module ajr_freq_share #(
   logic signed [STEP_W-1:0] step_source;
   logic signed [STEP_W-1:0] step_next;
   logic        [STEP_W-1:0] ref_phase;
+  logic                     first_valid;
+  logic        [PHYS_W-1:0] first_tracking;
 
-  assign step_source = keep ? step_all[master] : freq;
+  always_comb begin
+    first_valid = 1'b0;
+    first_tracking = '0;
+    for (int p = NUM_PHYS - 1; p >= 0; p--) begin
+      if (tracking[p]) begin
+        first_valid = 1'b1;
+        first_tracking = PHYS_W'(p);
+      end
+    end
+  end
+
+  // Before F is valid the common phase follows the lowest tracking lane, so the lanes that
+  // acquire on their own do not drift away from it while no lane is locked
+  always_comb begin
+    if (keep) begin
+      step_source = step_all[master];
+    end else if (!freq_valid && first_valid) begin
+      step_source = step_all[first_tracking];
+    end else begin
+      step_source = freq;
+    end
+  end
 
   always_comb begin
     if (step_source > STEP_LIMIT) begin

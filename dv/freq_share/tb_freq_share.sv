@@ -158,6 +158,11 @@ module tb_freq_share #(
       fail($sformatf("ref_pi_code %0d, model %0d", ref_pi_code, (m_phase >> STEP_FRAC) & 63));
   endfunction
 
+  function automatic int lowest_tracking();
+    for (int p = 0; p < int'(NUM_PHYS); p++) if (tracking[p]) return p;
+    return 0;
+  endfunction
+
   function automatic void model_step();
     bit keep;
     bit gate;
@@ -195,7 +200,10 @@ module tb_freq_share #(
 
     // Common step and reference phase
     m_phase = m_phase + m_common;
-    m_common = clamp(keep ? int'($signed(step[m_master])) : m_freq, FOUR_CODES);
+    if (keep) m_common = clamp(int'($signed(step[m_master])), FOUR_CODES);
+    else if (!m_freq_valid && |tracking)
+      m_common = clamp(int'($signed(step[lowest_tracking()])), FOUR_CODES);
+    else m_common = clamp(m_freq, FOUR_CODES);
 
     // Common frequency and expiry
     any_healthy = |healthy;
@@ -390,11 +398,15 @@ module tb_freq_share #(
     beat();
     #1;
     if (freq_valid || freq != 0) fail("F not cleared after 8,192 dark beats");
-    if (int'(common_step) != 0) begin
-      beat();
-      if (int'(common_step) != 0) fail("common step not F after expiry");
-    end
-    healthy = '1;
+    // Without F the common step follows the lowest tracking lane (checked against the model
+    // in every beat), and F when no lane tracks
+    tracking = '0;
+    beat();
+    beat();
+    #1;
+    if (int'(common_step) != 0) fail("common step not F after expiry");
+    tracking = '1;
+    healthy  = '1;
   endtask
 
   task automatic case_random();
