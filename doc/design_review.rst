@@ -214,9 +214,11 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - While F is valid an idle lane is steered onto the common phase
        (an eighth of its distance per beat, at most one code, through the
        one 4-code clamp), and a tracking lane more than 1,536 codes away
-       stops tracking until it is back within 32 codes.
-     - ``cdr_*`` (steering and the guard), ``top_dark_spare``,
-       ``top_dark_spare_minus``
+       stops tracking until it is back within 32 codes. Before F is valid
+       the common phase follows the lowest tracking lane, so lanes that
+       acquire on their own stay near it.
+     - ``cdr_*`` (steering and the guard), ``freq_share`` (the common
+       step without F), ``top_dark_spare``, ``top_dark_spare_minus``
    * - D2
      - The clock-recovery gains sat a factor of two from instability on
        the default channel, and the loop gain grew with K, so a slicer with
