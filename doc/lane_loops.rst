@@ -281,22 +281,22 @@ setting KP and KI by plusarg:
 Gains                        KP, KI     RMS phase error, slips
 ============================ ========== ================================
 Default                      4, 10      0.0165 to 0.0167 UI, none
-Twice both                   3, 9       0.0171 to 0.0173 UI, none (before
-                                        the gain-error correction)
+Twice both                   3, 9       0.0271 to 0.0278 UI, none
+Four times both              2, 8       0.26 UI with 583 slips in the
+                                        first run
 Twice the proportional gain  3, 10      0.0185 to 0.0187 UI, none (before
-                                        the correction)
+                                        the gain-error correction)
 Twice the integral gain      4, 9       0.025 to 0.027 UI, none (before
                                         the correction)
-Four times both              2, 8       0.09 and 0.24 UI, slips
 Half the proportional gain   5, 10      0.026 to 0.027 UI, none (before
                                         the correction)
 ============================ ========== ================================
 
 So the defaults are stable with every gain doubled and become unstable
 between twice and four times, which the loop model (a 5-beat round trip)
-puts at about three times. Half of both gains (KP 5, KI 11) is still stable
-but too weak to capture a cold start from trials one code apart under the
-test's jitter, so that setting is for seeded lanes only.
+puts at about three times. Half of both gains (KP 5, KI 11) did not capture
+a cold start from trials one code apart under the test's jitter (measured
+before the correction), so that setting is for seeded lanes only.
 
 A channel whose detector gain differs from these sets the gains in
 software. The detector gain per position is 80·(p'(-T) - p'(T)) per UI for
