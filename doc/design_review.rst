@@ -191,9 +191,11 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - Clock recovery subtracts α times the gain term Σ v(d)·err, a beat
        late and outside the loop stage, and the gains were lowered to
        about 0.10 codes per code and 1/16 of that per beat.
-     - ``top_skew_64_late`` (no symbol error), ``cdr_*`` (the correction
-       against the model). A slower AGC (shift 6 or 8) also removed the
-       walk, which confirmed the cause
+     - ``cdr_*`` (the correction against the model). In
+       ``top_skew_64_late`` lane 1 no longer walks and its phase stays
+       within 0.07 UI, but two beats still carry one wrong symbol each.
+       They come from the amplitude error itself in the data path: with
+       AGC shift 5 or 6 they vanish. Open with the front end
    * - V8
      - Bursts of 1 to 8 wrong symbols in 32 at 26 dB on a lane that is not
        being repaired. The steady-state runs show them at the phase
@@ -203,8 +205,9 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - The fix of case V6. F + Ip is also formed from the registered F and
        integrator, so a transfer leaves every lane's total frequency
        unchanged in every beat (it lagged by one transfer before).
-     - ``top_dark_spare``, ``top_dark_spare_minus``, ``top_repair_200``
-       (see the verification chapter for the runs)
+     - ``top_dark_spare`` and ``top_dark_spare_minus`` pass with no
+       symbol error, and so does ``top_repair_200`` cut to 20 events
+       (seed 20). The full 200 events were not run
    * - D1
      - A lane that is not tracking held whatever distance from the common
        phase it had when it stopped, and a tracking lane that slipped
