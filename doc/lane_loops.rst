@@ -150,7 +150,7 @@ correction moved the phase by 0.1 UI and, with the decision errors that
 followed, slipped a lane (case V6 of the verification chapter).
 
 The gains count per 16 positions, so the loop gain is the same for every K
-(a power of two, folded into the shifts). The total step of a tracking lane
+(a power of two up to 512, folded into the shifts). The total step of a tracking lane
 in beat n, in units of 2^-16 code, is
 
   step(n) = clamp(F(n-1) + Ip(n-1) - Cp(n) + (16/K)·PD(n)·2^(12-KP), ±4 codes)
@@ -411,7 +411,8 @@ Unit tests
 ----------
 
 dv/cdr checks ``ajr_cdr`` beat by beat against a model of the equations
-above, for K = 16 and K = 8: the clamp on random inputs (common steps far
+above, for K = 8, 16, 32 and 64 (``cdr_p32``, ``cdr_p160``, ``cdr_k32`` and
+``cdr_k64``): the clamp on random inputs (common steps far
 outside the limit included), the accumulator through soft resets and a
 ``rst_n`` in mid-traffic, the common step of lanes that do not track, the
 transfer subtraction, the gain-error correction, the registered settings,

@@ -2,10 +2,20 @@
 module tb_cdr
   import ajr_pkg::*;
 #(
-    parameter int unsigned SYMBOLS = 160,
-    localparam ajr_cfg_t CFG = ajr_cfg_small(8, SYMBOLS, 12),
-    localparam int unsigned K = CFG.K
+    parameter int unsigned SYMBOLS   = 160,
+    // Detector positions other than the build's, a power of two, or 0 for the build's own
+    parameter int unsigned POSITIONS = 0
 );
+
+  function automatic ajr_cfg_t test_cfg();
+    ajr_cfg_t cfg;
+    cfg = ajr_cfg_small(8, SYMBOLS, 12);
+    if (POSITIONS != 0) cfg.K = POSITIONS;
+    return cfg;
+  endfunction
+
+  localparam ajr_cfg_t CFG = test_cfg();
+  localparam int unsigned K = CFG.K;
 
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned TRIAL_BEATS = 1024;
