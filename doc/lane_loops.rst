@@ -292,8 +292,12 @@ Half the proportional gain   5, 10      0.026 to 0.027 UI, none (before
                                         the correction)
 ============================ ========== ================================
 
-So the defaults are stable with every gain doubled and become unstable
-between twice and four times, which the loop model (a 5-beat round trip)
+On the top-level bench (P = 32, K = 8, 26 dB, 0 ppm, the setup of
+``top_skew_64_late`` with CDR_CFG written after bring-up) the default gains
+give 0.014 to 0.015 UI RMS, twice both gains 0.036 to 0.039 UI with no slip,
+and four times both gains slip from the start. So on both channels the
+defaults are stable with every gain doubled and become unstable between
+twice and four times, which the loop model (a 5-beat round trip)
 puts at about three times. Half of both gains (KP 5, KI 11) did not capture
 a cold start from trials one code apart under the test's jitter (measured
 before the correction), so that setting is for seeded lanes only.
