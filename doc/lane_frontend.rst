@@ -37,11 +37,20 @@ and the AGC gain:
 
   G = min(1023, floor((fe_gain_trim · agc_gain + 64) / 128))
 
-so the per-sample path is only a 9-bit subtract, a 9 x 10 multiply with the
-rounding constant, and the saturation. Because G is registered, a change of
-``fe_gain_trim`` or ``agc_gain`` in beat b first scales the samples taken in
-beat b + 1, which leave in beat b + 2. ``fe_valid`` is ``adc_valid`` of the
-previous beat, forced low while ``soft_reset`` is high.
+The offset is folded into a bias that is registered with a copy of G in
+the next beat:
+
+  fe = sat8(floor((x · G + bias) / 128)),   bias = 64 - fe_offset · G
+
+which gives exactly the same result. The per-sample path is then only a
+7 x 10 multiply with the bias added in its tree, and the saturation, which
+leaves room for the 1.0 ns input delay of the ADC port. The settings
+(``fe_offset``, ``fe_gain_trim``, ``agc_target`` and ``agc_shift``) are
+registered where they enter the lane. A change of ``agc_gain`` in beat b
+therefore first scales the samples taken in beat b + 2, a change of
+``fe_offset`` those of beat b + 2 and a change of ``fe_gain_trim`` those of
+beat b + 3. ``fe_valid`` is ``adc_valid`` of the previous beat, forced low
+while ``soft_reset`` is high.
 
 AGC loop
 ~~~~~~~~
@@ -62,21 +71,23 @@ the groups), so the timing of one beat through the loop is:
 Beat         Step
 ============ ================================================================
 t            beat at the front-end output (``fe_valid`` high)
-t + 1        group sums registered, ``agc_target`` of this beat is taken
-t + 2        beat sum registered, ``agc_shift`` of this beat is taken
+t + 1        group sums registered, ``agc_target`` of the beat before is taken
+t + 2        beat sum registered, ``agc_shift`` of the beat before is taken
 t + 3        accumulator updated if ``agc_run`` is high in this beat
 t + 4        new ``agc_gain`` visible
 t + 5        new gain factor register
-t + 6        first output beat scaled with it
+t + 6        new scale and bias registers
+t + 7        first output beat scaled with it
 ============ ================================================================
 
 A ``soft_reset`` in any of beats t to t + 3 drops the beat from the loop.
 With ``agc_run`` low the accumulator holds, and ``rst_n`` or ``soft_reset``
 set it to 1.0 (gain 128). Near the operating point one gain LSB moves the
 mean output by about 0.27 LSB, so the loop gain per beat is roughly
-1.1 · 2^-agc_shift at P = 32 and 64. With the six-beat loop delay, shifts of 3
-and above are well damped, and shift 4 (the register default) settles in
-about 100 beats. At P = 32 the per-beat measurement is noisy, and the gain
+1.1 · 2^-agc_shift at P = 32 and 64. With the seven-beat loop delay, shift 4
+(the register default) flags the AGC settled after 92 to 180 beats in the
+front-end tests. Smaller shifts were not run since the loop gained its
+seventh beat. At P = 32 the per-beat measurement is noisy, and the gain
 wanders by a few LSB around its mean at shift 4.
 
 ``agc_settled`` looks at blocks of 8 valid beats. A block is good when the

@@ -63,6 +63,14 @@ Saturation keeps the visible value within -128 and +127. The shift s is
 For example, with the default s = 8 and K = 16 a tap moves at most 1/16 of
 its LSB per beat.
 
+The settings of the sequencer (``LMS_EN``, ``LEVEL_EN``, ``LMS_SHIFT``,
+``SWAP_INTERVAL``, ``TRAIN_EN`` and the AGC and clock-recovery enables) are
+registered where they enter the lane, so a setting written in beat b acts
+from beat b + 1. The shift s is registered once more from the shift setting
+and the training state, so s in beat t follows the state of beat t - 1. The
+software bank port (``SW_OWN``, the shadow writes and ``COMMIT``) is not
+delayed.
+
 The gradients of beat t count when, in beat t, ``pd_valid`` is set, the
 beat's tag is the active bank and the loop runs. Beats of the previous bank
 that are still in the slicer after a swap are discarded. The update lands at

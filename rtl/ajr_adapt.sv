@@ -107,6 +107,35 @@ module ajr_adapt #(
 
   localparam ajr_bank_t DEFAULT_BANK = default_bank();
 
+  // Settings, registered at the lane boundary
+  logic lms_setting;
+  logic level_setting;
+  logic [3:0] shift_setting;
+  logic [15:0] interval_setting;
+  logic train_setting;
+  logic agc_setting;
+  logic cdr_setting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lms_setting      <= 1'b0;
+      level_setting    <= 1'b0;
+      shift_setting    <= '0;
+      interval_setting <= '0;
+      train_setting    <= 1'b0;
+      agc_setting      <= 1'b0;
+      cdr_setting      <= 1'b0;
+    end else begin
+      lms_setting      <= lms_en;
+      level_setting    <= level_adapt_en;
+      shift_setting    <= lms_shift;
+      interval_setting <= swap_interval;
+      train_setting    <= train_en;
+      agc_setting      <= agc_en;
+      cdr_setting      <= cdr_en;
+    end
+  end
+
   // Training sequence
   logic [ADAPT_CNT_W-1:0] adapt_beats;
   logic lms_run;
@@ -116,25 +145,25 @@ module ajr_adapt #(
     if (!rst_n) begin
       train_state <= TRAIN_IDLE;
       adapt_beats <= '0;
-    end else if (soft_reset || !train_en) begin
+    end else if (soft_reset || !train_setting) begin
       train_state <= TRAIN_IDLE;
       adapt_beats <= '0;
     end else begin
       case (train_state)
         TRAIN_IDLE: train_state <= TRAIN_AGC;
         TRAIN_AGC: begin
-          if (!agc_en || agc_settled) begin
+          if (!agc_setting || agc_settled) begin
             train_state <= TRAIN_TIMING;
           end
         end
         TRAIN_TIMING: begin
           adapt_beats <= '0;
-          if (!cdr_en || cdr_lock) begin
+          if (!cdr_setting || cdr_lock) begin
             train_state <= TRAIN_ADAPT;
           end
         end
         TRAIN_ADAPT: begin
-          if (cdr_en && !cdr_lock) begin
+          if (cdr_setting && !cdr_lock) begin
             train_state <= TRAIN_TIMING;
           end else if (adapt_beats == '1) begin
             train_state <= TRAIN_TRACK;
@@ -143,7 +172,7 @@ module ajr_adapt #(
           end
         end
         TRAIN_TRACK: begin
-          if (cdr_en && !cdr_lock) begin
+          if (cdr_setting && !cdr_lock) begin
             train_state <= TRAIN_TIMING;
           end
         end
@@ -161,16 +190,16 @@ module ajr_adapt #(
   assign reached_adapt = reached_timing && train_state != TRAIN_TIMING;
 
   always_comb begin
-    if (train_en) begin
-      agc_run   = agc_en && reached_agc;
-      cdr_run   = cdr_en && reached_timing;
-      lms_run   = lms_en && reached_adapt && !soft_reset;
-      level_run = level_adapt_en && reached_adapt && !soft_reset;
+    if (train_setting) begin
+      agc_run   = agc_setting && reached_agc;
+      cdr_run   = cdr_setting && reached_timing;
+      lms_run   = lms_setting && reached_adapt && !soft_reset;
+      level_run = level_setting && reached_adapt && !soft_reset;
     end else begin
-      agc_run   = agc_en;
-      cdr_run   = cdr_en;
-      lms_run   = lms_en && !soft_reset;
-      level_run = level_adapt_en && !soft_reset;
+      agc_run   = agc_setting;
+      cdr_run   = cdr_setting;
+      lms_run   = lms_setting && !soft_reset;
+      level_run = level_setting && !soft_reset;
     end
   end
 
@@ -200,13 +229,20 @@ module ajr_adapt #(
       .level_grad(level_grad)
   );
 
-  // Step size
+  // Step size, registered because it steers every accumulator's shifter
   logic [4:0] shift_sum;
   logic [3:0] step_shift;
 
-  assign shift_sum = 5'(lms_shift) + ((train_en && train_state == TRAIN_TRACK) ?
-                                      5'(TRACK_EXTRA_SHIFT) : 5'd0);
-  assign step_shift = (shift_sum > 5'd15) ? 4'd15 : shift_sum[3:0];
+  assign shift_sum = 5'(shift_setting) + ((train_setting && train_state == TRAIN_TRACK) ?
+                                          5'(TRACK_EXTRA_SHIFT) : 5'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_shift <= '0;
+    end else begin
+      step_shift <= (shift_sum > 5'd15) ? 4'd15 : shift_sum[3:0];
+    end
+  end
 
   function automatic logic signed [ACC_W-1:0] lms_step(input logic signed [ACC_W-1:0] acc,
                                                        input logic signed [GRAD_W-1:0] grad,
@@ -262,7 +298,7 @@ module ajr_adapt #(
         interval_beats <= '0;
       end else if (!lms_due) begin
         interval_beats <= interval_beats + 1'b1;
-        if (17'(interval_beats) + 17'd1 >= 17'(swap_interval)) begin
+        if (17'(interval_beats) + 17'd1 >= 17'(interval_setting)) begin
           lms_due <= 1'b1;
         end
       end

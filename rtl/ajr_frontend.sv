@@ -1,9 +1,9 @@
 // Lane front end: offset and gain correction in the input stage, and the digital AGC.
-// Each sample has the offset subtracted, is scaled by one gain factor per beat
-// (trim times AGC gain, registered off the data path) and is saturated to FE_W.
-// The AGC sums the absolute output of every valid beat in a pipelined tree,
-// compares the sum with target * P and integrates the scaled difference into
-// a gain accumulator with eight fractional bits, whose integer part is the gain.
+// Each sample is scaled by one gain factor per beat (trim times AGC gain, registered off the
+// data path) and saturated to FE_W. The offset is folded into a per-beat bias, so the input
+// stage is one small multiply-add per sample. The AGC sums the absolute output of every valid
+// beat in a pipelined tree, compares the sum with target * P and integrates the scaled
+// difference into a gain accumulator with eight fractional bits, whose integer part is the gain.
 module ajr_frontend #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -33,9 +33,9 @@ module ajr_frontend #(
   localparam int unsigned P = CFG.P;
 
   // Data path widths
-  localparam int unsigned DIFF_W = OFFSET_W + 1;
   localparam int unsigned FACTOR_W = GAIN_W;
-  localparam int unsigned SCALED_W = DIFF_W + FACTOR_W + 1;
+  localparam int unsigned BIAS_W = OFFSET_W + FACTOR_W + 2;
+  localparam int unsigned SCALED_W = BIAS_W + 1;
   localparam int unsigned TRIMMED_W = TRIM_W + GAIN_W;
   localparam logic [FACTOR_W-1:0] FACTOR_MAX = '1;
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1 << GAIN_FRAC);
@@ -69,11 +69,31 @@ module ajr_frontend #(
   localparam logic [BLOCK_W-1:0] BLOCK_TOL = BLOCK_W'(SETTLE_TOL * SETTLE_BEATS * P);
   localparam logic [BLOCK_W-1:0] BLOCK_DROP = BLOCK_W'(SETTLE_DROP * SETTLE_BEATS * P);
 
+  // Settings, registered at the lane boundary
+  logic signed [OFFSET_W-1:0] offset_setting;
+  logic [TRIM_W-1:0] trim_setting;
+  logic [7:0] target_setting;
+  logic [3:0] shift_setting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_setting <= '0;
+      trim_setting   <= TRIM_W'(1 << TRIM_FRAC);
+      target_setting <= '0;
+      shift_setting  <= '0;
+    end else begin
+      offset_setting <= fe_offset;
+      trim_setting   <= fe_gain_trim;
+      target_setting <= agc_target;
+      shift_setting  <= agc_shift;
+    end
+  end
+
   // Gain factor, one per beat
   logic [FACTOR_W-1:0] factor;
   logic [TRIMMED_W-TRIM_FRAC-1:0] trimmed;
 
-  assign trimmed = (TRIMMED_W - TRIM_FRAC)'((TRIMMED_W'(fe_gain_trim) * TRIMMED_W'(agc_gain) +
+  assign trimmed = (TRIMMED_W - TRIM_FRAC)'((TRIMMED_W'(trim_setting) * TRIMMED_W'(agc_gain) +
                                              TRIMMED_W'(1 << (TRIM_FRAC - 1))) >> TRIM_FRAC);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,17 +106,36 @@ module ajr_frontend #(
     end
   end
 
+  // Scale and bias of the input stage. (x - offset) * G + 64 is formed as x * G + bias with
+  // bias = 64 - offset * G, which keeps the offset subtraction off the per-sample path.
+  logic [FACTOR_W-1:0] scale;
+  logic signed [BIAS_W-1:0] bias;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale <= GAIN_ONE;
+      bias  <= BIAS_W'(1 << (GAIN_FRAC - 1));
+    end else begin
+      scale <= factor;
+      bias <= BIAS_W'(1 << (GAIN_FRAC - 1)) - BIAS_W'(offset_setting) * $signed(
+          BIAS_W'({1'b0, factor})
+      );
+    end
+  end
+
   // Input stage
   logic [P-1:0][FE_W-1:0] corrected;
 
   for (genvar k = 0; k < P; k++) begin : g_sample
-    logic signed [DIFF_W-1:0] diff;
+    logic signed [SCALED_W-1:0] scaled;
     logic signed [SCALED_W-GAIN_FRAC-1:0] rounded;
 
-    assign diff = DIFF_W'($signed(adc_data[k])) - DIFF_W'(fe_offset);
-    assign rounded = (SCALED_W - GAIN_FRAC)'((SCALED_W'(diff) * $signed(
-        SCALED_W'({1'b0, factor})
-    ) + SCALED_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
+    assign scaled = SCALED_W'($signed(
+        adc_data[k]
+    )) * $signed(
+        SCALED_W'({1'b0, scale})
+    ) + SCALED_W'(bias);
+    assign rounded = (SCALED_W - GAIN_FRAC)'(scaled >>> GAIN_FRAC);
 
     always_comb begin
       if (rounded > $signed((SCALED_W - GAIN_FRAC)'(2 ** (FE_W - 1) - 1))) begin
@@ -175,7 +214,7 @@ module ajr_frontend #(
     if (!rst_n) begin
       target_sum <= '0;
     end else begin
-      target_sum <= agc_target * TARGET_W'(P);
+      target_sum <= target_setting * TARGET_W'(P);
     end
   end
 
@@ -183,7 +222,7 @@ module ajr_frontend #(
 
   always_ff @(posedge clk) begin
     err_sum <= err_sum_next;
-    delta   <= (DELTA_W'(err_sum_next) <<< LOOP_SCALE) >>> agc_shift;
+    delta   <= (DELTA_W'(err_sum_next) <<< LOOP_SCALE) >>> shift_setting;
   end
 
   // AGC pipeline valids

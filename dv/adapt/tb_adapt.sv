@@ -128,6 +128,18 @@ module tb_adapt
   int g_tap[MAX_TAPS];
   int g_level[NUM_LEVELS];
 
+  // Settings as the design uses them: registered on entry, so one edge late
+  typedef struct {
+    bit lms;
+    bit level;
+    int shift;
+    bit train;
+    bit agc;
+    bit cdr;
+  } settings_t;
+  settings_t held;
+  int m_step;
+
   function automatic longint half();
     return 64'sd1 << (FRAC - 1);
   endfunction
@@ -141,6 +153,8 @@ module tb_adapt
     m_adapt_beats = 0;
     g_tap_valid = 0;
     g_level_valid = 0;
+    held = '{default: 0};
+    m_step = 0;
   endtask
 
   function automatic int visible(longint acc);
@@ -181,9 +195,10 @@ module tb_adapt
     bit new_tap_valid;
     bit new_level_valid;
 
-    // Step size in force in this beat
-    shift = int'(lms_shift) + ((train_en && m_state == TRAIN_TRACK) ? 2 : 0);
-    if (shift > 15) shift = 15;
+    // Step size in force in this beat, registered from the settings and state of the last beat
+    shift  = m_step;
+    m_step = held.shift + ((held.train && m_state == TRAIN_TRACK) ? 2 : 0);
+    if (m_step > 15) m_step = 15;
 
     // Apply last beat's gradients, then software writes on top
     if (g_tap_valid && !bank_sw_own && !soft_reset) begin
@@ -212,12 +227,12 @@ module tb_adapt
     end
 
     // Gradients of this beat
-    if (train_en) begin
-      tap_run   = lms_en && reached_adapt(m_state) && !soft_reset;
-      level_run = level_adapt_en && reached_adapt(m_state) && !soft_reset;
+    if (held.train) begin
+      tap_run   = held.lms && reached_adapt(m_state) && !soft_reset;
+      level_run = held.level && reached_adapt(m_state) && !soft_reset;
     end else begin
-      tap_run   = lms_en && !soft_reset;
-      level_run = level_adapt_en && !soft_reset;
+      tap_run   = held.lms && !soft_reset;
+      level_run = held.level && !soft_reset;
     end
     own = pd_valid && pd_tag == active_sel;
     new_tap_valid = own && tap_run;
@@ -240,25 +255,33 @@ module tb_adapt
     g_level = grad_level;
 
     // Training sequence
-    if (soft_reset || !train_en) begin
+    if (soft_reset || !held.train) begin
       m_state = TRAIN_IDLE;
       m_adapt_beats = 0;
     end else begin
       case (m_state)
         TRAIN_IDLE: m_state = TRAIN_AGC;
-        TRAIN_AGC: if (!agc_en || agc_settled) m_state = TRAIN_TIMING;
+        TRAIN_AGC: if (!held.agc || agc_settled) m_state = TRAIN_TIMING;
         TRAIN_TIMING: begin
           m_adapt_beats = 0;
-          if (!cdr_en || cdr_lock) m_state = TRAIN_ADAPT;
+          if (!held.cdr || cdr_lock) m_state = TRAIN_ADAPT;
         end
         TRAIN_ADAPT: begin
-          if (cdr_en && !cdr_lock) m_state = TRAIN_TIMING;
+          if (held.cdr && !cdr_lock) m_state = TRAIN_TIMING;
           else if (m_adapt_beats == ADAPT_BEATS - 1) m_state = TRAIN_TRACK;
           else m_adapt_beats++;
         end
-        default: if (cdr_en && !cdr_lock) m_state = TRAIN_TIMING;
+        default: if (held.cdr && !cdr_lock) m_state = TRAIN_TIMING;
       endcase
     end
+
+    // Settings of this beat, used from the next edge
+    held.lms   = lms_en;
+    held.level = level_adapt_en;
+    held.shift = int'(lms_shift);
+    held.train = train_en;
+    held.agc   = agc_en;
+    held.cdr   = cdr_en;
   endtask
 
   task automatic compare_shadow();

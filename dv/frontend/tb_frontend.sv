@@ -117,20 +117,21 @@ module tb_frontend #(
   task automatic model_cycle();
     int factor;
     int mean_error;
-    // Data path: gain factor from trim and AGC gain two cycles back
-    factor = saturate((past[2].trim * past[2].gain + 64) >>> 7, 0, 1023);
+    // Data path: the settings are registered on entry, the gain factor is formed from the
+    // trim setting and the AGC gain, and the scale and bias registers follow it
+    factor = saturate((past[4].trim * past[3].gain + 64) >>> 7, 0, 1023);
     if (past[0].fe_valid != (past[1].adc_valid && !past[1].soft_reset)) begin
       $display("ERROR cycle %0d: fe_valid %0b", cycle, past[0].fe_valid);
       errors++;
     end
     if (past[0].fe_valid) begin
       for (int k = 0; k < P; k++) begin
-        int expected = saturate(((past[1].adc[k] - past[1].offset) * factor + 64) >>> 7, -128, 127);
+        int expected = saturate(((past[1].adc[k] - past[3].offset) * factor + 64) >>> 7, -128, 127);
         if (int'($signed(fe_data[k])) != expected) begin
           if (errors < 20) begin
             $display(
                 "ERROR cycle %0d: sample %0d is %0d, expected %0d (adc %0d offset %0d factor %0d)",
-                cycle, k, $signed(fe_data[k]), expected, past[1].adc[k], past[1].offset, factor);
+                cycle, k, $signed(fe_data[k]), expected, past[1].adc[k], past[3].offset, factor);
           end
           errors++;
         end
@@ -140,13 +141,14 @@ module tb_frontend #(
       checked_beats++;
     end
 
-    // AGC: the beat at the output in cycle t moves the gain at the end of cycle t + 3
+    // AGC: the beat at the output in cycle t moves the gain at the end of cycle t + 3, with the
+    // target and shift settings registered on entry
     if (past[0].soft_reset) begin
       model_reset();
     end else if (past[3].fe_valid && !past[3].soft_reset && !past[2].soft_reset &&
                  !past[1].soft_reset) begin
-      int error_sum = past[2].target * int'(P) - past[3].fe_sum;
-      int delta = (error_sum <<< (10 - log2_ceil(P))) >>> past[1].shift;
+      int error_sum = past[3].target * int'(P) - past[3].fe_sum;
+      int delta = (error_sum <<< (10 - log2_ceil(P))) >>> past[2].shift;
       if (past[0].run) model_acc = saturate(model_acc + delta, 0, (1 << 18) - 1);
       // Settle detector over blocks of eight beats
       model_block_err += error_sum;
@@ -185,8 +187,11 @@ module tb_frontend #(
       past[h].adc_valid = 1'b0;
       past[h].soft_reset = 1'b0;
       past[h].fe_valid = 1'b0;
+      past[h].offset = 0;
       past[h].trim = 128;
       past[h].gain = 128;
+      past[h].target = 0;
+      past[h].shift = 0;
     end
   endtask
 
@@ -343,8 +348,9 @@ module tb_frontend #(
     fe_offset = '0;
     fe_gain_trim = 8'd128;
     agc_target = 8'd35;
+    // Hold the soft reset until the settings and the gain of 1.0 reach the input stage
     #1 soft_reset = 1'b1;
-    @(posedge clk);
+    repeat (4) @(posedge clk);
     #1 soft_reset = 1'b0;
     level = 31;
     run_beats(70, 100);
