@@ -1,8 +1,9 @@
 # Synthesis and timing with gatesyn:
 #   gatesyn tools/synth.tcl top=T files=LIST.f sdc=FILE out=DIR libs="..." dont_use="..." threads=N keep="..."
-# Modules named by keep= are built once, with the ports of the text, and reused.
+# Modules named by keep= are built once, with the ports of the text, and reused. stages=DIR
+# keeps the stages of the run for an equivalence check. The SDC may source files beside it.
 
-array set opt {threads 1 dont_use {} keep {}}
+array set opt {threads 1 dont_use {} keep {} stages {}}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -54,9 +55,13 @@ if {[llength $opt(keep)]} {
 }
 
 read_rtl -top $opt(top) {*}[read_list $opt(files)]
-read_sdc $opt(sdc)
+read_sdc -read_dir [file dirname $opt(sdc)] $opt(sdc)
 
-synthesize
+if {$opt(stages) ne ""} {
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 
 report_results > $opt(out)/results.txt
 report_checks -path_count 20 > $opt(out)/timing.txt

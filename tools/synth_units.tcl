@@ -1,8 +1,8 @@
 # Synthesis as in synth.tcl, then the worst setup slack of every kept instance:
 #   gatesyn tools/synth_units.tcl <the words of synth.tcl>
-# The Makefile runs it with SYNTH_SCRIPT=tools/synth_units.tcl. Register data pins and output
-# ports are grouped by the first instance of their path, kept (u_x/) or flattened (u_x.), and
-# (top) holds the output ports and the registers of the top itself.
+# make synth runs it. Register data pins and output ports are grouped by the first instance of
+# their path, kept (u_x/) or flattened (u_x.), and (top) holds the output ports and the registers
+# of the top itself. Inside the lanes of ajr_top the group is the lane's unit (u_lane/u_x).
 
 source [file join [file dirname [info script]] synth.tcl]
 
@@ -12,6 +12,13 @@ proc unit_of {pin} {
     return (top)
   }
   set cell [string range $name 0 [expr {[string last / $name] - 1}]]
+  # The units of the lanes are grouped over all lanes, as u_lane/u_x
+  if {[regexp {^g_lane\[[0-9]+\][./]u_lane[./](.*)$} $cell -> inside]} {
+    if {[regexp {^([^./]+)[./]} $inside -> unit]} {
+      return u_lane/$unit
+    }
+    return u_lane
+  }
   if {![regexp {^([^./]+)[./]} $cell -> unit]} {
     return (top)
   }

@@ -16,4 +16,16 @@ ELAB ?= tools/elab.sh
 
 # Synthesis
 SYNTH ?= gatesyn
-SYNTH_SCRIPT ?= tools/synth.tcl
+SYNTH_SCRIPT ?= tools/synth_units.tcl
+
+# Layout: the stock flow runs with the router in OpenROAD's place
+PNR_EXE ?= $(shell command -v laypnr)
+
+# Equivalence of a routed netlist with its RTL
+EQUIV ?= tools/equiv.sh
+
+# Gate-level simulation of a netlist with the kit's cell models, four-state
+SIM_GATES ?= poppy sim -nospecify
+
+# Per-unit slack table from the synthesis reports
+SYNTH_TABLE ?= tools/synth_table.py
