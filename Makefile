@@ -36,20 +36,25 @@ SLOW_LIBS := \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_128x64.lib
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_SDC := syn/ajr_top.sdc
+SYNTH_SDC := syn/ajr_synth.sdc
 SYNTH_THREADS ?= $(NPROC)
 
 # Each physical lane is built once and reused, which keeps the full-size run
 # within the memory of one machine.
 SYNTH_KEEP ?= ajr_lane
 
+# Units that the slack table of the full design must show
+LANE_UNITS := frontend ffe slicer adapt mlse cdr health marker
+SYNTH_UNITS ?= '(top)' $(addprefix u_lane/u_,$(LANE_UNITS)) u_csr u_freq_share u_lane_mgr \
+  u_deskew u_xbar u_eye_hist
+
 COVERAGE_TARGET := 90
 
 .PHONY: help lint test test-long elab synth coverage formal mutants model pnr \
-  clean check-tools format-check
+  pnr-unit gates clean check-tools format-check
 
 help:
-	@echo "targets: lint test test-long elab synth coverage formal mutants model pnr clean"
+	@echo "targets: lint test test-long elab synth coverage formal mutants model pnr gates clean"
 	@echo "         check-tools format-check (tools are listed in tools/README.rst)"
 
 check-tools:
@@ -104,6 +109,7 @@ synth: $(BUILD)/design.f
 	  out=$(BUILD)/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/results.txt
+	$(SYNTH_TABLE) $(BUILD)/synth $(BUILD)/synth/units.rst $(SYNTH_UNITS)
 
 # Line and branch coverage of the ci suite, built with Verilator. The macro
 # models are simulation-only and are left out of the figure.
@@ -177,8 +183,61 @@ model:
 	@if [ -x model/run.sh ]; then model/run.sh; \
 	else echo "model: not built yet (model/run.sh is missing)"; exit 1; fi
 
-pnr:
-	@echo "pnr: not built yet (no layout configuration in syn/)"; exit 1
+# Layout, unit by unit. Each unit is synthesized alone, laid out by the stock
+# flow from syn/config.mk and syn/ajr_top.sdc, and its routed netlist is
+# proved equal to the RTL. The check reads every report at the end. The
+# nested flow gets no MAKEFLAGS, so that settings of this Makefile given on the
+# command line (SYNTH_SCRIPT, for one) do not reach it.
+PNR_UNITS ?= ajr_adapt ajr_frontend ajr_deskew_lane
+PNR_MACRO_UNITS := ajr_deskew_lane
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_CORES ?= 4
+
+pnr: $(BUILD)/design.f
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	python3 syn/check_layout.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt || status=1; \
+	exit $$status
+
+pnr-unit: $(BUILD)/design.f
+	@echo "== layout of $(PNR_UNIT)"
+	@rm -rf $(PNR_DIR)/$(PNR_UNIT)
+	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)
+	$(SYNTH) $(SYNTH_SCRIPT) top=$(PNR_UNIT) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
+	  out=$(PNR_DIR)/$(PNR_UNIT)/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  dont_use="$(DONT_USE)" keep= stages=$(PNR_DIR)/$(PNR_UNIT)/stages \
+	  > $(PNR_DIR)/$(PNR_UNIT)/synth.log 2>&1
+	cd $(PNR_DIR)/$(PNR_UNIT) && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) PNR_SYN_DIR=$(abspath syn) \
+	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
+	  PNR_MACROS=$(if $(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),1,0) \
+	  WORK_HOME=$(PNR_DIR)/$(PNR_UNIT)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
+	$(EQUIV) $(PNR_UNIT) $(BUILD)/design.f \
+	  $(PNR_DIR)/$(PNR_UNIT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v \
+	  $(PNR_DIR)/$(PNR_UNIT)/stages $(PNR_DIR)/$(PNR_UNIT)/equiv $(SLOW_LIBS) $(MACRO_LIBS)
+
+# Gate-level simulation: the front end's netlist runs its unit test in four
+# states from unknown registers, and the test checks that the control outputs
+# are known once reset ends.
+GATE_UNIT := ajr_frontend
+GATE_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+gates: $(BUILD)/design.f
+	@test -n "$(FLOW_HOME)" || { echo "gates: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(BUILD)/gates
+	@mkdir -p $(BUILD)/gates
+	$(SYNTH) $(SYNTH_SCRIPT) top=$(GATE_UNIT) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
+	  out=$(BUILD)/gates/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  dont_use="$(DONT_USE)" keep= > $(BUILD)/gates/synth.log 2>&1
+	$(SIM_GATES) -DAJR_GATE_LEVEL rtl/ajr_pkg.sv $(BUILD)/gates/synth/$(GATE_UNIT).v $(GATE_CELLS) \
+	  dv/frontend/tb_frontend.sv --top tb_frontend --seed 13 +seed=13 2>&1 | tee $(BUILD)/gates/sim.log
+	@grep -q "^TEST PASSED" $(BUILD)/gates/sim.log || { echo "gates: FAILED"; exit 1; }
+	@echo "gates: the netlist of $(GATE_UNIT) passes its unit test"
 
 format-check:
 	@status=0; \

@@ -26,9 +26,14 @@ module tb_frontend #(
   logic [GAIN_W-1:0] agc_gain;
   logic agc_settled;
 
+`ifdef AJR_GATE_LEVEL
+  // The synthesized netlist is built for the default configuration and takes no parameters
+  ajr_frontend dut (
+`else
   ajr_frontend #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .soft_reset(soft_reset),
@@ -288,6 +293,8 @@ module tb_frontend #(
     real mean;
     real outer;
     int  settled_at = -1;
+    // Settings change after the edge, never in its time step
+    #1;
     pattern = 0;
     amplitude = scale;
     dc = offset;
@@ -296,7 +303,7 @@ module tb_frontend #(
     noise = 1;
     agc_target = 8'd35;
     agc_shift = 4'd4;
-    #1 soft_reset = 1'b1;
+    soft_reset = 1'b1;
     @(posedge clk);
     #1 soft_reset = 1'b0;
     agc_run = 1'b1;
@@ -335,6 +342,14 @@ module tb_frontend #(
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
 
+    // Control outputs are known once reset ends, from any start state
+    @(negedge clk);
+    if ($isunknown({fe_valid, agc_gain, agc_settled})) begin
+      $display("ERROR: control outputs unknown after reset (valid %b gain %b settled %b)", fe_valid,
+               agc_gain, agc_settled);
+      errors++;
+    end
+
     // Convergence from several input levels, offsets and trims
     convergence(10, 0, 128, 1500);
     convergence(6, 3, 128, 1500);
@@ -343,13 +358,14 @@ module tb_frontend #(
 
     // Settle detector at its limits, with the loop stopped and the gain at 1.0: a mean
     // 4 below the target is still good, 8 below keeps settled, 9 below drops it
+    #1;
     pattern = 2;
     agc_run = 1'b0;
     fe_offset = '0;
     fe_gain_trim = 8'd128;
     agc_target = 8'd35;
     // Hold the soft reset until the settings and the gain of 1.0 reach the input stage
-    #1 soft_reset = 1'b1;
+    soft_reset = 1'b1;
     repeat (4) @(posedge clk);
     #1 soft_reset = 1'b0;
     level = 31;

@@ -1,0 +1,42 @@
+# Layout of one unit on ASAP7. The Makefile's pnr target passes the unit's
+# name, its synthesized netlist and its size class, and every unit is laid
+# out from this file and ajr_top.sdc.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SYN_DIR)/ajr_top.sdc
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Deskew buffer macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan. A unit with macros gets a lower utilization, since the macros
+# and their halos take part of the core.
+ifeq ($(PNR_MACROS),1)
+export CORE_UTILIZATION = 30
+else
+export CORE_UTILIZATION = 45
+endif
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+
+# Hold is repaired against the fast corner with a small margin
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 0
+
+export NUM_CORES ?= 4
+
+# Per-corner slack and routing figures for the layout check
+export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/layout_checks.tcl
