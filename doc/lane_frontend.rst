@@ -37,14 +37,18 @@ and the AGC gain:
 
   G = min(1023, floor((fe_gain_trim · agc_gain + 64) / 128))
 
-The offset is folded into a bias that is registered with a copy of G in
-the next beat:
+The offset is folded into a bias, which is registered in the next beat:
 
   fe = sat8(floor((x · G + bias) / 128)),   bias = 64 - fe_offset · G
 
-which gives exactly the same result. The per-sample path is then only a
-7 x 10 multiply with the bias added in its tree, and the saturation, which
-leaves room for the 1.0 ns input delay of the ADC port. The settings
+which gives exactly the same result. G is also recoded once per beat into
+six radix-4 digits d (each -2 to +2, so that G = sum of d · 4^i), and the
+ones that complete the inversions of the negative digits go into the bias.
+Each sample then only selects x or 2x per digit, inverts it where the digit
+is negative, and adds the six parts and the bias in one sum before the
+saturation. For example, G = 128 is recoded as -2 · 4^3 + 1 · 4^4.
+The ADC samples arrive with 1.0 ns of the 3.01 ns beat gone, and the
+multiplier's own recoding of x no longer sits on their path. The settings
 (``fe_offset``, ``fe_gain_trim``, ``agc_target`` and ``agc_shift``) are
 registered where they enter the lane. A change of ``agc_gain`` in beat b
 therefore first scales the samples taken in beat b + 2, a change of

@@ -1,9 +1,10 @@
 // Lane front end: offset and gain correction in the input stage, and the digital AGC.
 // Each sample is scaled by one gain factor per beat (trim times AGC gain, registered off the
-// data path) and saturated to FE_W. The offset is folded into a per-beat bias, so the input
-// stage is one small multiply-add per sample. The AGC sums the absolute output of every valid
-// beat in a pipelined tree, compares the sum with target * P and integrates the scaled
-// difference into a gain accumulator with eight fractional bits, whose integer part is the gain.
+// data path) and saturated to FE_W. Once per beat the factor is recoded into radix-4 digits
+// and the offset is folded into a bias, so each sample only selects, inverts and adds six
+// parts. The AGC sums the absolute output of every valid beat in a pipelined tree, compares
+// the sum with target * P and integrates the scaled difference into a gain accumulator with
+// eight fractional bits, whose integer part is the gain.
 module ajr_frontend #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -36,6 +37,8 @@ module ajr_frontend #(
   localparam int unsigned FACTOR_W = GAIN_W;
   localparam int unsigned BIAS_W = OFFSET_W + FACTOR_W + 2;
   localparam int unsigned SCALED_W = BIAS_W + 1;
+  localparam int unsigned DIGITS = FACTOR_W / 2 + 1;
+  localparam int unsigned PART_W = ADC_W + 2;
   localparam int unsigned TRIMMED_W = TRIM_W + GAIN_W;
   localparam logic [FACTOR_W-1:0] FACTOR_MAX = '1;
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1 << GAIN_FRAC);
@@ -107,18 +110,63 @@ module ajr_frontend #(
   end
 
   // Scale and bias of the input stage. (x - offset) * G + 64 is formed as x * G + bias with
-  // bias = 64 - offset * G, which keeps the offset subtraction off the per-sample path.
-  logic [FACTOR_W-1:0] scale;
+  // bias = 64 - offset * G, which keeps the offset subtraction off the per-sample path. G is
+  // recoded once per beat into radix-4 digits (-2 to +2), so each sample only selects x or 2x
+  // and inverts it per digit. The ones that complete the inversions go into the bias.
+  typedef struct packed {
+    logic [DIGITS-1:0] one;
+    logic [DIGITS-1:0] two;
+    logic [DIGITS-1:0] neg;
+  } recoded_t;
+
+  function automatic recoded_t recode(input logic [FACTOR_W-1:0] value);
+    logic [FACTOR_W+1:0] bits;
+    logic high;
+    logic middle;
+    logic low;
+    recoded_t result;
+    bits = {2'b00, value};
+    for (int i = 0; i < DIGITS; i++) begin
+      high = bits[2*i+1];
+      middle = bits[2*i];
+      low = (i == 0) ? 1'b0 : bits[2*i-1];
+      result.one[i] = middle ^ low;
+      result.two[i] = (high && !middle && !low) || (!high && middle && low);
+      result.neg[i] = high && !(middle && low);
+    end
+    return result;
+  endfunction
+
+  function automatic logic signed [BIAS_W-1:0] inversion_ones(input logic [DIGITS-1:0] neg);
+    logic signed [BIAS_W-1:0] ones;
+    ones = '0;
+    for (int i = 0; i < DIGITS; i++) begin
+      ones[2*i] = neg[i];
+    end
+    return ones;
+  endfunction
+
+  localparam recoded_t RECODED_ONE = recode(GAIN_ONE);
+  localparam logic signed [BIAS_W-1:0] BIAS_ONE = BIAS_W'(1 << (GAIN_FRAC - 1)) + inversion_ones(
+      RECODED_ONE.neg
+  );
+
+  recoded_t digits;
+  recoded_t next_digits;
   logic signed [BIAS_W-1:0] bias;
+
+  assign next_digits = recode(factor);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale <= GAIN_ONE;
-      bias  <= BIAS_W'(1 << (GAIN_FRAC - 1));
+      digits <= RECODED_ONE;
+      bias   <= BIAS_ONE;
     end else begin
-      scale <= factor;
+      digits <= next_digits;
       bias <= BIAS_W'(1 << (GAIN_FRAC - 1)) - BIAS_W'(offset_setting) * $signed(
           BIAS_W'({1'b0, factor})
+      ) + inversion_ones(
+          next_digits.neg
       );
     end
   end
@@ -127,14 +175,31 @@ module ajr_frontend #(
   logic [P-1:0][FE_W-1:0] corrected;
 
   for (genvar k = 0; k < P; k++) begin : g_sample
+    logic signed [PART_W-1:0] sample;
+    // An unpacked array keeps each part signed
+    logic signed [PART_W-1:0] part[DIGITS];
     logic signed [SCALED_W-1:0] scaled;
     logic signed [SCALED_W-GAIN_FRAC-1:0] rounded;
 
-    assign scaled = SCALED_W'($signed(
-        adc_data[k]
-    )) * $signed(
-        SCALED_W'({1'b0, scale})
-    ) + SCALED_W'(bias);
+    assign sample = PART_W'($signed(adc_data[k]));
+
+    always_comb begin
+      scaled = SCALED_W'(bias);
+      for (int i = 0; i < DIGITS; i++) begin
+        if (digits.one[i]) begin
+          part[i] = sample;
+        end else if (digits.two[i]) begin
+          part[i] = sample <<< 1;
+        end else begin
+          part[i] = '0;
+        end
+        if (digits.neg[i]) begin
+          part[i] = ~part[i];
+        end
+        scaled = scaled + (SCALED_W'(part[i]) <<< (2 * i));
+      end
+    end
+
     assign rounded = (SCALED_W - GAIN_FRAC)'(scaled >>> GAIN_FRAC);
 
     always_comb begin
