@@ -78,9 +78,11 @@ def check_unit(folder, unit):
         problems.append("no router DRC report")
     elif os.path.getsize(drc_report):
         problems.append("the router's DRC report lists violations")
-    row["cells"] = metrics.get("finish__design__instance__count")
-    if row["cells"] is None:
-        problems.append("no cell count in the final metrics")
+    # Cells without fill, and macros
+    row["cells"] = metrics.get("finish__design__instance__count__stdcell")
+    row["macros"] = metrics.get("finish__design__instance__count__macros")
+    if row["cells"] is None or row["macros"] is None:
+        problems.append("no cell or macro count in the final metrics")
 
     # Equivalence of the routed netlist
     lines = read_lines(f"{folder}/{unit}/equiv/verdict.txt", problems)
@@ -102,13 +104,13 @@ def main():
         return 1
     folder, units = sys.argv[1], sys.argv[2:]
     failed = False
-    header = ("Unit", "Cells", "WC setup", "WC hold", "BC setup", "BC hold", "Unrouted", "DRC",
+    header = ("Unit", "Cells", "Macros", "WC setup", "WC hold", "BC setup", "BC hold", "Unrouted", "DRC",
               "Equivalence")
     print(" | ".join(header))
     for unit in units:
         row, problems = check_unit(folder, unit)
         slack = row["slack"]
-        cells = [unit, str(row.get("cells"))]
+        cells = [unit, str(row.get("cells")), str(row.get("macros"))]
         for name in CORNERS:
             for kind in ("max", "min"):
                 value = slack.get((name, kind))
