@@ -1,22 +1,40 @@
-Synthesis and timing of one lane
-================================
+Synthesis, timing and layout
+============================
 
-One physical lane (``ajr_lane`` at P = 160, 12 taps and the default
-configuration) was synthesized as a whole at the ASAP7 slow corner for the
-3.0117 ns period, with the project's constraints and no layout. The lane is
-built flat, so synthesis sees every path across unit borders as it is, and
-the worst slack of each unit is then read from the registers inside that
-unit. The run takes about 5 minutes and 5 GB on three threads:
+The design is synthesized at the ASAP7 slow corner for the 3.0117 ns period
+and laid out unit by unit with the stock OpenROAD flow. This chapter gives
+the constraints, the synthesis figures of the shipped build and of one lane,
+the changes that closed the front end and the adaptation unit, and the
+layout, equivalence and gate-level results. The tools behind each step and
+their versions are listed in tools/.
 
-.. code-block:: sh
+Constraints
+-----------
 
-   make synth SYNTH_TOP=ajr_lane SYNTH_KEEP= SYNTH_THREADS=3 \
-     SYNTH_SCRIPT=tools/synth_units.tcl
+Every block and every unit laid out alone has the same constraints
+(``syn/ajr_top.sdc``). All times are in picoseconds.
 
-The script runs the same synthesis as ``make synth`` and adds
-``units.txt`` (worst slack and end point per unit) and ``unit_paths.txt``
-(the worst path of each unit) to the output folder. The tools and their
-versions are listed in tools/.
+=========================== ============ ===================================
+Constraint                  Value (ps)   Applies to
+=========================== ============ ===================================
+Clock period                3,011.7      ``clk``
+Input delay, maximum        1,000        every input but ``clk``
+Input delay, minimum        100          every input but ``clk``
+Output delay, maximum       1,000        every output
+Output delay, minimum       -100         every output
+=========================== ============ ===================================
+
+Synthesis reads ``syn/ajr_synth.sdc``, which sources these and adds one
+exception: every path from ``rst_n`` is false. The reset is not buffered
+before placement, so synthesis would see one net into every register and
+stretch the clock for it. The layout builds the reset tree and times
+recovery and removal from ``rst_n`` with setup and hold at both corners.
+
+The lane's configuration inputs come from registers of the register block,
+but they reach the lane as ports with the full 1.0 ns input delay. The front
+end and the adaptation unit therefore register their settings where they
+enter the lane (``offset_setting``, ``trim_setting``, ``train_setting`` and
+so on), so no path starts at a setting with less than a full beat.
 
 Reading the figures
 -------------------
@@ -25,128 +43,196 @@ Synthesis gives two figures. The layout estimate counts estimated wires,
 the clock tree and the buffers that layout adds, and synthesis sizes cells
 down for area until that estimate just meets the clock. The slack before
 repair is the same netlist timed with ideal clocks and wires by fan-out
-alone. It is the pessimistic one, and it sits about 100 to 150 ps below the
-estimate on a unit whose clock is loose, because the area recovery spends
-exactly that margin. A unit that is negative before repair can therefore
-still meet the clock after layout, but one that is far negative will not.
+alone. It is the pessimistic one, and it is the figure that every unit must
+meet. The figures before repair move by 100 to 200 ps from one run to the
+next when only a small part of the text changes, because area recovery
+starts from another draw, so a unit needs a margin of that size to stay
+positive from run to run.
 
-The constraints put 1.0 ns of input delay on every lane input. Inside the
-chip ``lane_cfg`` and the other configuration inputs come from registers of
-the register block, so paths that start at them are pessimistic here.
+Shipped build
+-------------
 
-Results
--------
+``make synth`` synthesizes ``ajr_top`` with 8 + 1 lanes, P = 160 and 12
+taps. The lane is built once and reused for the nine lanes. The units inside
+it are grouped as ``u_lane/u_x`` over all lanes, and a path that crosses the
+lane's border is timed only by synthesis's estimate of the border. The target
+writes the table below to ``build/synth/units.rst`` from the synthesis
+reports and fails on a missing report, an unparsed line, a unit without a
+figure or a negative slack.
 
-The lane comes to 1,372,462 cells, 163,737 of them registers. It meets the
-clock by the layout estimate with 21 ps to spare, and its latest path by the
-estimate runs from the timing branch's ``pd`` register through the loop
-stage of clock recovery to ``phase``. Before repair the units come out as
-follows.
+The run took about 40 minutes and 5.4 GB on two threads of the shared
+machine.
+It came to 12,439,817 cells, 1,496,113 of them registers, and missed the
+layout estimate by 60 ps. Slack before repair, in ps:
 
-============== ============ ==========================================
-Unit           Slack before End point
-               repair (ps)
-============== ============ ==========================================
-ajr_frontend   -184         ``fe_data``
-ajr_ffe        +715         ``products``
-ajr_slicer     -453         ``pd``
-ajr_adapt      -194         ``tap_acc``
-ajr_mlse       +571         ``branch_q`` of a trellis block
-ajr_cdr        -234         ``base`` (F + Ip)
-ajr_marker     +123         ``hit_seq`` of the marker search
-ajr_health     +739         ``window_count``
-============== ============ ==========================================
+================= ========== =================================================================================
+Unit              Slack (ps) End point
+================= ========== =================================================================================
+(top)             +1552      ``lm_status[3]``
+u_csr             +39        ``u_csr.bank_wr[234]$_DFF_PN0_/D``
+u_deskew          +261       ``u_deskew.g_lane[4].u_lane.state[1]$_DFFE_PN0P_/D``
+u_eye_hist        +1580      ``u_eye_hist.hits[163]$_DFF_P_/D``
+u_freq_share      -112       ``u_freq_share.freq[20]$_DFFE_PN0P_/D``
+u_lane/u_adapt    +570       ``g_lane[0].u_lane/u_adapt.tap_acc[7][16]$_DFFE_PN0P_/D``
+u_lane/u_cdr      -264       ``g_lane[0].u_lane/u_cdr.base[22]$_DFF_PN0_/D``
+u_lane/u_ffe      +745       ``g_lane[0].u_lane/u_ffe.products[9870]$_DFF_P_/D``
+u_lane/u_frontend +486       ``g_lane[0].u_lane/u_frontend.fe_data[916]$_DFF_P_/D``
+u_lane/u_health   +753       ``g_lane[0].u_lane/u_health.mse[12]$_DFFE_PN0P_/D``
+u_lane/u_marker   -84        ``g_lane[0].u_lane/u_marker.u_search.hit_seq[3]$_DFF_P_/D``
+u_lane/u_mlse     +621       ``g_lane[0].u_lane/u_mlse.g_block[0].u_block.g_step[19].branch_q[142]$_DFF_P_/D``
+u_lane/u_slicer   -203       ``g_lane[0].u_lane/u_slicer.pd[380]$_DFF_P_/D``
+u_lane_mgr        +561       ``u_lane_mgr.map[0]$_DFF_PN0_/D``
+u_reset_sync      +2869      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
+u_xbar            +508       ``u_xbar.m_axis_tdata[1870]$_DFF_PN0_/D``
+================= ========== =================================================================================
 
-The figures before repair move by 100 to 200 ps from one run to the next when
-only a small part of the text changes, because area recovery starts from
-another draw. A run one commit earlier, which differed only in the valid gate
-of ``ajr_cdr``, gave -481 for the timing branch, -223 for adaptation, -123
-for clock recovery and -86 for the marker search, and met the estimate with
-45 ps to spare.
+The front end and the adaptation unit meet the clock before repair. The
+timing branch, clock recovery, the marker search and the frequency-sharing
+unit do not, so ``make synth`` fails. The latest path by the layout
+estimate runs from ``hold_failed`` of the lane manager through the lane's
+good flag (``lane_stat``) into the register block. It crosses the kept
+lane's border, where synthesis can only guess how the period is shared,
+and taking the good flag of the lane status from a register would remove
+it.
 
-An earlier run that kept every unit as its own module missed the estimate by
-120 ps on the same ``pd`` to ``phase`` path. A kept module is built with a
-guessed share of the period at its borders, and the path from the timing
-branch's register into the loop stage crosses one, so we take the flat build
-as the figure for the lane.
+One lane
+--------
 
-Worst paths of the units that miss
-----------------------------------
+One physical lane is also synthesized flat, so that every path across the
+units' borders is timed as it is:
 
-Each path is given by its start and end point. Three of the four start at a
-configuration input, which carries the full 1.0 ns input delay here.
+.. code-block:: sh
 
-============== ========================================= ==========================
-Unit           Start point                               End point
-============== ========================================= ==========================
-ajr_slicer     ``u_slicer.thresholds`` register          ``u_slicer.pd`` register
-ajr_cdr        ``lane_cfg.cdr_ki_shift`` (input)         ``u_cdr.base`` register
-ajr_adapt      ``lane_cfg.train_en`` (input)             ``u_adapt.tap_acc``
-                                                         register
-ajr_frontend   ``lane_cfg.fe_offset`` (input)            ``u_frontend.fe_data``
-                                                         register
-============== ========================================= ==========================
+   make synth SYNTH_TOP=ajr_lane SYNTH_KEEP= SYNTH_UNITS=u_frontend
 
-The timing branch misses by far the most, and its path runs between two of
-its own registers, so no input delay explains it. In clock recovery the
-worst path is the integrator's, from the integral gain setting to F + Ip,
-and not the loop stage. The
-loop stage is still the latest path of the lane by the estimate.
+The run takes about 7 minutes and 5 GB on three threads. The table gives the
+slack before repair of each unit of the lane, before this work, after the
+settings were registered and the offset folded into a bias, and with two
+add-compare-select steps per stage in the detector.
 
-The detector at one add-compare-select step per stage (the default) has
-+571 ps of slack before repair in this run, so one step per stage fits
-with room to spare. Two steps per stage were not run in the lane.
+============== ========== ============ ===========
+Unit           Before     After        Two steps
+                                       per stage
+============== ========== ============ ===========
+ajr_frontend   -88        +15          -118
+ajr_ffe        +715       +733         +823
+ajr_slicer     -361       -225         -352
+ajr_adapt      -318       +705         +316
+ajr_mlse       +602       +624         -150
+ajr_cdr        -179       -239         -198
+ajr_marker     +262       +145         -179
+ajr_health     +744       +585         +650
+Registers      163,737    163,822      129,469
+Estimate       +48        +59          +29
+============== ========== ============ ===========
 
-Clock recovery alone
---------------------
+The estimate row is the lane's slack by the layout estimate. The three runs
+predate the radix-4 recoding of the front end, which the shipped build
+above includes (+486 ps there). The front end's -118 ps in the two-step run
+shows how far the figure before repair can move between runs of the same
+text, which is why the recoding was added.
 
-The loop stage of ``ajr_cdr`` sums the detector over the K positions, adds
-the proportional term to F + Ip, clamps the step and accumulates the phase,
-all within one beat, which is what keeps the round trip of the timing loop
-at 5 beats. Synthesized alone (``make synth SYNTH_TOP=ajr_cdr SYNTH_KEEP=``),
-every input has the 1.0 ns input delay, so the stage must fit in about
-2 ns. The shortest period that a build for speed reaches is measured with
-``make synth SYNTH_TOP=ajr_cdr SYNTH_KEEP= SYNTH_SCRIPT=tools/synth_period.tcl``,
-which keeps the input delay at its share of the period.
+Front end
+~~~~~~~~~
 
-The detector tree used to form each term as a level multiple of the error
-(±err or ±3·err), negate it and multiply the sum by three. Each multiple and
-each negation was a carry chain of its own in front of the tree. The tree
-now forms 3·v·err directly as ±(err + err·2^j), with j = 3 for the outer
-levels and j = 1 for the inner ones, and writes a negative term as the
-complement of both parts plus their ones. For example, a decision on level
-+3 with an error of 5 gives the parts 5 and 40, which sum to 45. On level -1
-the parts are ~5 = -6, then ~5 shifted by one with the first part's one in
-its empty low bit (-11), and the shifted part's own one (2), which sum to
--15. All 96 parts go into one flat sum, which synthesis
-builds as one carry-save tree with a single carry chain. The valid bit acts
-on the shifted sum instead of on every part, so it does not fan out into the
-tree. The results are bit-exact, and the clock-recovery and timing-loop
-tests (``dv/run_tests.sh ci 'cdr*'`` and ``'timing*'``) pass unchanged.
+The input stage of the front end is inside the timing loop's round trip, so
+it must keep its single beat, and its ADC samples arrive with 1.0 ns of the
+beat gone. The old stage subtracted the offset from each sample and then
+multiplied, so an offset change and every sample crossed a 9-bit subtractor
+and a 9 x 10 multiplier in 2 ns. Three changes were made:
 
-============================= ======== ============ ============ ==========
-Version                       Cells    Slack by     Slack before Shortest
-                                       layout       repair (ps)  period
-                                       estimate                  (ps)
-                                       (ps)
-============================= ======== ============ ============ ==========
-Level multiples and negations 5,461    +15          -129         2,901
-One flat sum of parts         5,665    +26          -44          2,628
-============================= ======== ============ ============ ==========
+1. The settings are registered on entry.
+2. The offset is folded into a per-beat bias, 64 - offset · G, so each
+   sample only sees x · G + bias.
+3. G is recoded once per beat into six radix-4 digits, and the ones of the
+   negative digits go into the bias. Each sample then only selects x or 2x,
+   inverts it and adds.
 
-The shortest period varies by a few percent with the order in which
-synthesis meets the gates, so differences of some tens of picoseconds
-between runs are noise. The gain of about 270 ps is not.
+The results are bit-exact, and the gain path gains one beat (the AGC loop
+delay is now seven beats). Synthesized alone (``make synth
+SYNTH_TOP=ajr_frontend SYNTH_KEEP=``), the unit went from -133 ps to
++256 ps with the first two changes and to +596 ps with the third, for 3%
+more area.
+
+Adaptation
+~~~~~~~~~~
+
+The worst path of the adaptation unit ran from the LMS shift setting
+through the step size (shift setting plus two in TRACK, clamped to 15), the
+shifter of every accumulator and a 25-bit add with saturation. The settings
+are now registered on entry, and the step size is registered from the
+shift setting and the training state, so it follows the state by one beat.
+Synthesized alone, the unit went from -133 ps to -20 ps with the settings
+registered, and to +210 ps with the step size registered.
+
+Detector steps per stage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With two add-compare-select steps per pipeline stage the lane needs 34,353
+fewer registers (129,469 against 163,822), but the detector misses the
+clock before repair by 150 ps, where one step per stage leaves +624 ps. The
+default therefore stays at one step per stage, the smallest build that meets
+the clock. The two-step run used a copy of the package with only
+``ACS_PER_STAGE`` changed.
+
+Layout
+------
+
+``make pnr`` lays out the units one at a time, because the shipped build
+(12.5 million cells) and a single lane (1.4 million) are far past the
+40,000 cells that a layout on the shared machine can take in the time of a
+run. Each unit is synthesized alone at its shipped size and laid out by the
+stock OpenROAD flow from ``syn/config.mk`` and ``syn/ajr_top.sdc``, with
+the slow corner (WC) and the fast corner (BC) both timed after extraction.
+The deskew lane carries the SRAM macros of the deskew buffer (eleven
+fakeram7 128 x 64 macros at P = 160), which the flow places with a halo of
+2 um. The check ``syn/check_layout.py`` reads the per-corner slack and
+routing report that the flow's final hook writes, the router's DRC count
+and the equivalence verdict, and fails on a missing report, an unparsed
+line, a negative slack, an unrouted net, a DRC violation or an unproved
+equivalence.
+
+The figures below are from ``make pnr`` (slack in ps, after extraction, with
+recovery and removal from ``rst_n`` counted with setup and hold).
+
+================ ======== ====== ========= ======= ========= ======= ======== ===== ============
+Unit             Cells    Macros WC setup  WC hold BC setup  BC hold Unrouted DRC   Equivalence
+================ ======== ====== ========= ======= ========= ======= ======== ===== ============
+ajr_adapt        9,510    0      +1,098.6  +22.0   +1,587.4  +12.9   0        0     proved
+ajr_frontend     41,175   0      +898.0    +71.5   +1,491.4  +33.0   0        0     proved
+ajr_deskew_lane  11,049   11     +749.2    +31.3   +885.5    +20.6   0        0     proved
+================ ======== ====== ========= ======= ========= ======= ======== ===== ============
+
+Cells are counted after layout, with tap cells and the buffers of the
+layout but without fill. The front end comes to 34,821 cells in synthesis,
+under the 40,000 of a whole layout. Each unit took 3 to 10 minutes on four
+cores of the shared machine.
+
+Each routed netlist is proved equal to the RTL of its unit with registers
+free (mode replace), so a register that layout copies or merges still
+passes. A net counts as routed when it carries a wire.
+
+Gate-level simulation
+---------------------
+
+``make gates`` synthesizes the front end and runs its unit test on the
+netlist with the cell models of the kit, in four states. Every register
+starts unknown, and the test checks that ``fe_valid``, ``agc_gain`` and
+``agc_settled`` are known once reset ends, then checks every output sample
+against its model over 8,811 beats.
 
 Known limits
 ------------
 
-* Every figure is from synthesis alone. No layout of the lane has been run.
-* Only the slow corner was timed, for setup. Hold is not checked before the
-  clock tree is built.
-* The lane was synthesized once, at the default configuration. Small builds
-  and the shared units outside the lane (``ajr_top``, deskew, crossbar,
-  register block) are not part of these figures.
-* The figures before repair of the timing branch, adaptation, the front end
-  and clock recovery are negative, and the lane meets the clock by the
-  estimate only. Whether it meets after layout is open.
+* The timing branch and clock recovery miss the clock before repair, so
+  ``make synth`` fails until they are closed.
+* The shipped build misses the layout estimate on a path across the kept
+  lane's border (``hold_failed`` to the good flag of the lane status), whose
+  slack synthesis can only guess.
+* Only three units are laid out. The timing branch, the FFE, the detector,
+  clock recovery, the marker unit, the health monitor and the shared units
+  have no layout, and no layout covers a path between units.
+* Only the front end's netlist has been simulated, and only with its unit
+  test. No top-level test has run on a netlist.
+* The two-step detector was measured with the front end before its
+  recoding, and the lane figures move by 100 to 200 ps between runs.
