@@ -47,8 +47,12 @@ foreach unit [lsort [array names worst]] {
 }
 close $channel
 
-set channel [open $opt(out)/unit_paths.txt w]
-close $channel
-foreach unit [lsort [array names worst]] {
-  report_checks -path_count 1 -to $worst_pin($unit) >> $opt(out)/unit_paths.txt
+# Worst path of each unit. On the shipped build each search takes minutes, so paths=0 leaves
+# them out.
+if {![info exists opt(paths)] || $opt(paths)} {
+  set channel [open $opt(out)/unit_paths.txt w]
+  close $channel
+  foreach unit [lsort [array names worst]] {
+    report_checks -path_count 1 -to $worst_pin($unit) >> $opt(out)/unit_paths.txt
+  }
 }
