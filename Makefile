@@ -43,6 +43,10 @@ SYNTH_THREADS ?= $(NPROC)
 # within the memory of one machine.
 SYNTH_KEEP ?= ajr_lane
 
+# Worst path of every unit (unit_paths.txt), which takes minutes a unit on
+# the shipped build
+SYNTH_PATHS ?= $(if $(SYNTH_KEEP),0,1)
+
 # Units that the slack table of the full design must show
 LANE_UNITS := frontend ffe slicer adapt mlse cdr health marker
 SYNTH_UNITS ?= '(top)' $(addprefix u_lane/u_,$(LANE_UNITS)) u_csr u_freq_share u_lane_mgr \
@@ -107,7 +111,7 @@ synth: $(BUILD)/design.f
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(SYNTH_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
 	  out=$(BUILD)/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
-	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" 2>&1 | tee $(BUILD)/synth/synth.log
+	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" paths=$(SYNTH_PATHS) 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/results.txt
 	$(SYNTH_TABLE) $(BUILD)/synth $(BUILD)/synth/units.rst $(SYNTH_UNITS)
 

@@ -179,9 +179,8 @@ Layout
 ------
 
 ``make pnr`` lays out the units one at a time, because the shipped build
-(12.5 million cells) and a single lane (1.4 million) are far past the
-40,000 cells that a layout on the shared machine can take in the time of a
-run. Each unit is synthesized alone at its shipped size and laid out by the
+(12.4 million cells) and a single lane (1.4 million) are far past the
+40,000 cells up to which a block is laid out whole. Each unit is synthesized alone at its shipped size and laid out by the
 stock OpenROAD flow from ``syn/config.mk`` and ``syn/ajr_top.sdc``, with
 the slow corner (WC) and the fast corner (BC) both timed after extraction.
 The deskew lane carries the SRAM macros of the deskew buffer (eleven
@@ -205,7 +204,7 @@ ajr_deskew_lane  11,049   11     +749.2    +31.3   +885.5    +20.6   0        0 
 
 Cells are counted after layout, with tap cells and the buffers of the
 layout but without fill. The front end comes to 34,821 cells in synthesis,
-under the 40,000 of a whole layout. Each unit took 3 to 10 minutes on four
+under the 40,000 of a whole layout. Each unit took 3 to 9 minutes on four
 cores of the shared machine.
 
 Each routed netlist is proved equal to the RTL of its unit with registers
