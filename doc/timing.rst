@@ -61,7 +61,10 @@ reports and fails on a missing report, an unparsed line, a unit without a
 figure or a negative slack.
 
 The run took about 40 minutes and 5.4 GB on two threads of the shared
-machine.
+machine. It still searched the worst path of every unit, which took minutes
+a unit, so it was stopped after the reports were written, and the table
+step was then run by hand on those reports with the target's own command.
+The target now leaves those paths out on the shipped build.
 It came to 12,439,817 cells, 1,496,113 of them registers, and missed the
 layout estimate by 60 ps. Slack before repair, in ps:
 
