@@ -108,32 +108,33 @@ units' borders is timed as it is:
 
    make synth SYNTH_TOP=ajr_lane SYNTH_KEEP= SYNTH_UNITS=u_frontend
 
-The run takes about 7 minutes and 5 GB on three threads. The table gives the
-slack before repair of each unit of the lane, before this work, after the
-settings were registered and the offset folded into a bias, and with two
+The run takes 7 to 10 minutes and 5 GB on three threads. The table gives the
+slack before repair of each unit of the lane before this work, after the
+settings were registered and the offset folded into a bias, after the front
+end's gain was recoded (the committed design), and with two
 add-compare-select steps per stage in the detector.
 
-============== ========== ============ ===========
-Unit           Before     After        Two steps
-                                       per stage
-============== ========== ============ ===========
-ajr_frontend   -88        +15          -118
-ajr_ffe        +715       +733         +823
-ajr_slicer     -361       -225         -352
-ajr_adapt      -318       +705         +316
-ajr_mlse       +602       +624         -150
-ajr_cdr        -179       -239         -198
-ajr_marker     +262       +145         -179
-ajr_health     +744       +585         +650
-Registers      163,737    163,822      129,469
-Estimate       +48        +59          +29
-============== ========== ============ ===========
+============== ========== ============ ========== ===========
+Unit           Before     Settings     Recoded    Two steps
+                          and bias     front end  per stage
+============== ========== ============ ========== ===========
+ajr_frontend   -88        +15          +514       -118
+ajr_ffe        +715       +733         +888       +823
+ajr_slicer     -361       -225         -302       -352
+ajr_adapt      -318       +705         +609       +316
+ajr_mlse       +602       +624         +569       -150
+ajr_cdr        -179       -239         -146       -198
+ajr_marker     +262       +145         +138       -179
+ajr_health     +744       +585         +596       +650
+Registers      163,737    163,822      163,828    129,469
+Estimate       +48        +59          +102       +29
+============== ========== ============ ========== ===========
 
-The estimate row is the lane's slack by the layout estimate. The three runs
-predate the radix-4 recoding of the front end, which the shipped build
-above includes (+486 ps there). The front end's -118 ps in the two-step run
-shows how far the figure before repair can move between runs of the same
-text, which is why the recoding was added.
+The estimate row is the lane's slack by the layout estimate. The two-step
+run was made with the settings registered and the bias, before the
+front end was recoded. Its front end at -118 ps, against +15 ps in the run
+beside it, shows how far a figure before repair can move between runs of
+nearly the same text, which is why the recoding was added.
 
 Front end
 ~~~~~~~~~
