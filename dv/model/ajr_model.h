@@ -66,6 +66,9 @@ class Partner {
   // on (-1 sends the idle stream with lane ID 0xF).
   void send(int phys, int logical, int64_t from_beat);
   int sending(int phys, int64_t beat) const;
+  // Flips header symbols of the marker sent on one physical lane at `beat`
+  // between the outer levels, as a damaged marker
+  void damage_marker(int phys, int64_t beat, const std::vector<int>& symbols);
   // New marker timing from tx beat `at_beat`, as a partner restart does
   void restart(int64_t at_beat, int64_t first_marker_beat, uint8_t first_sequence);
 
@@ -97,6 +100,12 @@ class Partner {
   std::vector<uint8_t> history_;
   std::vector<MapChange> map_;
   std::vector<Schedule> schedules_;
+  struct Damage {
+    int phys;
+    int64_t beat;
+    std::vector<int> symbols;
+  };
+  std::vector<Damage> damage_;
   int64_t generated_ = -1;
 };
 
@@ -270,6 +279,7 @@ class LinkManager {
     bool accept;
     int logical, failed, spare;
     int tag;
+    bool stale = false;  // answers no outstanding request
   };
 
   void set_policy(Policy policy, int delay_beats) {

@@ -12,7 +12,7 @@ void LinkManager::request(const RemapRequest& req, int64_t now) {
   history_.push_back(req);
   if (stale_) {
     // A response to a request that is not outstanding, sent first
-    Response old{true, (req.logical + 1) % 8, req.failed, req.spare, req.tag};
+    Response old{true, (req.logical + 1) % 8, req.failed, req.spare, req.tag, true};
     queue_.push_back({old, now + 1, false});
     stale_ = false;
   }

@@ -86,6 +86,10 @@ int Partner::sending(int phys, int64_t beat) const {
   return logical;
 }
 
+void Partner::damage_marker(int phys, int64_t beat, const std::vector<int>& symbols) {
+  damage_.push_back({phys, beat, symbols});
+}
+
 void Partner::restart(int64_t at_beat, int64_t first_marker_beat, uint8_t first_sequence) {
   schedules_.push_back({at_beat, first_marker_beat, first_sequence});
 }
@@ -141,7 +145,12 @@ uint8_t Partner::symbol(int phys, int64_t index) {
   generate(beat);
   int logical = sending(phys, beat);
   int stream = logical < 0 ? cfg_.lanes : logical;
-  return slot(stream, beat)[index % cfg_.p];
+  uint8_t sent = slot(stream, beat)[index % cfg_.p];
+  for (const Damage& d : damage_)
+    if (d.phys == phys && d.beat == beat && is_marker(beat))
+      for (int k : d.symbols)
+        if (k == int(index % cfg_.p)) sent = sent == kSymP3 ? kSymM3 : kSymP3;
+  return sent;
 }
 
 const uint8_t* Partner::payload(int logical, int64_t beat) {

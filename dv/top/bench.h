@@ -56,7 +56,8 @@ constexpr uint16_t ID = 0x000, BUILD = 0x004, CTRL = 0x008, MAP_SHADOW = 0x00C,
                    GROUP_STATUS = 0x028, FREQ_STATUS = 0x02C, FREQ_CTRL = 0x030,
                    MASTER_STATUS = 0x034, REPAIR_STATUS = 0x038, REPAIR_TIMEOUT = 0x03C,
                    RSP_DROPPED = 0x048, REPAIR_RELEASE = 0x04C, HEALTH_MSE = 0x040, HEALTH_CFG = 0x044, EYE_CTRL = 0x050,
-                   EYE_WINDOW = 0x054, EYE_STATUS = 0x058, EYE_BIN = 0x100;
+                   EYE_WINDOW = 0x054, EYE_STATUS = 0x058, REPAIR_HOLDOFF = 0x05C, ACQ_TIMEOUT = 0x060,
+                   EYE_BIN = 0x100;
 constexpr uint16_t LANE_CTRL = 0x000, LANE_STATUS = 0x004, FE_OFFSET = 0x008, FE_TRIM = 0x00C,
                    AGC_CFG = 0x010, AGC_GAIN = 0x014, CDR_CFG = 0x018, CDR_STATUS = 0x01C,
                    BANK_CTRL = 0x024, SHADOW_ALPHA = 0x028, SHADOW_LEVELS = 0x02C,
@@ -69,7 +70,8 @@ inline uint16_t lane(int phys, uint16_t offset) { return uint16_t(0x1000 + 0x200
 // LANE_STATUS bits
 constexpr uint32_t ST_SD = 1u << 0, ST_CDR = 1u << 1, ST_MARKER = 1u << 2, ST_ALIGNED = 1u << 3,
                    ST_FAILED = 1u << 4, ST_MASTER = 1u << 5, ST_GOOD = 1u << 6, ST_SKEW = 1u << 7,
-                   ST_RESERVED = 1u << 8;
+                   ST_RESERVED = 1u << 8, ST_PHASE_ALARM = 1u << 16, ST_QUALITY_ALARM = 1u << 17,
+                   ST_ACQ_TIMEOUT = 1u << 18;
 inline int status_id(uint32_t status) { return int((status >> 12) & 0xF); }
 }  // namespace reg
 
@@ -87,6 +89,7 @@ struct BenchOptions {
   bool random_phase = true;
   bool program_taps = true;
   bool strict = true;  // every unflagged symbol must be right
+  int64_t hold_codes = 2048;  // drift allowed to a lane that is not tracking
   bool verbose = false;
   int64_t trace = 0;  // beats between register snapshots during bring-up, 0 for none
   long lane_ctrl = -1;  // LANE_CTRL written at bring-up, -1 keeps the reset value
@@ -113,6 +116,18 @@ class Bench {
     clean_.assign(cfg.lanes, 0);
     erased_.assign(cfg.lanes, 0);
     adc_override_.assign(cfg.phys(), -1);
+    detect_.assign(cfg.phys(), false);
+    lane_ctrl_.assign(cfg.phys(), kLaneCtrlReset);
+    hold_from_.assign(cfg.phys(), -1);
+    hold_drift_.assign(cfg.phys(), 0);
+    holding_.assign(cfg.phys(), false);
+    lock_rise_.assign(cfg.phys(), -1);
+    cdr_locked_.assign(cfg.phys(), false);
+    for (const char* point : kCoverPoints) cover_[point] += 0;
+    for (int p = 0; p < cfg.phys(); ++p) {
+      cover_["marker read, lane " + std::to_string(p) + " aligned"] += 0;
+      cover_["marker read, lane " + std::to_string(p) + " not aligned"] += 0;
+    }
     active_count_ = cfg.lanes;
     samples_.resize(cfg.p);
     apb_idle();
@@ -157,6 +172,14 @@ class Bench {
   void allow_stale_phase(bool allow) { stale_phase_ok_ = allow; }
   // -1 follows the channel's signal detect
   void force_signal_detect(int phys, int value) { adc_override_[phys] = value; }
+  // Called in every cycle out of reset, after the bench's own checks
+  void set_monitor(std::function<void()> monitor) { monitor_ = std::move(monitor); }
+  // Cycle of the latest rise of a lane's CDR lock on lm_status, -1 for none
+  int64_t lock_rise(int phys) const { return lock_rise_[phys]; }
+  // Cycles in which lm_req_valid rose, and in which a response was taken
+  const std::vector<int64_t>& request_cycles() const { return request_cycles_; }
+  const std::vector<int64_t>& refusals_taken() const { return refusals_; }
+  int64_t hold_worst() const { return hold_worst_; }
   int64_t pi_phase(int phys) const { return phi_[phys].phase(); }
   int64_t trace_interval() const { return options_.trace; }
   int64_t ref_phase() const { return ref_phi_.phase(); }
@@ -216,12 +239,14 @@ class Bench {
   }
 
   void reset(int low_beats = 4) {
+    lane_ctrl_.assign(cfg_.phys(), kLaneCtrlReset);
     dut_->rst_n = 0;
     reset_window_ = 2;
     run(low_beats);
     dut_->rst_n = 1;
   }
   void assert_reset() {
+    lane_ctrl_.assign(cfg_.phys(), kLaneCtrlReset);
     dut_->rst_n = 0;
     reset_window_ = 2;
   }
@@ -263,6 +288,7 @@ class Bench {
     result.data = apb_data_;
     result.error = apb_error_;
     result.wait_states = access_cycles - 1;
+    if (!result.error) track_register(write, addr, write ? data : result.data, strobe);
     if (check_wait && !started_in_reset && result.wait_states != 1)
       fail("APB %s 0x%04X took %d wait states, expected 1", write ? "write" : "read", addr,
            result.wait_states);
@@ -333,6 +359,9 @@ class Bench {
     std::printf("%s: %lld beats, %lld payload symbols checked, %lld symbol errors, %d check failures\n",
                 name, (long long)cycle_, (long long)symbols_checked_, (long long)symbol_errors_,
                 errors_);
+    std::printf("lanes not tracking: worst drift %lld codes against the common phase from where they stopped "
+                "(bound %lld)\n",
+                (long long)hold_worst_, (long long)options_.hold_codes);
     for (const auto& point : cover_) std::printf("cover %s: %lld\n", point.first.c_str(), (long long)point.second);
     if (errors_ == 0) {
       std::printf("TEST PASSED\n");
@@ -352,6 +381,7 @@ class Bench {
         set_bits(dut_->adc_data, (p * cfg_.p + k) * 7, 7, uint64_t(uint8_t(samples_[k])) & 0x7F);
       bool detect = adc_override_[p] >= 0 ? adc_override_[p] != 0 : channel_->signal_detect(p, cycle_);
       set_bits(dut_->adc_valid, p, 1, detect ? 1 : 0);
+      detect_[p] = detect;
     }
   }
 
@@ -389,6 +419,11 @@ class Bench {
       ref_phi_.reset();
       group_up_ = false;
       low_run_ = 0;
+      req_valid_before_ = false;
+      master_ = -1;
+      hold_from_.assign(phys, -1);
+      holding_.assign(phys, false);
+      cdr_locked_.assign(phys, false);
       return;
     }
 
@@ -398,7 +433,8 @@ class Bench {
     for (int p = 0; p < phys; ++p) {
       int step = phi_[p].update(int(get_bits(dut_->pi_code, p * 6, 6)));
       if (std::abs(step) > 4) fail("pi_code[%d] moved %d codes in one beat", p, step);
-      if (std::abs(step) == 4) cover("pi step of 4 codes");
+      if (step == 4) cover("pi step of +4 codes");
+      if (step == -4) cover("pi step of -4 codes");
       int64_t drift = phi_[p].phase() - ref_phi_.phase();
       if (std::llabs(drift) > 2048 && !drift_reported_) {
         fail("lane %d is %lld codes from the common phase, beyond the PHY's 32 UI", p, (long long)drift);
@@ -419,11 +455,19 @@ class Bench {
     ++since_reset_;
     if (dut_->lm_rsp_valid && dut_->lm_rsp_ready) {
       link_manager_.taken();
-      cover(pending_rsp_.accept ? "remap response accept" : "remap response refuse");
+      if (pending_rsp_.stale)
+        cover("remap response stale");
+      else if (pending_rsp_.accept)
+        cover("remap response accepted");
+      else
+        cover("remap response refused");
+      if (!pending_rsp_.stale && !pending_rsp_.accept) refusals_.push_back(cycle_);
     }
     uint64_t req = get_bits(dut_->lm_req, 0, 12);
     if (req_held_ && (!dut_->lm_req_valid || req != held_req_))
       fail("lm_req changed or dropped before it was accepted");
+    if (dut_->lm_req_valid && !req_valid_before_) request_cycles_.push_back(cycle_);
+    req_valid_before_ = dut_->lm_req_valid;
     req_held_ = dut_->lm_req_valid && !dut_->lm_req_ready;
     held_req_ = req;
     if (dut_->lm_req_valid && dut_->lm_req_ready) {
@@ -438,7 +482,73 @@ class Bench {
       partner_->send(move.spare, move.logical, cycle_ + 8);
     }
 
+    track_lanes();
     check_output();
+    if (monitor_) monitor_();
+  }
+
+  // Register writes the bench must follow, and cover points read over APB
+  void track_register(bool write, uint16_t addr, uint32_t data, uint8_t strobe) {
+    if (addr >= 0x1000) {
+      int p = (addr - 0x1000) / 0x200;
+      uint16_t offset = uint16_t((addr - 0x1000) % 0x200 & ~3u);
+      if (p >= cfg_.phys()) return;
+      if (write && offset == reg::LANE_CTRL && (strobe & 1)) lane_ctrl_[p] = data & 0x3F;
+      if (!write && offset == reg::DESKEW) {
+        if (int(data & 0xFF) == cfg_.dmin) cover("lane at deskew delay DMIN");
+        if (int(data & 0xFF) == cfg_.deskew_depth - 1) cover("lane at deskew delay DESKEW_DEPTH - 1");
+      }
+      return;
+    }
+    uint16_t offset = uint16_t(addr & ~3u);
+    if (write && offset == reg::COMMIT && (strobe & 1) && (data & 1)) commit_outstanding_ = true;
+    if (!write && offset == reg::LANES_ACTIVE && commit_outstanding_ && !(data & 0x100)) {
+      commit_outstanding_ = false;
+      uint32_t result = (data >> 16) & 7;
+      cover(result ? "commit rejected, RESULT " + std::to_string(result) : std::string("commit accepted"));
+    }
+    if (!write && offset == reg::IRQ_STATUS) {
+      bool timeout = (data >> 4) & 1;
+      if (timeout && !timeout_seen_) cover("remap request timed out");
+      timeout_seen_ = timeout;
+    }
+  }
+
+  // Lock edges, the master, and the drift of lanes that are not tracking
+  void track_lanes() {
+    for (int p = 0; p < cfg_.phys(); ++p) {
+      LaneStatus s = status(p);
+      if (s.cdr_lock && !cdr_locked_[p]) lock_rise_[p] = cycle_;
+      cdr_locked_[p] = s.cdr_lock;
+      if (s.master) {
+        if (master_ >= 0 && master_ != p) cover("master handoff");
+        master_ = p;
+      }
+
+      // A lane out of tracking advances by the common step. The check starts
+      // a few beats after the bench took it out, to cover the status delay.
+      bool tracking = detect_[p] && !(lane_ctrl_[p] & 1) && (lane_ctrl_[p] & 4);
+      int64_t drift = phi_[p].phase() - ref_phi_.phase();
+      if (tracking) {
+        hold_from_[p] = -1;
+        holding_[p] = false;
+        continue;
+      }
+      if (hold_from_[p] < 0) hold_from_[p] = cycle_ + kHoldSettle;
+      if (cycle_ < hold_from_[p]) continue;
+      if (!holding_[p]) {
+        holding_[p] = true;
+        hold_drift_[p] = drift;
+        continue;
+      }
+      int64_t moved = std::llabs(drift - hold_drift_[p]);
+      hold_worst_ = std::max(hold_worst_, moved);
+      if (moved > options_.hold_codes && !hold_reported_) {
+        fail("lane %d is not tracking and has moved %lld codes against the common phase (bound %lld)", p,
+             (long long)moved, (long long)options_.hold_codes);
+        hold_reported_ = true;
+      }
+    }
   }
 
   void check_output() {
@@ -459,6 +569,8 @@ class Bench {
           // The group's marker beat: the partner sent a marker at next_beat
           ++marker_reads_;
           cover("group marker beat");
+          for (int p = 0; p < cfg_.phys(); ++p)
+            cover("marker read, lane " + std::to_string(p) + (status(p).aligned ? " aligned" : " not aligned"));
           if (!partner_->is_marker(next_beat_) && !stale_phase_ok_)
             fail("TVALID low where the partner sent payload beat %lld", (long long)next_beat_);
           ++next_beat_;
@@ -541,6 +653,30 @@ class Bench {
   PhaseTracker ref_phi_;
   std::vector<int8_t> samples_;
   std::vector<int> adc_override_;
+  std::vector<bool> detect_;
+  std::vector<uint32_t> lane_ctrl_;
+  std::vector<int64_t> hold_from_, hold_drift_, lock_rise_;
+  std::vector<bool> holding_, cdr_locked_;
+  int64_t hold_worst_ = 0;
+  bool hold_reported_ = false;
+  int master_ = -1;
+  bool commit_outstanding_ = false, timeout_seen_ = false;
+  bool req_valid_before_ = false;
+  std::vector<int64_t> request_cycles_;
+  std::vector<int64_t> refusals_;
+  std::function<void()> monitor_;
+  static constexpr uint32_t kLaneCtrlReset = 0x3E;
+  static constexpr int64_t kHoldSettle = 16;
+  static constexpr const char* kCoverPoints[] = {
+      "pi step of +4 codes",         "pi step of -4 codes",
+      "commit accepted",             "commit rejected, RESULT 1",
+      "commit rejected, RESULT 2",   "commit rejected, RESULT 3",
+      "commit rejected, RESULT 4",   "commit rejected, RESULT 5",
+      "remap response accepted",     "remap response refused",
+      "remap response stale",        "remap request timed out",
+      "master handoff",              "bank swap at a marker word",
+      "lane at deskew delay DMIN",   "lane at deskew delay DESKEW_DEPTH - 1",
+  };
   int64_t cycle_ = 0;
   int reset_window_ = 2;
   int errors_ = 0;

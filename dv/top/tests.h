@@ -61,10 +61,19 @@ inline std::vector<RegSpec> global_registers(const BuildConfig& cfg) {
       {reg::RSP_DROPPED, 'R', 0x0, 0},
       {reg::REPAIR_RELEASE, 'O', 0x0, 0},
       {reg::HEALTH_MSE, 'W', 0x400, 0xFFFF},
-      {reg::HEALTH_CFG, 'W', 0x40408, 0x000F0F0F},
       {reg::EYE_CTRL, 'W', 0x0, 0xF0},
       {reg::EYE_WINDOW, 'W', 0x100, 0xFFFF},
       {reg::EYE_STATUS, 'R', 0x0, 0},
+  };
+}
+
+// Registers and fields added for the dead-lane, hold-off and alarm rules,
+// checked on their own until the register block has them
+inline std::vector<RegSpec> added_global_registers() {
+  return {
+      {reg::HEALTH_CFG, 'W', 0x08040408, 0xFF0F0F0F},
+      {reg::REPAIR_HOLDOFF, 'W', 0x0400, 0xFFFF},
+      {reg::ACQ_TIMEOUT, 'W', 0x7530, 0xFFFF},
   };
 }
 
@@ -102,8 +111,45 @@ inline std::vector<RegSpec> lane_registers(const BuildConfig& cfg) {
 }
 
 template <class Dut>
-void test_registers(Bench<Dut>& bench, const TestArgs&) {
+void test_registers_added(Bench<Dut>& bench) {
   const BuildConfig& cfg = bench.cfg();
+  for (int p = 0; p < cfg.phys(); ++p) bench.force_signal_detect(p, 0);
+  bench.reset();
+  bench.run(4);
+  for (const RegSpec& r : added_global_registers()) {
+    auto got = bench.apb(false, r.offset);
+    if (got.error) bench.fail("read of 0x%04X returned PSLVERR", r.offset);
+    if (got.data != r.reset) bench.fail("0x%04X reads 0x%08X after reset, expected 0x%08X", r.offset, got.data, r.reset);
+  }
+  for (int p = 0; p < cfg.phys(); ++p) {
+    uint32_t status = bench.read(reg::lane(p, reg::LANE_STATUS));
+    if (status & (reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM | reg::ST_ACQ_TIMEOUT))
+      bench.fail("lane %d LANE_STATUS 0x%08X has an alarm set right after reset", p, status);
+  }
+  for (const RegSpec& r : added_global_registers()) {
+    for (uint32_t pattern : {0xFFFFFFFFu, 0x5A5A5A5Au, 0x0u}) {
+      auto w = bench.apb(true, r.offset, pattern);
+      if (w.error) bench.fail("write to 0x%04X returned PSLVERR", r.offset);
+      uint32_t v = bench.read(r.offset);
+      if (v != (pattern & r.mask)) bench.fail("0x%04X wrote 0x%08X read 0x%08X", r.offset, pattern, v);
+    }
+    bench.write(r.offset, r.reset);
+  }
+  // Byte strobes on the new field of HEALTH_CFG
+  bench.write(reg::HEALTH_CFG, 0x55000000, 0x8);
+  uint32_t v = bench.read(reg::HEALTH_CFG);
+  if (v != 0x55040408) bench.fail("HEALTH_CFG with strobe 1000 read 0x%08X, expected 0x55040408", v);
+  bench.write(reg::HEALTH_CFG, 0x08040408);
+  if (bench.apb(false, 0x064).error == false) bench.fail("read of unmapped 0x0064 completed without PSLVERR");
+}
+
+template <class Dut>
+void test_registers(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  if (args.variant == "added") {
+    test_registers_added(bench);
+    return;
+  }
   // Signal detect low keeps every lane idle, so status reads stay at reset
   for (int p = 0; p < cfg.phys(); ++p) bench.force_signal_detect(p, 0);
   bench.reset();
@@ -134,7 +180,7 @@ void test_registers(Bench<Dut>& bench, const TestArgs&) {
   }
 
   // Unmapped addresses: error on read and on write, nothing changes
-  std::vector<uint16_t> unmapped = {0x05C, 0x060, 0x0FC, 0x200, 0x800, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x064, 0x0FC, 0x200, 0x800, 0xFFC};
   for (int p = 0; p < cfg.phys(); ++p) {
     for (uint16_t o : {0x020, 0x03C, 0x0DC, 0x0EC, 0x100, 0x1FC}) unmapped.push_back(reg::lane(p, uint16_t(o)));
     for (int i = cfg.taps; i < 16; ++i) unmapped.push_back(reg::lane(p, uint16_t(reg::SHADOW_TAP + 4 * i)));
@@ -584,6 +630,7 @@ void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
     bench.write(reg::lane(0, reg::SHADOW_ALPHA), alpha);
     bench.write(reg::lane(0, reg::BANK_CTRL), 3);
     bench.wait_until([&] { return !(bench.read(reg::lane(0, reg::BANK_CTRL)) & (1u << 9)); }, 200);
+    if (near_marker_word(bench, 0)) bench.cover("bank swap at a marker word");
     ++swaps;
   }
   for (int p = 0; p < cfg.phys(); ++p) bench.write(reg::lane(p, reg::BANK_CTRL), 0);
@@ -721,24 +768,35 @@ void test_repair_cases(Bench<Dut>& bench, const TestArgs& args) {
     return;
   }
 
-  // Second failure while the first repair is outstanding: no spare is left
+  // Every other mapped lane fails while the first repair is outstanding, so
+  // no spare is left and no mapped lane stays aligned. The group forms from
+  // whatever mapped lanes are aligned, and the repair must not need another
+  // healthy lane for its spare to align.
   if (cfg.lanes < 2) return;
-  // With every mapped lane failed the group may go down (no mapped lane
-  // aligned for two marker periods), which the interface chapter allows
-  if (cfg.lanes == 2) bench.allow_group_down(true);
-  bench.channel().fault(1).loss_from = bench.cycle() + 100;
-  bench.channel().fault(1).detect_delay = 50;
+  bench.allow_group_down(true);
+  for (int l = 1; l < cfg.lanes; ++l) {
+    bench.channel().fault(l).loss_from = bench.cycle() + 100;
+    bench.channel().fault(l).detect_delay = 50;
+  }
   bench.run(1500);
   uint32_t repair = bench.read(reg::REPAIR_STATUS);
   if (!(repair & 1)) bench.fail("first repair no longer outstanding (REPAIR_STATUS 0x%08X)", repair);
   if (lm.requests().size() != 1) bench.fail("a second request went out while one was outstanding");
   bool first_done = bench.wait_until([&] { return bench.clean_streak(0) >= 200; }, 20000);
-  if (!first_done) bench.fail("first repair did not complete");
-  // Lane 0 recovers, becomes the spare, and the pending repair takes it
+  if (!first_done) bench.fail("first repair did not complete with every other mapped lane failed");
+  // Lane 0 recovers as the spare and a pending repair takes it, then the
+  // other lanes come back and their pending repairs end
   bench.channel().fault(0).loss_to = bench.cycle();
   bench.partner().send(0, -1, bench.cycle() + 8);
-  if (!bench.wait_all_clean(200, 40000)) bench.fail("second repair did not complete once lane 0 recovered");
-  if (lm.requests().size() != 2) bench.fail("%zu requests, expected 2", lm.requests().size());
+  if (!bench.wait_until([&] { return lm.requests().size() >= 2; }, 40000))
+    bench.fail("no second request once lane 0 recovered as a spare");
+  if (cfg.lanes == 2) {
+    if (!bench.wait_all_clean(200, 40000)) bench.fail("second repair did not complete once lane 0 recovered");
+    if (lm.requests().size() != 2) bench.fail("%zu requests, expected 2", lm.requests().size());
+    return;
+  }
+  for (int l = 1; l < cfg.lanes; ++l) bench.channel().fault(l).loss_to = bench.cycle();
+  if (!bench.wait_all_clean(200, 60000)) bench.fail("output not restored once the failed lanes came back");
 }
 
 // Active lane count changed under traffic
@@ -989,6 +1047,462 @@ void test_model(Bench<Dut>& bench, const TestArgs& args) {
   if (r.errors != 0 || r.symbols == 0) bench.fail("floating-point link has errors at 26 dB");
 }
 
+// Whether lane phys's ADC word is within two beats of a marker word
+template <class Dut>
+bool near_marker_word(Bench<Dut>& bench, int phys) {
+  double u = bench.channel().sampling_position(phys, bench.cycle(), double(bench.pi_phase(phys)), 0);
+  int64_t beat = int64_t(std::floor(u / bench.cfg().p));
+  for (int64_t b = beat - 2; b <= beat + 2; ++b)
+    if (bench.partner().is_marker(b)) return true;
+  return false;
+}
+
+// Software bank load of one lane: the model's taps through the shadow
+template <class Dut>
+bool load_bank(Bench<Dut>& bench, int phys) {
+  const BuildConfig& cfg = bench.cfg();
+  std::vector<double> taps = mmse_taps(ChannelConfig{}, cfg.taps, cfg.pre, 0.6);
+  const uint16_t bank_ctrl = reg::lane(phys, reg::BANK_CTRL);
+  bench.write(bank_ctrl, 1);
+  for (int j = 0; j < cfg.taps; ++j)
+    if (j != cfg.pre)
+      bench.write(reg::lane(phys, uint16_t(reg::SHADOW_TAP + 4 * j)), uint32_t(std::lround(taps[j] * 64.0)) & 0xFF);
+  bench.write(bank_ctrl, 3);
+  bool done = bench.wait_until([&] { return !(bench.read(bank_ctrl) & (1u << 9)); }, 400);
+  if (done && near_marker_word(bench, phys)) bench.cover("bank swap at a marker word");
+  bench.write(bank_ctrl, 0);
+  if (!done) bench.fail("bank commit of lane %d still pending after 400 beats", phys);
+  return done;
+}
+
+template <class Dut>
+int unmapped_lane(Bench<Dut>& bench, uint32_t map) {
+  const BuildConfig& cfg = bench.cfg();
+  for (int p = 0; p < cfg.phys(); ++p) {
+    bool used = false;
+    for (int l = 0; l < cfg.lanes; ++l) used |= int((map >> (4 * l)) & 0xF) == p;
+    if (!used) return p;
+  }
+  return -1;
+}
+
+// A mapped lane dead from reset: no signal, or signal without clock lock
+template <class Dut>
+void test_dead_lane(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  int dead = cfg.lanes - 1, spare = cfg.lanes;
+  LaneFault& fault = bench.channel().fault(dead);
+  fault.loss_from = 0;
+  bool noise = args.variant == "no_lock";
+  if (noise) {
+    // Signal detect stays high over noise at about the level of a signal
+    fault.detect_delay = 1 << 30;
+    fault.noise_scale = 15.0;
+  }
+  bench.link_manager().set_policy(LinkManager::Policy::accept, 40);
+  const uint32_t timeout = 5000;
+  reset_with_access(bench);
+  int64_t start = bench.cycle();
+  bench.write(reg::ACQ_TIMEOUT, timeout);
+  bench.write(reg::IRQ_ENABLE, 0x7FFF);
+  bench.bring_up();
+  bench.write(reg::CTRL, 0x7);
+  bool failed = bench.wait_until([&] { return bench.status(dead).failed; }, timeout + 5000);
+  std::printf("lane %d dead from reset (%s): failed on lm_status %s %lld beats after reset (ACQ_TIMEOUT %u)\n", dead,
+              noise ? "signal, no clock lock" : "no signal", failed ? "" : "not within", (long long)(bench.cycle() - start),
+              timeout);
+  if (!failed) {
+    bench.fail("lane %d dead from reset never declared failed", dead);
+    return;
+  }
+  if (noise) {
+    uint32_t status = bench.read(reg::lane(dead, reg::LANE_STATUS));
+    if (!(status & reg::ST_ACQ_TIMEOUT)) bench.fail("LANE_STATUS 0x%08X: acquisition timeout not set", status);
+    if (status & reg::ST_CDR) bench.fail("LANE_STATUS 0x%08X: CDR lock on noise", status);
+  }
+  if (!bench.wait_until([&] { return !bench.link_manager().requests().empty(); }, 20000)) {
+    bench.fail("no remap request for the dead lane");
+    return;
+  }
+  RemapRequest req = bench.link_manager().requests().front();
+  if (req.logical != dead || req.failed != dead || req.spare != spare)
+    bench.fail("request (%d, %d, %d), expected (%d, %d, %d)", req.logical, req.failed, req.spare, dead, dead, spare);
+  if (!bench.wait_all_clean(200, 30000)) bench.fail("dead lane %d not repaired", dead);
+  std::printf("dead lane repaired, every lane clean %lld beats after reset\n", (long long)(bench.cycle() - start));
+}
+
+// A soft reset of a failed lane while its repair is outstanding
+template <class Dut>
+void test_soft_reset_failed(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  LinkManager& lm = bench.link_manager();
+  lm.set_policy(LinkManager::Policy::accept, 3000);
+  bench.write(reg::CTRL, 0x7);
+  int lane = 0, spare = cfg.lanes;
+  bench.channel().fault(lane).loss_from = bench.cycle() + 20;
+  bench.channel().fault(lane).detect_delay = 100;
+  if (!bench.wait_until([&] { return !lm.requests().empty(); }, 20000)) {
+    bench.fail("no remap request after lane %d lost its signal", lane);
+    return;
+  }
+  // The failed lane must stay failed until the repair ends, which is when
+  // the logical lane first leaves clean from the spare
+  bool watching = true, reported = false;
+  bench.set_monitor([&] {
+    if (!watching) return;
+    if (bench.clean_streak(lane) > 0) {
+      watching = false;
+      return;
+    }
+    if (!bench.status(lane).failed && !reported) {
+      bench.fail("lane %d not failed on lm_status while its repair is outstanding", lane);
+      reported = true;
+    }
+  });
+  bench.run(300);
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3F);
+  bench.set_must_erase(lane, true);
+  // The signal returns during the reset, so the lane can relock with its own ID
+  bench.channel().fault(lane).loss_to = bench.cycle();
+  bench.run(100);
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3E);
+  bench.set_must_erase(lane, false);
+  if (!bench.wait_all_clean(200, 30000)) bench.fail("repair of lane %d did not complete after its soft reset", lane);
+  bench.set_monitor(nullptr);
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  if (int(map & 0xF) != spare) bench.fail("MAP_ACTIVE 0x%08X: logical 0 not on the spare", map);
+  if (lm.requests().size() != 1) bench.fail("%zu requests, expected 1", lm.requests().size());
+}
+
+// REPAIR_EN cleared while a repair is outstanding, then set again
+template <class Dut>
+void test_repair_en_clear(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  LinkManager& lm = bench.link_manager();
+  lm.set_policy(LinkManager::Policy::accept, 3000);
+  bench.write(reg::CTRL, 0x7);
+  bench.write(reg::IRQ_STATUS, 0x7FFF);
+  bench.channel().fault(0).loss_from = bench.cycle() + 20;
+  bench.channel().fault(0).detect_delay = 100;
+  if (!bench.wait_until([&] { return !lm.requests().empty(); }, 20000)) {
+    bench.fail("no remap request after lane 0 lost its signal");
+    return;
+  }
+  bench.run(500);
+  bench.write(reg::CTRL, 0x5);
+  bench.run(100);
+  uint32_t repair = bench.read(reg::REPAIR_STATUS);
+  if (repair & 1) bench.fail("REPAIR_STATUS 0x%08X: repair still outstanding 100 beats after REPAIR_EN was cleared", repair);
+  // The link manager's accept still arrives and the partner moves lane 0
+  bench.run(4000);
+  if (lm.requests().size() != 1) bench.fail("%zu requests with REPAIR_EN clear", lm.requests().size());
+  for (int l = 1; l < cfg.lanes; ++l)
+    if (bench.clean_streak(l) < 4000) bench.fail("lane %d disturbed", l);
+  bench.write(reg::REPAIR_RELEASE, 1);
+  bench.write(reg::CTRL, 0x7);
+  if (!bench.wait_all_clean(200, 40000)) bench.fail("lane 0 not repaired once REPAIR_EN was set again");
+}
+
+// A refused request is raised again only after REPAIR_HOLDOFF beats
+template <class Dut>
+void test_repair_holdoff(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  LinkManager& lm = bench.link_manager();
+  lm.set_policy(LinkManager::Policy::refuse, 30);
+  const int64_t holdoff = 2000;
+  bench.write(reg::REPAIR_HOLDOFF, uint32_t(holdoff));
+  bench.write(reg::CTRL, 0x7);
+  bench.channel().fault(0).loss_from = bench.cycle() + 20;
+  bench.channel().fault(0).detect_delay = 100;
+  if (!bench.wait_until([&] { return bench.request_cycles().size() >= 4; }, 20000))
+    bench.fail("%zu requests within 20,000 beats of refusals", bench.request_cycles().size());
+  const auto& requests = bench.request_cycles();
+  const auto& refusals = bench.refusals_taken();
+  std::string gaps;
+  for (size_t i = 0; i < refusals.size(); ++i) {
+    int64_t next = -1;
+    for (int64_t r : requests)
+      if (r > refusals[i]) {
+        next = r;
+        break;
+      }
+    if (next < 0) continue;
+    int64_t gap = next - refusals[i];
+    gaps += " " + std::to_string(gap);
+    if (gap < holdoff) bench.fail("request raised %lld beats after a refusal, REPAIR_HOLDOFF %lld", (long long)gap,
+                                  (long long)holdoff);
+    if (gap > holdoff + 1000) bench.fail("request raised %lld beats after a refusal, expected soon after %lld", (long long)gap,
+                                         (long long)holdoff);
+  }
+  std::printf("beats from each refusal to the next request (REPAIR_HOLDOFF %lld):%s\n", (long long)holdoff, gaps.c_str());
+  bench.write(reg::CTRL, 0x5);
+  for (int l = 1; l < cfg.lanes; ++l)
+    if (bench.clean_streak(l) < 4000) bench.fail("lane %d disturbed", l);
+}
+
+// A few header symbols of one marker flipped on one locked lane
+template <class Dut>
+void test_damaged_marker(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+  int lane = cfg.lanes - 1;
+  int64_t marker = bench.partner().marker_at_or_before(bench.cycle()) + cfg.marker_period;
+  if (marker - bench.cycle() < 500) marker += cfg.marker_period;
+  // One symbol each in the sync word, the sequence count and the CRC
+  bench.partner().damage_marker(lane, marker, {5, 18, 27});
+  uint32_t align_before = bench.read(reg::lane(lane, reg::CNT_ALIGN_ERR));
+  bench.write(reg::IRQ_STATUS, 0x7FFF);
+  int64_t erased_before = bench.erased_beats(lane);
+  bool reported = false;
+  bench.set_monitor([&] {
+    if (!bench.status(lane).aligned && !reported) {
+      bench.fail("lane %d left alignment after one damaged marker", lane);
+      reported = true;
+    }
+  });
+  while (bench.cycle() < marker + 2 * cfg.marker_period) bench.step();
+  bench.set_monitor(nullptr);
+  uint32_t align = bench.read(reg::lane(lane, reg::CNT_ALIGN_ERR));
+  uint32_t irq = bench.read(reg::IRQ_STATUS);
+  uint32_t bad = bench.read(reg::lane(lane, reg::CNT_BAD_MARKER));
+  std::printf("damaged marker at beat %lld on lane %d: CNT_BAD_MARKER %u, CNT_ALIGN_ERR %u (was %u), %lld beats erased\n",
+              (long long)marker, lane, bad, align, align_before, (long long)(bench.erased_beats(lane) - erased_before));
+  if (align != align_before) bench.fail("CNT_ALIGN_ERR of lane %d moved from %u to %u", lane, align_before, align);
+  if (irq & (1u << 8)) bench.fail("IRQ_STATUS 0x%08X reports an alignment drop", irq);
+  if (bench.clean_streak(lane) < cfg.marker_period) bench.fail("lane %d not clean after the damaged marker", lane);
+}
+
+// Lanes out of tracking (soft reset, clock recovery off, no signal) hold
+// their place against the common phase at a frequency offset
+template <class Dut>
+void test_idle_hold(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  double ppm = args.ppm != 0.0 ? args.ppm : 200.0;
+  bench.channel().set_frequency(ppm, 0);
+  if (!link_up(bench, 80000)) return;
+  int spare = cfg.lanes;
+  int64_t span = args.beats ? args.beats : 20000;
+  bench.write(reg::lane(spare, reg::LANE_CTRL), 0x3F);
+  bench.run(span);
+  bench.write(reg::lane(spare, reg::LANE_CTRL), 0x3E);
+  bench.run(3000);
+  bench.write(reg::lane(spare, reg::LANE_CTRL), 0x3A);
+  bench.run(span);
+  bench.write(reg::lane(spare, reg::LANE_CTRL), 0x3E);
+  bench.run(3000);
+  bench.channel().fault(spare).loss_from = bench.cycle();
+  bench.run(span);
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (bench.clean_streak(l) < span) bench.fail("lane %d disturbed while the spare was idle", l);
+  std::printf("idle spare at %+.0f ppm: worst drift %lld codes from where it stopped tracking\n", ppm,
+              (long long)bench.hold_worst());
+}
+
+// Lanes that join at the edges of the deskew window, DMIN and DESKEW_DEPTH - 1
+template <class Dut>
+void test_window_edges(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  const int w = cfg.window_half();
+  int edge = cfg.lanes - 1;
+  bool depth = args.variant == "depth";
+  // Lane 0 forms the group alone, at delay W + DMIN. The edge lane is W
+  // beats later (delay DMIN) or DESKEW_DEPTH - 1 - W - DMIN beats earlier.
+  int early = cfg.deskew_depth - 1 - w - cfg.dmin;
+  for (int p = 0; p < cfg.phys(); ++p) bench.channel().set_skew(p, cfg.p / 2 + (depth ? early * cfg.p : 0), 0.3);
+  bench.channel().set_skew(edge, cfg.p / 2 + (depth ? 0 : w * cfg.p), 0.3);
+  reset_with_access(bench);
+  for (int p = 1; p < cfg.lanes; ++p) {
+    bench.write(reg::lane(p, reg::LANE_CTRL), 0x3F);
+    bench.set_must_erase(p, true);
+  }
+  bench.bring_up();
+  if (!bench.wait_until([&] { return bench.clean_streak(0) >= 200; }, 60000)) {
+    bench.fail("lane 0 did not form the group alone");
+    return;
+  }
+  for (int p = 1; p < cfg.lanes; ++p) {
+    bench.write(reg::lane(p, reg::LANE_CTRL), 0x3E);
+    bench.set_must_erase(p, false);
+  }
+  if (!bench.wait_all_clean(500, 40000)) bench.fail("lane %d did not join at the window edge", edge);
+  uint32_t d0 = bench.read(reg::lane(0, reg::DESKEW)) & 0xFF;
+  uint32_t de = bench.read(reg::lane(edge, reg::DESKEW)) & 0xFF;
+  uint32_t want = depth ? uint32_t(cfg.deskew_depth - 1) : uint32_t(cfg.dmin);
+  std::printf("window edge: lane 0 DESKEW %u (expected %d), lane %d DESKEW %u (expected %u)\n", d0, w + cfg.dmin, edge, de,
+              want);
+  if (d0 != uint32_t(w + cfg.dmin)) bench.fail("lane 0 DESKEW %u, expected W + DMIN = %d", d0, w + cfg.dmin);
+  if (de != want) bench.fail("lane %d DESKEW %u, expected %u", edge, de, want);
+}
+
+// Randomized reconfiguration events under traffic: repairs, planned
+// switches, software bank loads, master handoffs and lane count changes
+template <class Dut>
+void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 80000)) return;
+  LinkManager& lm = bench.link_manager();
+  lm.set_policy(LinkManager::Policy::accept, 40);
+  bench.write(reg::CTRL, 0x7);
+  bench.write(reg::IRQ_ENABLE, 0x7FFF);
+
+  // The event mix has its own generator, so it depends only on the seed
+  std::mt19937_64 draw(args.seed * 0x9E3779B97F4A7C15ull + 11);
+  auto pick = [&](int n) { return int(draw() % uint64_t(n)); };
+  const char* names[] = {"repair", "planned switch", "bank load", "master handoff", "lane count"};
+  const int weights[] = {40, 15, 20, 10, 15};
+  int done[5] = {0, 0, 0, 0, 0};
+  int count = cfg.lanes;
+  int64_t worst = 0;
+  int recovering = -1;  // physical lane lost in the last repair
+
+  // The lane lost in the last repair comes back as an idle spare
+  auto recover = [&] {
+    if (recovering < 0) return;
+    bench.channel().fault(recovering).loss_to = bench.cycle();
+    bench.partner().send(recovering, -1, bench.cycle() + 8);
+    recovering = -1;
+  };
+  auto spare_locked = [&](int spare) {
+    return bench.wait_until([&] { return bench.status(spare).cdr_lock && !bench.status(spare).failed; }, 20000);
+  };
+
+  int events = args.events ? args.events : 200;
+  for (int e = 0; e < events; ++e) {
+    int roll = pick(100), kind = 0;
+    for (int acc = weights[0]; roll >= acc; acc += weights[++kind]) {
+    }
+    if (kind == 3 && cfg.lanes < 2) kind = 2;
+    uint32_t map = bench.read(reg::MAP_ACTIVE);
+    int spare = unmapped_lane(bench, map);
+    int logical = pick(count);
+    int phys = int((map >> (4 * logical)) & 0xF);
+    // Half the repairs start while the spare is still acquiring
+    if (kind != 0 || pick(2)) recover();
+    ++done[kind];
+
+    if (kind == 0) {
+      LaneFault& fault = bench.channel().fault(phys);
+      fault = LaneFault{};
+      fault.loss_from = bench.cycle() + 20;
+      fault.detect_delay = pick(300);
+      int64_t failed_at = bench.cycle() + 20;
+      size_t before = lm.requests().size();
+      bench.run(40);
+      recover();
+      if (!bench.wait_until([&] { return lm.requests().size() > before; }, 30000)) {
+        bench.fail("event %d: no request for logical %d on physical %d", e, logical, phys);
+        break;
+      }
+      RemapRequest req = lm.requests().back();
+      if (req.logical != logical || req.failed != phys || req.spare != spare)
+        bench.fail("event %d: request (%d, %d, %d), expected (%d, %d, %d)", e, req.logical, req.failed, req.spare, logical,
+                   phys, spare);
+      bool ok = bench.wait_all_clean(200, 30000);
+      // Timed from the spare's CDR lock as lm_status shows it, or from the
+      // failure when the spare was locked already
+      int64_t from = std::max(failed_at, bench.lock_rise(spare));
+      int64_t took = bench.cycle() - from;
+      worst = std::max(worst, took);
+      bench.note("event %d: repair of logical %d from physical %d onto %d, %lld beats from %s", e, logical, phys, spare,
+                 (long long)took, from == failed_at ? "the failure" : "the spare's lock");
+      if (!ok) {
+        bench.fail("event %d: logical %d not restored", e, logical);
+        break;
+      }
+      recovering = phys;
+    } else if (kind == 1) {
+      if (!spare_locked(spare)) {
+        bench.fail("event %d: spare %d never CDR-locked", e, spare);
+        break;
+      }
+      // Software maps the spare only on a lock taken after the partner's
+      // change, so the wait starts after the next marker
+      int64_t change = bench.cycle() + 8;
+      bench.partner().send(spare, logical, change);
+      int64_t fresh = bench.partner().marker_at_or_before(change) + cfg.marker_period + 400;
+      while (bench.cycle() < fresh) bench.step();
+      bool ready = bench.wait_until(
+          [&] {
+            LaneStatus s = bench.status(spare);
+            return s.aligned && s.marker_id == logical;
+          },
+          30000);
+      if (!ready) {
+        bench.fail("event %d: spare %d never aligned with ID %d", e, spare, logical);
+        break;
+      }
+      int64_t erased = bench.erased_beats(logical);
+      uint32_t next = (map & ~(0xFu << (4 * logical))) | uint32_t(spare) << (4 * logical);
+      bench.write(reg::MAP_SHADOW, next);
+      bench.write(reg::COMMIT, 1);
+      bench.run(8);
+      uint32_t result = (bench.read(reg::LANES_ACTIVE) >> 16) & 7;
+      if (result) bench.fail("event %d: planned switch of logical %d rejected with RESULT %u", e, logical, result);
+      bench.partner().send(phys, -1, bench.cycle() + 8);
+      bench.run(3000);
+      if (bench.erased_beats(logical) != erased)
+        bench.fail("event %d: planned switch of logical %d onto %d erased %lld beats", e, logical, spare,
+                   (long long)(bench.erased_beats(logical) - erased));
+      bench.note("event %d: planned switch of logical %d from physical %d onto %d", e, logical, phys, spare);
+    } else if (kind == 2) {
+      int lane = pick(cfg.phys());
+      load_bank(bench, lane);
+      bench.note("event %d: bank load on physical %d", e, lane);
+    } else if (kind == 3) {
+      uint32_t master = bench.read(reg::MASTER_STATUS);
+      if (!(master & 0x10)) {
+        bench.fail("event %d: no master (MASTER_STATUS 0x%08X)", e, master);
+        break;
+      }
+      int old = int(master & 0xF);
+      int preferred = (old + 1 + pick(cfg.phys() - 1)) % cfg.phys();
+      bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(preferred));
+      int mapped_as = -1;
+      for (int l = 0; l < count; ++l)
+        if (int((map >> (4 * l)) & 0xF) == old) mapped_as = l;
+      bench.write(reg::lane(old, reg::LANE_CTRL), 0x3F);
+      if (mapped_as >= 0) bench.set_must_erase(mapped_as, true);
+      bench.run(200);
+      uint32_t next = bench.read(reg::MASTER_STATUS);
+      bench.write(reg::lane(old, reg::LANE_CTRL), 0x3E);
+      if (mapped_as >= 0) bench.set_must_erase(mapped_as, false);
+      bench.write(reg::FREQ_CTRL, 0x80F);
+      if (!(next & 0x10) || int(next & 0xF) == old) bench.fail("event %d: master %d not handed over (0x%08X)", e, old, next);
+      bench.note("event %d: master handoff from physical %d to %d (preferred %d)", e, old, int(next & 0xF), preferred);
+    } else {
+      int next = 1 + pick(cfg.lanes);
+      bench.write(reg::MAP_SHADOW, map);
+      bench.write(reg::LANES_SHADOW, uint32_t(next));
+      bench.write(reg::COMMIT, 1);
+      // A joining lane may leave from the beat the commit takes effect, a
+      // leaving one must be erased within four cycles
+      if (next > count) bench.set_active_count(next);
+      bench.run(4);
+      bench.set_active_count(next);
+      bench.run(4);
+      uint32_t lanes = bench.read(reg::LANES_ACTIVE);
+      if (((lanes >> 16) & 7) || int(lanes & 0xF) != next)
+        bench.fail("event %d: lane count %d gave LANES_ACTIVE 0x%08X", e, next, lanes);
+      bench.note("event %d: lane count %d to %d", e, count, next);
+      count = next;
+    }
+    if (!bench.wait_all_clean(200, 40000)) {
+      bench.fail("event %d (%s): output not clean again", e, names[kind]);
+      break;
+    }
+    bench.run(500 + pick(2500));
+  }
+  std::printf("events:");
+  for (int k = 0; k < 5; ++k) std::printf(" %s %d", names[k], done[k]);
+  std::printf("\nrepair time: worst %lld beats from the later of the failure and the spare's CDR lock to full output "
+              "(target 10000)\n",
+              (long long)worst);
+  if (worst > 10000) bench.fail("a repair took %lld beats", (long long)worst);
+}
+
 template <class Dut>
 int run_test(const BuildConfig& cfg, int argc, char** argv) {
   TestArgs args;
@@ -1007,6 +1521,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
   options.watchdog = std::stoll(plusarg(argc, argv, "watchdog", "200000"));
   options.trace = std::stoll(plusarg(argc, argv, "trace", "0"));
   options.lane_ctrl = std::stol(plusarg(argc, argv, "lane_ctrl", "-1"), nullptr, 0);
+  options.hold_codes = std::stoll(plusarg(argc, argv, "hold_codes", "2048"));
 
   using TestFn = void (*)(Bench<Dut>&, const TestArgs&);
   std::map<std::string, TestFn> tests = {
@@ -1031,6 +1546,14 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"ser", test_ser<Dut>},
       {"jitter", test_jitter<Dut>},
       {"lock_time", test_lock_time<Dut>},
+      {"dead_lane", test_dead_lane<Dut>},
+      {"soft_reset_failed", test_soft_reset_failed<Dut>},
+      {"repair_en_clear", test_repair_en_clear<Dut>},
+      {"repair_holdoff", test_repair_holdoff<Dut>},
+      {"damaged_marker", test_damaged_marker<Dut>},
+      {"idle_hold", test_idle_hold<Dut>},
+      {"window_edges", test_window_edges<Dut>},
+      {"reconfig", test_reconfig<Dut>},
   };
   auto it = tests.find(args.name);
   if (it == tests.end()) {
