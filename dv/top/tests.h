@@ -1473,7 +1473,9 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
       if (!(next & 0x10) || int(next & 0xF) == old) bench.fail("event %d: master %d not handed over (0x%08X)", e, old, next);
       bench.note("event %d: master handoff from physical %d to %d (preferred %d)", e, old, int(next & 0xF), preferred);
     } else {
-      int next = 1 + pick(cfg.lanes);
+      // Another count, or the same one in the one-lane build
+      int next = cfg.lanes > 1 ? 1 + pick(cfg.lanes - 1) : 1;
+      if (cfg.lanes > 1 && next >= count) ++next;
       bench.write(reg::MAP_SHADOW, map);
       bench.write(reg::LANES_SHADOW, uint32_t(next));
       bench.write(reg::COMMIT, 1);
