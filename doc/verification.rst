@@ -25,8 +25,9 @@ Partner
   CRC-8 (0x07, initial value 0xFF) and the fill. The partner keeps its own
   physical-to-logical map, so it can move a logical lane onto the spare,
   send one logical lane on two physical lanes, or restart its marker
-  sequence at a new phase. Payload beats are kept for 8,192 beats for the
-  scoreboard.
+  sequence at a new phase. It can also damage one marker on one physical
+  lane by moving chosen header symbols to the other outer level. Payload
+  beats are kept for 8,192 beats for the scoreboard.
 
 Channel
   The symbol-spaced response is the 1+0.6D target with residual ISI, three
@@ -82,8 +83,8 @@ Link manager
   ``lm_req_ready`` low with a set probability, and can send a response to a
   request that is not outstanding before the real one. When the block takes
   an accept that answers its request, the link manager tells the partner to
-  send the logical lane on the spare 8 beats later. A stale response moves
-  nothing.
+  send the logical lane on the spare 8 beats later, also when the block no
+  longer waits for it. A stale response moves nothing.
 
 Bench and scoreboard
 --------------------
@@ -99,6 +100,16 @@ samples. It checks in every cycle:
   codes, every lane stays within 2,048 codes (32 UI) of the common phase, and
   ``lm_req`` holds while it waits for ready. ``lm_rsp_ready`` is low in the
   first cycle after the block leaves reset and high from the next one on.
+* A lane that is not tracking stays where it stopped against the common
+  phase. The bench knows when a lane stops tracking, because it drives
+  signal detect and writes ``LANE_CTRL`` (soft reset set or ``CDR_EN``
+  clear). It takes the lane's distance to the common phase 16 beats later,
+  to allow for the status delay, and from then on fails the test when the
+  lane has moved more than the bound from there. The interface chapter
+  states that such a lane advances by exactly the common step but gives
+  no tolerance, so the bound is the PHY's 2,048 codes for now
+  (``+hold_codes=N`` sets another). Every run prints the worst distance
+  seen.
 * Every APB transfer has exactly one wait state, except one started while the
   block is still in reset.
 * TVALID low means TDATA zero and TUSER all ones. Once the group is up,
@@ -118,6 +129,11 @@ exception for slips. The SER test
 counts symbol errors instead and fails only on a word with more than a
 quarter of its symbols wrong, which is a misaligned or foreign word.
 
+A test can add its own check in every cycle (a lane kept failed, a lane
+kept aligned). The bench also records the cycle of every rise of a lane's
+CDR lock on ``lm_status``, every rise of ``lm_req_valid`` and every refusal
+taken, for the tests that time repairs and hold-offs.
+
 Every test carries a cycle watchdog (``+watchdog``, 200,000 beats unless the
 test file sets it), and every wait has its own bound.
 
@@ -132,10 +148,19 @@ Top                       Build
                           (``dv/top/builds``)
 ``ajr_top_p32_l2``        Two lanes and a spare, P = 32, 8 taps, the build
                           of most ci tests
+``ajr_top_p64_l4``        Four lanes and a spare, P = 64, 16 taps, the
+                          larger build of the failing cases
+``ajr_top_p32_l8``        Eight lanes and a spare, P = 32, 8 taps
 ========================= ===================================================
 
-Builds with other lane counts, with P = 64 and with 16 taps are not yet
-written.
+The small builds sit in ``dv/builds`` (``dv/top/builds`` for the one-lane
+build) with their file lists, and each has its C++ main in ``dv/top``.
+Together they cover 1, 2, 4 and 8 lanes, P = 32, 64 and 160, and 8, 12 and
+16 taps at the top level. With the flow's simulator command and two
+compile jobs, as ``dv/run_tests.sh`` runs it, each small build takes
+13 to 18 s on an idle machine and 50 to 60 s with the shared machine's load
+above 25. A test of the four-lane build simulated 49 beats a second under
+that load, about a third of the two-lane build's rate.
 
 Tests
 -----
@@ -146,85 +171,154 @@ would: it sets each lane's AGC target for 16 LSB per level unit, loads the
 MMSE taps of the channel into the shadow bank through ``BANK_CTRL``, and sets
 ``BOND_EN`` and ``FREQ_SHARE_EN``.
 
-=========================== ===== ===================================================
-Test                        Suite What it does and checks
-=========================== ===== ===================================================
-top_model                   ci    Marker CRC and layout, MLSE against the theory
-                                  within 0.2 dB at SER 1e-4 (2·10^6 symbols), the
-                                  floating-point link error-free at 26 dB
-top_registers_l1,           ci    Reset value of every register of the map,
-top_registers_l2,                 PSLVERR and no change on unmapped addresses and
-top_registers                     read-only registers, read-back masks, byte
-                                  strobes, address bits 1 and 0 ignored,
-                                  write-only reads (``REPAIR_RELEASE`` included),
-                                  W1C and ``irq``, commit error with RESULT 5,
-                                  the main tap
-top_one_lane                ci    One lane from ADC to bonded output with no
-                                  stand-ins, from random initial state, then a
-                                  clean run of several thousand beats
-top_one_lane_seed2          long  The same with another seed
-top_all_lanes_skew          long  Every lane of the shipped build with a random
-                                  skew up to 64 beats
-top_reset_traffic           long  Lane soft reset under traffic (lane erased, the
-                                  others untouched, an APB read in the cycle after
-                                  it ends), then a global reset with a read started
-                                  in the first cycle after ``rst_n`` rises
-top_commit_reject           long  Commits with two logical lanes on one physical
-                                  lane, a physical lane that does not exist, lane
-                                  count 0 and NUM_LANES + 1: RESULT, IRQ, active
-                                  map unchanged, traffic untouched
-top_planned_switch          long  The partner sends the last logical lane on the
-                                  spare too, software commits the move, no beat of
-                                  that lane is erased
-top_loss_of_signal          long  Loss of signal on lane 0 with signal detect
-                                  high for 200 beats, no unflagged wrong word
-top_phase_jump,             long  One-UI phase jump on lane 0, ramped over 8 beats
-top_phase_jump_step               and as a step
-top_one_lane_left           long  Every lane but one loses its signal
-top_master_fail_step        long  A 100 ppm frequency step while the master lane
-                                  loses its signal, master handed over
-top_marker_on_swap          long  Software bank swaps every few beats across a
-                                  marker, so that one lands on the marker beat
-top_skew_64,                long  The last logical lane 64 beats behind lane 0,
-top_skew_64_late                  with the marker at symbol offset 0 or P - 1
-top_repair,                 long  A mapped lane loses its signal, the lane manager
-top_repair_stale                  repairs it through the link manager (with a
-                                  stale response first in the second test)
-top_repair_refused          long  The link manager refuses every request: IRQ, a
-                                  new request after each refusal, none once
-                                  ``REPAIR_EN`` is cleared, then the spare is no
-                                  longer reserved and the failed lane stays erased
-top_repair_timeout          long  The link manager never answers, REPAIR_TIMEOUT
-                                  at 2,000: IRQ, no request while the lanes are
-                                  held, the failed lane stays erased, and the
-                                  request (0, 0, spare) again after
-                                  ``REPAIR_RELEASE``
-top_repair_second_failure   long  A second lane fails while the first repair waits
-                                  on a slow link manager: no second request, and
-                                  the second repair starts once the first failed
-                                  lane recovers as the spare
-top_repair_reserved_commit  long  A software commit onto the reserved spare gets
-                                  RESULT 3, and the repair still completes
-top_lane_count              long  Lane count lowered and raised under traffic:
-                                  the leaving lane is erased at once, the other
-                                  is never erased
-top_duplicate_id            long  The spare carries lane 0's ID: interrupt, a
-                                  commit with two ID-0 lanes gets RESULT 4, and
-                                  traffic is untouched
-top_partner_restart         long  The partner restarts its markers at a new
-                                  phase: the group goes down and forms anew
-top_repair_200              long  200 randomized repair events, zero unflagged
-                                  errors, worst repair time
-top_dark_spare,             long  The spare has no signal for 330,000 beats at
-top_dark_spare_minus              +200 and -200 ppm, then takes a repair
-top_ser                     long  Model SER curve, then the RTL at the model's SNR
-                                  for 1e-4 plus 0.3 dB must reach SER ≤ 1e-4
-top_jitter                  long  +200 ppm and 0.2 UIpp at 2 MHz for 10^7 symbols
-                                  per lane: no slip (scoreboard) and RMS phase
-                                  error under 0.02 UI
-top_lock_time               long  Cold lock within 30,000 beats at +200 ppm and
-                                  seeded lock of a lane within 3,000 beats
-=========================== ===== ===================================================
+=============================== =============== =======================================================
+Test                            Suite           What it does and checks
+=============================== =============== =======================================================
+top_model                       ci              Marker CRC and layout, MLSE against the theory within
+                                                0.2 dB at SER 1e-4 (2·10^6 symbols), the floating-point
+                                                link error-free at 26 dB
+top_registers_l1,               ci, long        Reset value of every register of the map but the three
+top_registers_l2,               (shipped)       below, PSLVERR and no change on unmapped addresses and
+top_registers_l4,                               read-only registers, read-back masks, byte strobes,
+top_registers_l8,                               address bits 1 and 0 ignored, write-only reads
+top_registers                                   (REPAIR_RELEASE included), W1C and irq, commit error
+                                                with RESULT 5, the main tap, a software bank load
+top_registers_added_l1,         ci              HEALTH_CFG (with CLOSED_THRESH), REPAIR_HOLDOFF and
+top_registers_added_l2,                         ACQ_TIMEOUT: reset values, read-back masks and a byte
+top_registers_added_l4                          strobe, LANE_STATUS bits 16 to 18 clear after reset,
+                                                0x064 unmapped
+top_one_lane                    ci              One lane from ADC to bonded output with no stand-ins,
+                                                from random initial state, then a clean run of several
+                                                thousand beats
+top_one_lane_seed2              ci              The same with another seed
+top_traffic_l4,                 ci              The same on every lane of the four-lane and eight-lane
+top_traffic_l8                                  builds
+top_all_lanes_skew              long            Every lane of the shipped build with a random skew up
+                                                to 64 beats
+top_reset_traffic               ci              Lane soft reset under traffic (lane erased, the others
+                                                untouched, an APB read in the cycle after it ends),
+                                                then a global reset with a read started in the first
+                                                cycle after rst_n rises
+top_commit_reject               ci              Commits with two logical lanes on one physical lane, a
+                                                physical lane that does not exist, lane count 0 and
+                                                NUM_LANES + 1: RESULT, IRQ, active map unchanged,
+                                                traffic untouched
+top_planned_switch,             long            The partner sends the last logical lane on the spare
+top_planned_switch_l4                           too, software commits the move, no beat of that lane is
+                                                erased
+top_loss_of_signal              ci              Loss of signal on lane 0 with signal detect high for
+                                                200 beats, no unflagged wrong word
+top_phase_jump,                 long, ci (step) One-UI phase jump on lane 0, ramped over 8 beats and as
+top_phase_jump_l4,                              a step
+top_phase_jump_step
+top_one_lane_left               ci              Every lane but one loses its signal
+top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
+                                                its signal, master handed over
+top_marker_on_swap              ci              Software bank swaps every few beats across a marker, so
+                                                that one lands on the marker beat
+top_skew_64,                    ci, long        The last logical lane 64 beats behind lane 0, with the
+top_skew_64_late,                               marker at symbol offset 0 or P - 1
+top_skew_64_late_l4
+top_window_edges,               ci              Lane 0 forms the group alone while the other lanes are
+top_window_edges_depth                          in soft reset, then the last lane joins W beats later
+                                                (delay DMIN) or DESKEW_DEPTH - 1 - W - DMIN beats
+                                                earlier (delay DESKEW_DEPTH - 1): DESKEW of both lanes,
+                                                every lane clean
+top_repair,                     ci, long (l8)   A mapped lane loses its signal, the lane manager
+top_repair_stale,                               repairs it through the link manager (with a stale
+top_repair_l8                                   response first in the second test)
+top_repair_refused              ci              The link manager refuses every request: IRQ, a new
+                                                request after each refusal, none once REPAIR_EN is
+                                                cleared, then the spare is no longer reserved and the
+                                                failed lane stays erased
+top_repair_holdoff              ci              The link manager refuses after 30 beats with
+                                                REPAIR_HOLDOFF at 2,000: each new request rises at
+                                                least 2,000 and at most 3,000 beats after the refusal
+                                                was taken
+top_repair_timeout              ci              The link manager never answers, REPAIR_TIMEOUT at
+                                                2,000: IRQ, no request while the lanes are held, the
+                                                failed lane stays erased, and the request (0, 0, spare)
+                                                again after REPAIR_RELEASE
+top_repair_en_clear             ci              REPAIR_EN is cleared 500 beats after the request, with
+                                                the accept due 3,000 beats after it: no repair
+                                                outstanding 100 beats later, no new request, the other
+                                                lanes untouched, then REPAIR_RELEASE and REPAIR_EN set
+                                                again and the lane is repaired
+top_soft_reset_failed           ci              Lane 0 fails and its request waits 3,000 beats for the
+                                                accept. Software holds lane 0 in soft reset for 100
+                                                beats while its signal returns. Lane 0 must read failed
+                                                on lm_status in every cycle until logical lane 0 leaves
+                                                clean from the spare (rule 6), with one request
+top_repair_second_failure,      long            Lane 0 fails and its request waits on a slow link
+top_repair_second_failure_l4                    manager. Every other mapped lane then fails. No second
+                                                request, the first repair must complete although no
+                                                mapped lane is aligned, and the output is restored once
+                                                the failed lanes return
+top_repair_reserved_commit      ci              A software commit onto the reserved spare gets RESULT
+                                                3, and the repair still completes
+top_dead_lane,                  ci              The last logical lane has no signal from reset, or
+top_dead_lane_no_lock                           signal detect high over noise of about a signal's
+                                                level. With ACQ_TIMEOUT at 5,000 the lane must read
+                                                failed on lm_status within 10,000 beats of reset (and
+                                                show LANE_STATUS bit 18 without CDR lock in the second
+                                                test), then be repaired onto the spare
+top_damaged_marker              ci              Three header symbols (one each in the sync word, the
+                                                sequence count and the CRC) of one marker on the last
+                                                logical lane are flipped: the lane stays aligned on
+                                                lm_status in every cycle, CNT_ALIGN_ERR and IRQ_STATUS
+                                                bit 8 do not move, and the lane is clean at the end
+top_idle_hold,                  long            At +200 and -200 ppm the spare is held 20,000 beats
+top_idle_hold_minus                             each in soft reset, with CDR_EN clear and without
+                                                signal, under the bench's check of lanes that are not
+                                                tracking, with the mapped lanes clean
+top_lane_count                  ci              Lane count lowered and raised under traffic: the
+                                                leaving lane is erased at once, the other is never
+                                                erased
+top_duplicate_id                ci              The spare carries lane 0's ID: interrupt, a commit with
+                                                two ID-0 lanes gets RESULT 4, and traffic is untouched
+top_partner_restart,            long            The partner restarts its markers at a new phase: the
+top_partner_restart_l4                          group goes down and forms anew
+top_repair_200,                 long            200 randomized reconfiguration events at 26 dB, at 0,
+top_repair_200_plus,                            +200 and -200 ppm (the last at 0 ppm on the four-lane
+top_repair_200_minus,                           build), described below
+top_repair_200_l4
+top_dark_spare,                 long            The spare has no signal for 330,000 beats at +200 and
+top_dark_spare_minus,                           -200 ppm, then takes a repair
+top_dark_spare_l4,
+top_dark_spare_minus_l4
+top_ser                         long            Model SER curve, then the RTL at the model's SNR for
+                                                1e-4 plus 0.3 dB must reach SER ≤ 1e-4
+top_jitter                      long            +200 ppm and 0.2 UIpp at 2 MHz for 10^7 symbols per
+                                                lane: no slip (scoreboard) and RMS phase error under
+                                                0.02 UI
+top_lock_time                   long            Cold lock within 30,000 beats at +200 ppm and seeded
+                                                lock of a lane within 3,000 beats
+=============================== =============== =======================================================
+
+The names of the tests on the larger builds end in the build (``_l4``,
+``_l8``). They run the test function of the two-lane test of the same name
+with the same seed.
+
+``top_repair_200`` and its variants draw 200 events from a generator of
+their own, seeded from the test's seed, so the mix is the same on every run.
+Each event is a repair (40 %), a planned switch (15 %), a software bank
+load of a random lane (20 %), a master handoff (10 %) or a lane count
+change (15 %), and the bench waits for every active lane to be clean for
+200 beats and then 500 to 3,000 beats more before the next one. In a repair
+a mapped lane below the active count loses its signal, with signal detect
+held for 0 to 300 beats. The lane lost in the previous repair comes back as
+an idle spare, in half of the repairs only 20 beats after the new failure,
+so that the spare's CDR lock then comes after it. The repair is timed from
+the later of the failure and the spare's last CDR lock rise on
+``lm_status`` to the beat in which every active lane has delivered 200
+clean beats, and the worst of these must stay within 10,000 beats. A
+planned switch waits for a marker after the partner's change (E2 of the
+repair protocol), then for the spare aligned with the lane's ID, commits,
+and requires that no beat of the lane is erased. A master handoff sets
+``PREF_MASTER`` to another lane and holds the master in soft reset for 200
+beats, and the master must change. A lane count change commits the active
+map as read back with a count from 1 to NUM_LANES. The scoreboard is strict
+throughout, and a scoreboard failure does not end the run.
 
 Measured figures
 ----------------
@@ -267,9 +361,13 @@ Lane count commit at the      4 cycles       ``top_lane_count``            2 cyc
 output                                       (p32_l2)
 ============================= ============== ============================= ======================================
 
-Every repair time is counted from the beat in which the channel drops the
-failed lane's signal to the beat in which every logical lane has delivered
-200 clean beats again, so it includes the failure detection, the request,
+``top_repair_200`` and its variants count each repair from the beat in
+which the spare's CDR lock rises on ``lm_status``, or from the failure
+when the spare was locked before it, to the beat in which every active
+lane has delivered 200 clean beats. Every other repair time is counted
+from the beat in which the channel drops the failed lane's signal to the
+beat in which every logical lane has delivered 200 clean beats again, so
+it includes the failure detection, the request,
 the link manager's 40-beat answer and the spare's new marker lock. The
 requirement counts from the spare's CDR lock. In these tests the spare is
 CDR-locked before the failure, so the printed time is an upper bound of
@@ -282,16 +380,140 @@ better than the bound.
 Cover points
 ------------
 
-The bench counts a few cover points and prints them at the end of each
-run (group marker beats, PI steps of exactly 4 codes, erased beats, remap
-requests and responses, commit results). They are counted but not yet
-required. The points still to add are: a marker beat read with each lane aligned and not aligned, a
-commit rejected for each RESULT code, a remap response accepted, refused,
-stale and timed out, a master handoff, a bank swap on a marker beat, a lane
-at the window edges (delay DMIN and DESKEW_DEPTH - 1), and a PI step of ±4.
+The bench counts cover points and prints every one at the end of each run,
+with a count of zero where it was not hit, so a run's log shows what it
+reached. They are counted but not yet required, and no test fails on a
+missed point.
+
+=============================== ==============================================
+Cover point                     Counted when
+=============================== ==============================================
+group marker beat               The output's TVALID is low in the group's
+                                marker beat
+marker read, lane p aligned or  In the group's marker beat at the output,
+not aligned                     lane p's aligned bit on ``lm_status``
+                                (one pair per physical lane)
+commit accepted, commit         The first read of ``LANES_ACTIVE`` with the
+rejected with RESULT 1 to 5     pending bit clear after a ``COMMIT`` write
+remap response accepted,        A response is taken that answers the request
+refused                         with accept or refusal
+remap response stale            A response is taken that answers no
+                                outstanding request
+remap request timed out         A read of ``IRQ_STATUS`` shows bit 4 newly set
+master handoff                  The master flag on ``lm_status`` moves from one
+                                lane to another
+bank swap at a marker word      A bank commit is seen complete (``SWAP_PENDING``
+                                clear) while the lane's ADC word is within five
+                                beats of a marker word
+lane at deskew delay DMIN, at   A read of a lane's ``DESKEW`` gives DMIN or
+DESKEW_DEPTH - 1                DESKEW_DEPTH - 1
+pi step of +4 and -4 codes      A ``pi_code`` moves by exactly +4 or -4 codes
+erased beat, remap request      Every erased output lane beat, every request
+                                taken
+=============================== ==============================================
+
+The bank swap point is approximate. The bench polls ``BANK_CTRL`` over
+APB, which takes three cycles a read, and it does not know the fixed latency
+from the ADC to the equalizer input, so it counts a swap within five beats
+of the marker word. The point was not hit in any run. Each swap of
+``top_marker_on_swap`` takes about 35 beats of APB writes and polls, so
+its 7 swaps in the 240 beats around the marker do not make sure that one
+lands on the marker beat, as that test's row above intends, and the
+software bank loads of the randomized events fall at random beats.
+The window-edge points are hit by ``top_window_edges`` and
+``top_window_edges_depth``, and the commit results 1, 2 and 5 by
+``top_commit_reject``, 3 by ``top_repair_reserved_commit`` and 4 by
+``top_duplicate_id``.
 
 Current state
 -------------
+
+Runs on the bench of ab47dbb and 2db60e5
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL has not changed on this branch since b566458, so every run below
+is of that RTL. The bench of 2db60e5 differs from ab47dbb only in the lane
+count drawn by the reconfiguration events. The ci tests of ``dv/top``
+were run through ``dv/run_tests.sh ci 'top_*'`` (JOBS=2, BUILD_JOBS=2) on
+2db60e5, which builds each test on its own. The other runs were made
+by hand from one build of each top with the runner's simulator command and
+options, each test with the ARGS of its file. The machine was shared and
+loaded (load average 25 to 30 on 8 cores), so the run times are several
+times those of an idle machine.
+
+=============================== ============== ===== ============ ========================================
+Test                            Build          Run   Run time     State
+=============================== ============== ===== ============ ========================================
+top_commit_reject               p32_l2         ci    202 s        Passes
+top_duplicate_id                p32_l2         ci    448 s        Passes
+top_lane_count                  p32_l2         ci    220 s        Passes
+top_loss_of_signal              p32_l2         ci    179 s        Passes
+top_marker_on_swap              p32_l2         ci    285 s        Passes
+top_master_fail_step            p32_l2         ci    245 s        Passes
+top_model                       p32_l1         ci    95 s         Passes
+top_one_lane,                   p32_l1         ci    176 s, 149 s Pass
+top_one_lane_seed2
+top_one_lane_left               p32_l2         ci    234 s        Passes
+top_phase_jump_step             p32_l2         ci                 Known issue, case V4
+top_registers_l1,               all four       ci    102 to 182 s Pass
+_l2,
+_l4,
+_l8
+top_registers_added_l1,         p32_l1,        ci                 Known issue, case V14
+_l2,                            p32_l2, p64_l4
+_l4
+top_repair,                     p32_l2         ci    242 s, 249 s Pass
+top_repair_stale
+top_repair_refused              p32_l2         ci    203 s        Passes
+top_repair_reserved_commit      p32_l2         ci    249 s        Passes
+top_repair_timeout              p32_l2         ci    183 s        Passes
+top_reset_traffic               p32_l2         ci    321 s        Passes
+top_skew_64                     p32_l2         ci    210 s        Passes
+top_traffic_l4,                 p64_l4, p32_l8 ci    440 s, 365 s Pass
+top_traffic_l8
+top_window_edges,               p32_l2         ci    138 s, 122 s Pass (DESKEW 88 and 16, 88 and 255)
+top_window_edges_depth
+top_dead_lane,                  p32_l2         ci                 Known issue, case V9
+top_dead_lane_no_lock
+top_soft_reset_failed           p32_l2         ci                 Known issue, case V10
+top_repair_en_clear             p32_l2         ci                 Known issue, case V11
+top_repair_holdoff              p32_l2         ci                 Known issue, case V12
+top_damaged_marker              p32_l2         ci                 Known issue, case V13
+top_idle_hold,                  p32_l2         hand  506 s, 860 s Pass, worst drift of the idle spare 1
+top_idle_hold_minus                                               code
+top_repair_second_failure       p32_l2         hand               Known issue, case V7
+top_repair_second_failure_l4    p64_l4         hand  4,077 s      Known issue, cases V7 and V15
+top_phase_jump_l4               p64_l4         hand  454 s        Known issue, case V4 (2,910 failed
+                                                                  beats)
+top_skew_64_late_l4             p64_l4         hand  296 s        Passes
+top_planned_switch_l4           p64_l4         hand  319 s        Known issue, case V5 (3,011 beats
+                                                                  erased)
+top_partner_restart_l4          p64_l4         hand  925 s        Known issue, case V4 (marker beat 11,291
+                                                                  left as payload)
+top_dark_spare_l4               p64_l4         hand               Known issue, case V8 (@DARKL4@)
+top_dark_spare_minus_l4         p64_l4         hand               @DARKMINUSL4@
+top_repair_200                  p32_l2         hand               @R200@
+top_repair_200_plus             p32_l2         hand  3,726 s      Known issue, case V6: stopped at event
+                                                                  63 of 200 (63 events, 24 repairs, worst
+                                                                  8,680 beats)
+top_repair_200_minus            p32_l2         hand               @R200MINUS@
+top_repair_200_l4               p64_l4         hand               Not run to the end: stopped after 3
+                                                                  events with no failure, to free the
+                                                                  machine for the ci run
+top_repair_l8                   p32_l8         hand               @REPAIRL8@
+=============================== ============== ===== ============ ========================================
+
+The run times of the ci tests include their build. The tests named "hand"
+in the second column ran from the builds described above. The 2 + 1
+long tests that are not in this table (``top_planned_switch``,
+``top_phase_jump``, ``top_skew_64_late``, ``top_partner_restart``,
+``top_dark_spare``, ``top_dark_spare_minus``) were not run again, and their
+state is the one below. ``top_registers``, ``top_ser``, ``top_jitter``,
+``top_lock_time`` and ``top_all_lanes_skew`` of the shipped build were not
+run.
+
+Earlier runs (RTL fe7ea02)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests below were run by hand on the RTL of commit fe7ea02. The later
 commit c835797 adds only assertions to the RTL, and the four runner runs
@@ -447,21 +669,36 @@ Case V6: a lane's phase walks away at a steady frequency
   shifted beats unflagged. Suspect: the clock recovery of a tracking lane
   (``ajr_cdr``) or its interplay with the tap adaptation. Seen on one seed
   each.
+  On b566458 ``top_repair_200_plus`` (seed 34, +200 ppm) shows it again.
+  After the repair of event 62 moved logical lane 0 onto physical lane 2,
+  lane 2 is 2,049 codes from the common phase at cycle 428,671 and 37,000
+  codes (580 UI) from lanes 0 and 1 at the end, with 9 bad markers. Lane 2
+  is then declared failed, the repair onto lane 1 does not complete
+  (``LANE_STATUS`` 0x0907, locked with ID 0 but not aligned) and the output
+  is not restored within 40,000 beats, which ends the test at event 63.
+  ``top_skew_64_late_l4`` (seed 17) does not show it on the four-lane
+  build.
 
 Case V7: with every mapped lane failed, a repair cannot complete
   Stimulus: ``top_repair_second_failure`` (seed 27, 2 + 1 build). Lane 0
   fails, request (0, 0, 2) goes out, the link manager accepts after 3,000
-  beats, and lane 1 fails 100 beats after the request. Seen: the group goes
-  down at cycle 20,714 (``IRQ_STATUS`` bit 12), the spare locks with ID 0
-  but is never aligned (``LANE_STATUS`` 0x0927), the repair times out
-  (bit 4, ``REPAIR_STATUS`` 0x2000), lanes 0 and 2 are held and no second
-  request goes out. This follows the interface chapter as written: with no
-  mapped lane aligned for 8,192 beats the group goes down, a group forms
-  only from a mapped lane, and a repair completes only once the spare is
-  aligned. So the design is not shown wrong. The test asks for more than
-  the specification gives, and the specification leaves a repair with
-  every mapped lane failed without a way to complete. It needs either a
-  rule in the specification or a test on a build of three or more lanes.
+  beats, and lane 1 fails 100 beats after the request. The four-lane
+  variant ``top_repair_second_failure_l4`` fails lanes 1 to 3 instead.
+  Expected: the group forms from whatever mapped lanes are aligned, and a
+  repair never needs another healthy lane to align, so the spare aligns
+  with ID 0, the repair completes and logical lane 0 is clean again while
+  the other lanes are down. Seen on fe7ea02: the group goes down at cycle
+  20,714 (``IRQ_STATUS`` bit 12), the spare locks with ID 0 but is never
+  aligned (``LANE_STATUS`` 0x0927), the repair times out (bit 4,
+  ``REPAIR_STATUS`` 0x2000), lanes 0 and 2 are held and no second request
+  goes out. On b566458 the 2 + 1 test fails the same way: logical lane 0
+  has not delivered 200 clean beats by cycle 31,058. On the four-lane build
+  with lanes 1 to 3 failed the spare (physical lane 4) locks with ID 0 and
+  is never aligned (``LANE_STATUS`` 0x0927), the repair times out and
+  lanes 0 and 4 stay held, so no second request follows. The group forms
+  again once lanes 1 to 3 return (cycle 82,154), and logical lane 0 stays
+  erased on the held lane until the end (cycle 131,481). The unflagged
+  symbol seen in that run is case V15.
 
 Case V8: sparse unflagged symbol errors at 26 dB
   Stimulus: ``top_repair_200`` (seed 20, 0 ppm), ``top_dark_spare``
@@ -476,6 +713,78 @@ Case V8: sparse unflagged symbol errors at 26 dB
   timing recovery on a healthy lane while another lane fails or recovers
   (the master handoff or the common step), since the bursts follow repair
   events.
+  On b566458 the randomized event tests show the same. ``top_repair_200``
+  (seed 20) left payload beats 25,600 and 25,604 of lane 1 with 1 and 2
+  of 32 symbols wrong during the repair of event 3, and beat 394,107 of
+  lane 0 with 3 wrong after event 50. ``top_repair_200_minus`` (seed 35)
+  left four such beats, the first (beat 248,678, lane 1) 9,000 beats after
+  a master handoff and the others during repairs. ``top_dark_spare_l4``
+  (seed 32) left beat 137,183 of lane 3 with 1 of 64 symbols wrong while
+  the spare was dark at +200 ppm.
+
+Case V9: a mapped lane dead from reset is never declared failed
+  Stimulus: ``top_dead_lane`` (seed 41), where physical lane 1 of the 2 + 1
+  build has no signal from reset, and ``top_dead_lane_no_lock`` (seed 42),
+  where it has signal detect high over noise at 15 times the channel's
+  noise, about a signal's level. The bench writes ``ACQ_TIMEOUT`` 5,000
+  and sets ``REPAIR_EN``. Expected: lane 1 is declared failed (within
+  ``ACQ_TIMEOUT`` of reset in the second test, with ``LANE_STATUS`` bit
+  18), request (1, 1, 2) goes out and the lane is repaired. Seen: the write
+  to ``ACQ_TIMEOUT`` returns PSLVERR, lane 1 is not failed on ``lm_status``
+  10,129 beats after reset (``LANE_STATUS`` 0x0200, training state 1, and
+  0x0401, training state 2 without CDR lock), no request goes out and
+  logical lane 1 stays erased. In the second test lane 1, hunting on
+  noise, is 2,049 codes from the common phase at cycle 7,886 and 2,598 at
+  the end, beyond the PHY's 32 UI.
+
+Case V10: a soft reset clears a failed lane under repair
+  Stimulus: ``top_soft_reset_failed`` (seed 43). Lane 0 loses its signal,
+  request (0, 0, 2) goes out at cycle 9,551 and the accept is due 3,000
+  beats later. 300 beats after the request software sets lane 0's
+  ``SOFT_RESET`` for 100 beats, and its signal returns. Expected: lane 0
+  reads failed on ``lm_status`` in every cycle until the repair ends
+  (rule 6 of the repair protocol). Seen: the failed bit falls at cycle
+  9,856, in the soft reset. The repair still completes (``MAP_ACTIVE``
+  0xFFFFFF12) and no wrong word leaves.
+
+Case V11: clearing REPAIR_EN leaves the outstanding repair running
+  Stimulus: ``top_repair_en_clear`` (seed 44). Request (0, 0, 2) at cycle
+  9,554 with the accept due 3,000 beats later, and ``CTRL`` written to
+  0x5 500 beats after the request. Expected: no repair outstanding 100
+  beats later. Seen: ``REPAIR_STATUS`` 0x2001 at cycle 10,161. The late
+  accept is taken and the repair completes with ``REPAIR_EN`` clear
+  (``MAP_ACTIVE`` 0xFFFFFF12). No second request and no wrong word.
+
+Case V12: a refused request is raised again at once
+  Stimulus: ``top_repair_holdoff`` (seed 45), a link manager that refuses
+  after 30 beats and ``REPAIR_HOLDOFF`` written to 2,000. Expected: each
+  new request at least 2,000 beats after the refusal was taken. Seen: the
+  write returns PSLVERR, and the requests rise at cycles 9,554, 9,586,
+  9,618 and 9,650, each 2 beats after the refusal before it.
+
+Case V13: one damaged marker takes a locked lane out of alignment
+  Stimulus: ``top_damaged_marker`` (seed 40). The marker of partner beat
+  12,388 on physical lane 1 has header symbols 5, 18 and 27 flipped.
+  Expected: lane 1 stays aligned and no wrong word leaves. Seen: no wrong
+  word, but lane 1 leaves alignment at the group's marker read (cycle
+  12,522), ``CNT_BAD_MARKER`` and ``CNT_ALIGN_ERR`` read 1, ``IRQ_STATUS``
+  bit 8 is set, and 4,095 beats of logical lane 1 are erased until its next
+  good marker.
+
+Case V14: the register block lacks the new registers and field
+  Stimulus: ``top_registers_added_l1``, ``_l2`` and ``_l4``. Expected:
+  ``HEALTH_CFG`` resets to 0x08040408 with bits 31 to 24 writable, and
+  ``REPAIR_HOLDOFF`` (0x0400) and ``ACQ_TIMEOUT`` (0x7530) are read-write
+  at 0x05C and 0x060. Seen: ``HEALTH_CFG`` reads 0x00040408 and keeps bits
+  31 to 24 at zero, and both new addresses return PSLVERR.
+
+Case V15: an unflagged wrong symbol just after the group forms again
+  Stimulus: ``top_repair_second_failure_l4`` (seed 27, four-lane build).
+  With lanes 0 to 3 failed and lane 0's repair held after its timeout,
+  lanes 1 to 3 get their signal back and the group forms again at cycle
+  82,154. Expected: no unflagged wrong symbol. Seen: lane 3 leaves payload
+  beat 82,106 at cycle 82,239 with 1 of its 64 symbols wrong and TUSER
+  clear. Seen once. It resembles the sparse errors of case V8.
 
 The floating-point receiver's loop tracks 0 and +200 ppm from a zero
 integrator, but not -200 ppm, so the model is used only at 0 ppm (the SER
@@ -489,4 +798,8 @@ Not yet checked
   model.
 * A spare held dark for more than 320,000 beats at ±200 ppm before a repair.
 * The round-trip delay of the timing loop.
-* Builds with 3 to 8 lanes at P = 32 and 64, and 16 taps.
+* Builds of 3, 5, 6 and 7 lanes, and P = 64 or 16 taps with other lane
+  counts. The eight-lane build runs only the register, traffic and repair
+  tests.
+* A stated tolerance for lanes that are not tracking. The bench bounds
+  them by the PHY's 2,048 codes until the interface chapter gives one.

@@ -497,7 +497,6 @@ void test_commit_reject(Bench<Dut>& bench, const TestArgs&) {
     uint32_t lanes = bench.read(reg::LANES_ACTIVE);
     uint32_t map = bench.read(reg::MAP_ACTIVE);
     uint32_t irq = bench.read(reg::IRQ_STATUS);
-    bench.cover(std::string("commit result ") + std::to_string((lanes >> 16) & 7));
     if (((lanes >> 16) & 7) != c.result) bench.fail("%s: RESULT %u, expected %u", c.what, (lanes >> 16) & 7, c.result);
     if (map != active || (lanes & 0xF) != uint32_t(cfg.lanes)) bench.fail("%s: active map or count changed", c.what);
     if (!(irq & 2) || (irq & 1)) bench.fail("%s: IRQ_STATUS 0x%08X", c.what, irq);
@@ -1047,12 +1046,13 @@ void test_model(Bench<Dut>& bench, const TestArgs& args) {
   if (r.errors != 0 || r.symbols == 0) bench.fail("floating-point link has errors at 26 dB");
 }
 
-// Whether lane phys's ADC word is within two beats of a marker word
+// Whether lane phys's ADC word is within five beats of a marker word. The
+// bench sees a swap only through APB polls, a few beats after it happened.
 template <class Dut>
 bool near_marker_word(Bench<Dut>& bench, int phys) {
   double u = bench.channel().sampling_position(phys, bench.cycle(), double(bench.pi_phase(phys)), 0);
   int64_t beat = int64_t(std::floor(u / bench.cfg().p));
-  for (int64_t b = beat - 2; b <= beat + 2; ++b)
+  for (int64_t b = beat - 5; b <= beat + 5; ++b)
     if (bench.partner().is_marker(b)) return true;
   return false;
 }
