@@ -156,11 +156,22 @@ Top                       Build
 The small builds sit in ``dv/builds`` (``dv/top/builds`` for the one-lane
 build) with their file lists, and each has its C++ main in ``dv/top``.
 Together they cover 1, 2, 4 and 8 lanes, P = 32, 64 and 160, and 8, 12 and
-16 taps at the top level. With the flow's simulator command and two
-compile jobs, as ``dv/run_tests.sh`` runs it, each small build takes
-13 to 18 s on an idle machine and 50 to 60 s with the shared machine's load
-above 25. A test of the four-lane build simulated 49 beats a second under
-that load, about a third of the two-lane build's rate.
+16 taps at the top level. The build times below are of the bench's
+harness build with the flow's simulator command and two compile jobs, as
+``dv/run_tests.sh`` makes it, on the shared 8-core machine.
+
+==================== ===================== =====================
+Build                Load average near 5   Load average 25 to 30
+==================== ===================== =====================
+``ajr_top_p32_l2``   16 s                  61 to 75 s
+``ajr_top_p64_l4``   15 to 18 s            56 to 139 s
+``ajr_top_p32_l8``   13 to 17 s            49 s
+==================== ===================== =====================
+
+Under the heavier load a test of the four-lane build simulated about 50
+beats a second. Verilator's lint (``--lint-only -Wall``) of the two new
+builds gives the same two unused-signal warnings as that of
+``ajr_top_p32_l2``, and slang passes both.
 
 Tests
 -----
@@ -351,8 +362,11 @@ Cold lock at +200 ppm         30,000 beats   ``top_lock_time`` (shipped)   not r
 Seeded lock                   3,000 beats    ``top_lock_time`` (shipped)   not run
                                              ``top_lock_time`` by hand     567 beats
                                              (p32_l2, seed 23)
-Repair, worst of 200 events   10,000 beats   ``top_repair_200``            8,786 beats (the test fails on
-                                             (p32_l2)                      case V8, not on its time)
+Repair, worst of 200 events   10,000 beats   ``top_repair_200``            8,971 beats at 0 ppm and 8,985 at
+                                             and ``_minus`` (p32_l2)       -200 ppm, from the spare's lock or
+                                                                           the failure (both fail on case V8,
+                                                                           not on their time); +200 ppm
+                                                                           stopped at event 63 (case V6)
 Repair, one event             10,000 beats   ``top_repair`` (p32_l2)       7,365 beats
 Repair onto a spare dark for  10,000 beats   ``top_dark_spare``,           8,243 beats at +200 ppm and at
 330,000 beats                                ``top_dark_spare_minus``      -200 ppm
@@ -433,7 +447,8 @@ Runs on the bench of ab47dbb and 2db60e5
 
 The RTL has not changed on this branch since b566458, so every run below
 is of that RTL. The bench of 2db60e5 differs from ab47dbb only in the lane
-count drawn by the reconfiguration events. The ci tests of ``dv/top``
+count drawn by the reconfiguration events, and the later 2204602 only in
+the window of the bank-swap cover point and a duplicate cover name. The ci tests of ``dv/top``
 were run through ``dv/run_tests.sh ci 'top_*'`` (JOBS=2, BUILD_JOBS=2) on
 2db60e5, which builds each test on its own. The other runs were made
 by hand from one build of each top with the runner's simulator command and
@@ -490,21 +505,21 @@ top_planned_switch_l4           p64_l4         hand  319 s        Known issue, c
                                                                   erased)
 top_partner_restart_l4          p64_l4         hand  925 s        Known issue, case V4 (marker beat 11,291
                                                                   left as payload)
-top_dark_spare_l4               p64_l4         hand               Known issue, case V8 (@DARKL4@)
-top_dark_spare_minus_l4         p64_l4         hand               @DARKMINUSL4@
-top_repair_200                  p32_l2         hand               @R200@
+top_dark_spare_l4               p64_l4         hand               Known issue, case V8, stopped by hand before the repair (137,316 beats reached)
+top_dark_spare_minus_l4         p64_l4         hand               Not run to the end: stopped by hand in the dark period, no failure seen
+top_repair_200                  p32_l2         hand  5,465 s      Known issue, case V8: 200 events (71 repairs, 35 planned switches, 49 bank loads, 18 handoffs, 27 count changes), 3 unflagged wrong beats, worst repair 8,971 beats
 top_repair_200_plus             p32_l2         hand  3,726 s      Known issue, case V6: stopped at event
                                                                   63 of 200 (63 events, 24 repairs, worst
                                                                   8,680 beats)
-top_repair_200_minus            p32_l2         hand               @R200MINUS@
+top_repair_200_minus            p32_l2         hand  5,523 s      Known issue, case V8: 200 events (79, 30, 40, 20 and 31), 5 unflagged wrong beats, worst repair 8,985 beats
 top_repair_200_l4               p64_l4         hand               Not run to the end: stopped after 3
                                                                   events with no failure, to free the
                                                                   machine for the ci run
-top_repair_l8                   p32_l8         hand               @REPAIRL8@
+top_repair_l8                   p32_l8         hand  359 s        Known issue, case V8 (worst repair 7,365 beats)
 =============================== ============== ===== ============ ========================================
 
-The run times of the ci tests include their build. The tests named "hand"
-in the second column ran from the builds described above. The 2 + 1
+The run times of the ci tests include their build. The tests marked "hand" ran
+from the builds described above. The 2 + 1
 long tests that are not in this table (``top_planned_switch``,
 ``top_phase_jump``, ``top_skew_64_late``, ``top_partner_restart``,
 ``top_dark_spare``, ``top_dark_spare_minus``) were not run again, and their
@@ -655,6 +670,12 @@ Case V5: a planned switch loses the spare's marker lock
   marker lock, not aligned), ``CNT_LOCK_LOSS`` 1 and ``CNT_BAD_MARKER`` 1,
   and ``HUNT`` 0. Suspect: the commit path dropping or restarting the marker
   lock of a newly mapped lane (lane manager or marker unit).
+  On b566458 ``top_planned_switch_l4`` fails the same way (3,011 beats of
+  lane 3 erased). In ``top_repair_200`` and ``top_repair_200_minus``,
+  however, 65 planned switches erased no beat. Those wait for one marker
+  period after the partner's change before they wait for the spare to be
+  aligned with the lane's ID, and the cause of the difference is not yet
+  narrowed.
 
 Case V6: a lane's phase walks away at a steady frequency
   Stimulus: ``top_skew_64_late`` (seed 17, 0 ppm, lane 1 64 beats and
@@ -717,10 +738,12 @@ Case V8: sparse unflagged symbol errors at 26 dB
   (seed 20) left payload beats 25,600 and 25,604 of lane 1 with 1 and 2
   of 32 symbols wrong during the repair of event 3, and beat 394,107 of
   lane 0 with 3 wrong after event 50. ``top_repair_200_minus`` (seed 35)
-  left four such beats, the first (beat 248,678, lane 1) 9,000 beats after
-  a master handoff and the others during repairs. ``top_dark_spare_l4``
-  (seed 32) left beat 137,183 of lane 3 with 1 of 64 symbols wrong while
-  the spare was dark at +200 ppm.
+  left five such beats with 1 to 3 wrong symbols, the first (beat 248,678,
+  lane 1) 9,000 beats after a master handoff, three during repairs and the
+  last at beat 926,320. ``top_dark_spare_l4`` (seed 32) left beat 137,183
+  of lane 3 with 1 of 64 symbols wrong while the spare was dark at
+  +200 ppm. ``top_repair_l8`` (seed 18, eight-lane build) left beats 14,977 and 14,981 of lane 6 with 1 and 3 of 32 symbols
+  wrong during the repair of lane 0.
 
 Case V9: a mapped lane dead from reset is never declared failed
   Stimulus: ``top_dead_lane`` (seed 41), where physical lane 1 of the 2 + 1
