@@ -234,8 +234,19 @@ if ((${#selected[@]} == 0)); then
   exit 2
 fi
 
+# Longest time-outs start first, so that a long test does not start last
+# and hold up the end of the run
+start_order() {
+  local file limit
+  for file in "${selected[@]}"; do
+    limit=$(sed -n 's/^TIMEOUT=//p' "$file" | tr -d '\r' | tail -n 1)
+    [[ $limit =~ ^[0-9]+$ ]] || limit=0
+    printf '%s %s\n' "$limit" "$file"
+  done | sort -s -k1,1nr | cut -d' ' -f2-
+}
+
 echo "running ${#selected[@]} test(s) of suite $suite, $jobs at a time, seed $seed"
-printf '%s\n' "${selected[@]}" | xargs -d '\n' -P "$jobs" -n 1 "$0" --one
+start_order | xargs -d '\n' -P "$jobs" -n 1 "$0" --one
 
 passed=0
 failed=0
