@@ -60,7 +60,14 @@ check-tools:
 	done; exit $$missing
 
 # Each build is linted by both tools as separate targets, so make -j runs
-# them side by side. The shipped build takes Verilator several minutes.
+# them side by side.
+#
+# Verilator lints with its optimizations off. They run again on every lane
+# instance of the flattened design and took half of the lint time of a
+# lane, and they only take warnings away: an apparent loop that they would
+# break is reported as UNOPTFLAT without them.
+VERILATOR_LINT_FLAGS ?= -O0
+
 BUILD_TOPS := $(foreach build,$(BUILDS),$(firstword $(subst :, ,$(build))))
 list_of = $(word 2,$(subst :, ,$(filter $(1):%,$(BUILDS))))
 
@@ -69,7 +76,8 @@ lint: $(addprefix lint-verilator-,$(BUILD_TOPS)) $(addprefix lint-slang-,$(BUILD
 
 lint-verilator-%:
 	@echo "== lint $* (Verilator)"
-	$(VERILATOR) --lint-only -Wall --top-module $* $(VERILATOR_WAIVERS) -f $(call list_of,$*)
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_LINT_FLAGS) --top-module $* $(VERILATOR_WAIVERS) \
+	  -f $(call list_of,$*)
 
 lint-slang-%:
 	@echo "== lint $* (slang)"
