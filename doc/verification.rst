@@ -165,6 +165,8 @@ top_one_lane                ci    One lane from ADC to bonded output with no
 top_one_lane_seed2          long  The same with another seed
 top_all_lanes_skew          long  Every lane of the shipped build with a random
                                   skew up to 64 beats
+top_all_lanes_skew_short    ci    The same with another seed and 1,000 beats of
+                                  traffic after the group is up
 top_reset_traffic           long  Lane soft reset under traffic (lane erased, the
                                   others untouched, an APB read in the cycle after
                                   it ends), then a global reset with a read started
