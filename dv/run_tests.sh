@@ -150,8 +150,16 @@ build_and_run() {
       "${includes[@]}" "${files[@]}" "${args[@]}")
   fi
 
-  timeout -k 10 "${cfg[TIMEOUT]}" "${run_cmd[@]}" >"$dir/run.log" 2>&1 </dev/null
-  status=$?
+  # A binary that another process still holds open for writing cannot be
+  # started yet (ETXTBSY), which happened once right after a large build, so
+  # such a start is tried again a few times.
+  local attempt
+  for attempt in 1 2 3 4 5; do
+    timeout -k 10 "${cfg[TIMEOUT]}" "${run_cmd[@]}" >"$dir/run.log" 2>&1 </dev/null
+    status=$?
+    ((status == 126)) && grep -q 'Text file busy' "$dir/run.log" || break
+    sleep $((2 * attempt))
+  done
   local took=$((SECONDS - start))
   verdict=FAIL
   if ((status == 124 || status == 137)); then
