@@ -232,31 +232,34 @@ Measured figures
 ----------------
 
 The long tests print their figure on one line. The table gives the
-requirement's target and what each test printed in the hand runs described
+requirement's target and what each test printed in the runs described
 under "Current state". The SER, jitter and lock-time tests are written for
-the shipped build, which has not run, so their rows marked p32_l2 come from
-the same test run by hand on the two-lane build (``+test=NAME`` with the
-seed of the test file). They describe that build only, and are not the
-figures the requirements ask for. Note that ``top_ser`` builds its model
-curve with the model receiver's 12 taps whatever the build, so on the
-8-tap p32_l2 build it compares against a receiver with more taps than the
-RTL, and its SER row there is not a like-for-like penalty.
+the shipped build. The rows marked p32_l2 come from the same test run by
+hand on the two-lane build (``+test=NAME`` with the seed of the test file)
+before the shipped build could be simulated. They describe that build only,
+and are not the figures the requirements ask for. Note that ``top_ser`` builds its model
+curve with the model receiver's 12 taps whatever the build. That matches
+the shipped build, but on the 8-tap p32_l2 build it compares against a
+receiver with more taps than the RTL, and its SER row there is not a
+like-for-like penalty.
 
 ============================= ============== ============================= ======================================
 Figure                        Target         Test (build)                  Result
 ============================= ============== ============================= ======================================
-SER penalty against the model 0.3 dB         ``top_ser`` (shipped)         not run
+SER penalty against the model 0.3 dB         ``top_ser`` (shipped)         meets: model SER 1e-4 at 19.38 dB,
+                                                                           RTL SER 4.4e-5 at 19.68 dB over
+                                                                           2.56·10^7 symbols (target ≤ 1e-4)
                                              ``top_ser`` by hand           misses: model SER 1e-4 at 19.45 dB,
                                              (p32_l2, seed 21)             RTL SER 2.2e-4 at 19.75 dB over
                                                                            1.28·10^6 symbols (target ≤ 1e-4)
-RMS phase error               0.02 UI        ``top_jitter`` (shipped)      not run
+RMS phase error               0.02 UI        ``top_jitter`` (shipped)      not measured (run stopped)
                                              ``top_jitter`` by hand        misses: 0.0212 UI at +200 ppm over
                                              (p32_l2, seed 22)             10^7 symbols per lane, no slip,
                                                                            3 unflagged wrong beats (case V8)
-Cold lock at +200 ppm         30,000 beats   ``top_lock_time`` (shipped)   not run
+Cold lock at +200 ppm         30,000 beats   ``top_lock_time`` (shipped)   2,354 beats
                                              ``top_lock_time`` by hand     537 beats
                                              (p32_l2, seed 23)
-Seeded lock                   3,000 beats    ``top_lock_time`` (shipped)   not run
+Seeded lock                   3,000 beats    ``top_lock_time`` (shipped)   587 beats
                                              ``top_lock_time`` by hand     567 beats
                                              (p32_l2, seed 23)
 Repair, worst of 200 events   10,000 beats   ``top_repair_200``            8,786 beats (the test fails on
@@ -341,9 +344,17 @@ top_repair_200              p32_l2  569 s    Known issue, case V8 (worst repair 
                                              beats)
 top_dark_spare              p32_l2  92 s     Known issue, case V8
 top_dark_spare_minus        p32_l2  75 s     Known issue, cases V6 and V8
-top_registers, top_ser,     shipped          Not run
-top_jitter, top_lock_time,
-top_all_lanes_skew
+top_registers               shipped 139 s    Passes
+top_lock_time               shipped 1,634 s  Passes
+top_all_lanes_skew          shipped 2,453 s  Passes
+top_all_lanes_skew_short    shipped          Passes by hand (2,000 s, 206 s of CPU).
+                                             Timed out at 1,200 s in a CI run at
+                                             that load, so its time-out is 3,600 s
+top_ser                     shipped 4,934 s  Passes
+top_jitter                  shipped          Not measured: stopped after 69 minutes
+                                             (10.5 minutes of CPU) with no figure
+                                             printed, since at that load it could not
+                                             end within its 7,200 s time-out
 =========================== ======= ======== =========================================
 
 Run times are those of the simulation alone, up to four at a time on a
@@ -352,9 +363,18 @@ minutes with two compile jobs, while the flow's simulator command builds
 it in about 20 s: a test whose build folder was removed first took 27 s
 for build and run together. Every test above that passes (all but the
 known issues and the shipped-build tests) is therefore in the ci suite,
-where the twenty top-level tests take under two minutes on 8 cores. The shipped build was not attempted,
-because its Verilator build takes most of an hour, so the five
-shipped-build tests keep their known-issue line.
+where the twenty top-level tests take under two minutes on 8 cores.
+
+The shipped build is built by the same simulator command in about 45 s and
+1.2 GB, where a flat Verilator build takes most of an hour. Its tests were
+run through ``dv/run_tests.sh long`` on the RTL of commit b566458, four at a
+time on a machine whose load average was between 30 and 60. Their times
+in the table are the runner's, build included, and are several times those
+of an idle machine, where ``top_registers`` took 139 s (94 s of
+simulation). The model runs about 34 beats a second there, so a test that
+waits for every lane to be clean (about 9,500 beats from reset with
+random skew) and then runs 1,000 beats takes about five minutes.
+``top_all_lanes_skew_short`` is that test, in the ci suite.
 
 The run fixed these bench errors, each found against the interface
 chapter:
