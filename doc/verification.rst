@@ -252,7 +252,8 @@ SER penalty against the model 0.3 dB         ``top_ser`` (shipped)         meets
                                              ``top_ser`` by hand           misses: model SER 1e-4 at 19.45 dB,
                                              (p32_l2, seed 21)             RTL SER 2.2e-4 at 19.75 dB over
                                                                            1.28·10^6 symbols (target ≤ 1e-4)
-RMS phase error               0.02 UI        ``top_jitter`` (shipped)      not measured (run stopped)
+RMS phase error               0.02 UI        ``top_jitter`` (shipped)      meets: 0.0178 UI at +200 ppm over
+                                                                           10^7 symbols per lane, no slip
                                              ``top_jitter`` by hand        misses: 0.0212 UI at +200 ppm over
                                              (p32_l2, seed 22)             10^7 symbols per lane, no slip,
                                                                            3 unflagged wrong beats (case V8)
@@ -351,10 +352,9 @@ top_all_lanes_skew_short    shipped          Passes by hand (2,000 s, 206 s of C
                                              Timed out at 1,200 s in a CI run at
                                              that load, so its time-out is 3,600 s
 top_ser                     shipped 4,934 s  Passes
-top_jitter                  shipped          Not measured: stopped after 69 minutes
-                                             (10.5 minutes of CPU) with no figure
-                                             printed, since at that load it could not
-                                             end within its 7,200 s time-out
+top_jitter                  shipped 2,172 s  Passes (a first run, stopped after 69
+                                             minutes at a load average near 50, had
+                                             printed no figure)
 =========================== ======= ======== =========================================
 
 Run times are those of the simulation alone, up to four at a time on a
