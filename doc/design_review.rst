@@ -368,3 +368,14 @@ known-issues list says so.
        interface specification (``CDR_CFG``).
      - ``timing_jitter`` at the default and doubled gains (by hand),
        ``cdr_*`` at K = 8 and 16
+   * - A1
+     - At P = 32 the AGC measures the mean amplitude over 32 samples per
+       beat, and at the default shift its gain wanders by about 6% while the
+       slicer levels stay put, so single symbols leave wrong and unflagged
+       at 26 dB (``top_dark_spare``, ``top_dark_spare_minus`` and
+       ``top_skew_64_late``, after the front end's loop gained a beat).
+     - High
+     - The lane runs the AGC two shifts slower once its training reaches
+       ADAPT, when the equalizer and the levels take over the fine work.
+     - ``top_dark_spare``, ``top_dark_spare_minus`` and
+       ``top_skew_64_late`` pass with no symbol error, ``lane_*``

@@ -92,7 +92,10 @@ mean output by about 0.27 LSB, so the loop gain per beat is roughly
 (the register default) flags the AGC settled after 92 to 180 beats in the
 front-end tests. Smaller shifts were not run since the loop gained its
 seventh beat. At P = 32 the per-beat measurement is noisy, and the gain
-wanders by a few LSB around its mean at shift 4.
+wanders by about 6% around its mean at shift 4. A gain that wanders that far
+moves the data eye against the fixed slicer levels, so the lane runs the AGC
+two shifts slower (``agc_shift`` + 2, at most 15) while its training
+sequence is in ADAPT or TRACK. The unit itself takes the shift it is given.
 
 ``agc_settled`` looks at blocks of 8 valid beats. A block is good when the
 summed error of its 8 beats is within 4 · 8 · P, a mean of 4 LSB. The flag

@@ -117,8 +117,8 @@ State    Loops running (each also needs its enable)      Leaves for
 IDLE     none                                            AGC in the next beat
 AGC      AGC                                             TIMING on agc_settled
 TIMING   AGC, clock recovery                             ADAPT on cdr_lock
-ADAPT    AGC, clock recovery, tap LMS, level LMS         TIMING on lock loss,
-                                                         TRACK after 8,192
+ADAPT    AGC two shifts slower, clock recovery, tap LMS, TIMING on lock loss,
+         level LMS                                       TRACK after 8,192
                                                          beats
 TRACK    as ADAPT, LMS two shifts slower                 TIMING on lock loss
 ======== =============================================== =====================

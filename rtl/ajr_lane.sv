@@ -96,6 +96,16 @@ module ajr_lane #(
   logic fe_valid;
   logic [CFG.P-1:0][FE_W-1:0] fe_data;
   logic [GAIN_W-1:0] agc_gain;
+  logic [3:0] agc_shift_run;
+
+  // The AGC runs two shifts slower once the equalizer adapts. Its amplitude estimate over one
+  // beat is noisy at small P, and a gain that wanders by a few percent moves the data eye.
+  always_comb begin
+    agc_shift_run = setting.agc_shift;
+    if (train_state == TRAIN_ADAPT || train_state == TRAIN_TRACK) begin
+      agc_shift_run = (setting.agc_shift > 4'd13) ? 4'd15 : setting.agc_shift + 4'd2;
+    end
+  end
 
   ajr_frontend #(
       .CFG(CFG)
@@ -109,7 +119,7 @@ module ajr_lane #(
       .fe_gain_trim(setting.fe_gain_trim),
       .agc_run(agc_run),
       .agc_target(setting.agc_target),
-      .agc_shift(setting.agc_shift),
+      .agc_shift(agc_shift_run),
       .fe_valid(fe_valid),
       .fe_data(fe_data),
       .agc_gain(agc_gain),
