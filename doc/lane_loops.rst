@@ -404,7 +404,36 @@ K = 32 as at K = 16.
 Figures
 ~~~~~~~
 
-================================ =================================== ============ ===========
+================================ =================================== ============ ==================
+Measurement                      Condition                           Target       Measured
+================================ =================================== ============ ==================
+RMS phase error and slips        ±200 ppm, 0.2 UIpp at 2 MHz,        < 0.02 UI,   0.0180 to 0.0185
+(make test-long,                 19.45 dB, 4 runs of 10^7 symbols    no slip      UI, no slip
+timing_jitter_low_snr)
+RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0140 to 0.0142
+(make test-long,                                                     no slip      UI, no slip
+timing_jitter_long)
+RMS phase error and slips        25 dB, 2 runs of 3.2·10^6 symbols   < 0.02 UI,   0.0140 to 0.0142
+(make test, timing_jitter)                                           no slip      UI, no slip
+Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,652 to 4,797
+timing_cold_lock_long)                                                            beats
+Cold lock (make test,            as above, 2 runs                    30,000 beats 3,642 to 4,752
+timing_cold_lock)                                                                 beats
+Seeded lock (make test,          F exact, start phases 0 to 7/8 UI,  3,000 beats  469 to 617 beats
+timing_seeded_lock)              19.45 dB
+Round trip (make test,           phase step of ±4 codes after lock,  5 beats      5 beats
+timing_round_trip)               25 dB
+================================ =================================== ============ ==================
+
+The same gain settings at K = 16 (a hand build of the testbench with K set
+to 16 in the package, 2 runs of 3.2·10^6 symbols at 19.45 dB with seed 21)
+gave 0.0235 UI, against 0.0183 UI for the same runs at K = 32, so the doubled
+detector takes about a fifth off the phase error. Hand runs at K = 32 split the 0.0183 UI of those settings into
+its parts: without noise (``+snr=60``) 0.0123 UI remain, from the jitter,
+the PI quantization (0.0045 UI alone) and the pattern noise of the residual
+ISI, and without jitter (``+sj_ui_pp=0``) 0.0157 UI remain. Noise on the
+detector is still the largest part at the operating point.
+
 The round trip is measured with two identical lanes driven by the same
 channel, where the PHY of one adds 4 codes to the code that leaves in beat
 b0. The first beat in which their ``step`` outputs differ is b0 + 5. The

@@ -182,7 +182,155 @@ would: it sets each lane's AGC target for 16 LSB per level unit, loads the
 MMSE taps of the channel into the shadow bank through ``BANK_CTRL``, and sets
 ``BOND_EN`` and ``FREQ_SHARE_EN``.
 
-=============================== =============== ================================================
+=============================== =============== =======================================================
+Test                            Suite           What it does and checks
+=============================== =============== =======================================================
+top_model                       ci              Marker CRC and layout, MLSE against the theory within
+                                                0.2 dB at SER 1e-4 (2·10^6 symbols), the floating-point
+                                                link error-free at 26 dB
+top_registers_l1,               ci, long        Reset value of every register of the map but the three
+top_registers_l2,               (shipped)       below, PSLVERR and no change on unmapped addresses and
+top_registers_l4,                               read-only registers, read-back masks, byte strobes,
+top_registers_l8,                               address bits 1 and 0 ignored, write-only reads
+top_registers                                   (REPAIR_RELEASE included), W1C and irq, commit error
+                                                with RESULT 5, the main tap, a software bank load
+top_registers_added_l1,         ci              HEALTH_CFG (with CLOSED_THRESH), REPAIR_HOLDOFF and
+top_registers_added_l2,                         ACQ_TIMEOUT: reset values, read-back masks and a byte
+top_registers_added_l4                          strobe, LANE_STATUS bits 16 to 18 clear after reset,
+                                                0x064 unmapped
+top_one_lane                    ci              One lane from ADC to bonded output with no stand-ins,
+                                                from random initial state, then a clean run of several
+                                                thousand beats
+top_one_lane_seed2              ci              The same with another seed
+top_traffic_l4,                 ci              The same on every lane of the four-lane and eight-lane
+top_traffic_l8                                  builds
+top_all_lanes_skew              long            Every lane of the shipped build with a random skew up
+                                                to 64 beats
+top_reset_traffic               ci              Lane soft reset under traffic (lane erased, the others
+                                                untouched, an APB read in the cycle after it ends),
+                                                then a global reset with a read started in the first
+                                                cycle after rst_n rises
+top_commit_reject               ci              Commits with two logical lanes on one physical lane, a
+                                                physical lane that does not exist, lane count 0 and
+                                                NUM_LANES + 1: RESULT, IRQ, active map unchanged,
+                                                traffic untouched
+top_planned_switch,             long            The partner sends the last logical lane on the spare
+top_planned_switch_l4                           too, software commits the move, no beat of that lane is
+                                                erased
+top_loss_of_signal              ci              Loss of signal on lane 0 with signal detect high for
+                                                200 beats, no unflagged wrong word
+top_phase_jump,                 long, ci (step) One-UI phase jump on lane 0, ramped over 8 beats and as
+top_phase_jump_l4,                              a step
+top_phase_jump_step
+top_one_lane_left               ci              Every lane but one loses its signal
+top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
+                                                its signal, master handed over
+top_marker_on_swap              ci              Software bank swaps every few beats across a marker, so
+                                                that one lands on the marker beat
+top_skew_64,                    ci, long        The last logical lane 64 beats behind lane 0, with the
+top_skew_64_late,                               marker at symbol offset 0 or P - 1
+top_skew_64_late_l4
+top_window_edges,               ci              Lane 0 forms the group alone while the other lanes are
+top_window_edges_depth                          in soft reset, then the last lane joins W beats later
+                                                (delay DMIN) or DESKEW_DEPTH - 1 - W - DMIN beats
+                                                earlier (delay DESKEW_DEPTH - 1): DESKEW of both lanes,
+                                                every lane clean
+top_repair,                     ci, long (l8)   A mapped lane loses its signal, the lane manager
+top_repair_stale,                               repairs it through the link manager (with a stale
+top_repair_l8                                   response first in the second test)
+top_repair_refused              ci              The link manager refuses every request: IRQ, a new
+                                                request after each refusal, none once REPAIR_EN is
+                                                cleared, then the spare is no longer reserved and the
+                                                failed lane stays erased
+top_repair_holdoff              ci              The link manager refuses after 30 beats with
+                                                REPAIR_HOLDOFF at 2,000: each new request rises at
+                                                least 2,000 and at most 3,000 beats after the refusal
+                                                was taken
+top_repair_timeout              ci              The link manager never answers, REPAIR_TIMEOUT at
+                                                2,000: IRQ, no request while the lanes are held, the
+                                                failed lane stays erased, and the request (0, 0, spare)
+                                                again after REPAIR_RELEASE
+top_repair_en_clear             ci              REPAIR_EN is cleared 500 beats after the request, with
+                                                the accept due 3,000 beats after it: no repair
+                                                outstanding 100 beats later, no new request, the other
+                                                lanes untouched, then REPAIR_RELEASE and REPAIR_EN set
+                                                again and the lane is repaired
+top_soft_reset_failed           ci              Lane 0 fails and its request waits 3,000 beats for the
+                                                accept. Software holds lane 0 in soft reset for 100
+                                                beats while its signal returns. Lane 0 must read failed
+                                                on lm_status in every cycle until logical lane 0 leaves
+                                                clean from the spare (rule 6), with one request
+top_repair_second_failure,      long            Lane 0 fails and its request waits on a slow link
+top_repair_second_failure_l4                    manager. Every other mapped lane then fails. No second
+                                                request, the first repair must complete although no
+                                                mapped lane is aligned, and the output is restored once
+                                                the failed lanes return
+top_repair_reserved_commit      ci              A software commit onto the reserved spare gets RESULT
+                                                3, and the repair still completes
+top_dead_lane,                  ci              The last logical lane has no signal from reset, or
+top_dead_lane_no_lock                           signal detect high over noise of about a signal's
+                                                level. With ACQ_TIMEOUT at 5,000 the lane must read
+                                                failed on lm_status within 10,000 beats of reset (and
+                                                show LANE_STATUS bit 18 without CDR lock in the second
+                                                test), then be repaired onto the spare
+top_damaged_marker              ci              Three header symbols (one each in the sync word, the
+                                                sequence count and the CRC) of one marker on the last
+                                                logical lane are flipped: the lane stays aligned on
+                                                lm_status in every cycle, CNT_ALIGN_ERR and IRQ_STATUS
+                                                bit 8 do not move, and the lane is clean at the end
+top_idle_hold,                  long            At +200 and -200 ppm the spare is held 20,000 beats
+top_idle_hold_minus                             each in soft reset, with CDR_EN clear and without
+                                                signal, under the bench's check of lanes that are not
+                                                tracking, with the mapped lanes clean
+top_lane_count                  ci              Lane count lowered and raised under traffic: the
+                                                leaving lane is erased at once, the other is never
+                                                erased
+top_duplicate_id                ci              The spare carries lane 0's ID: interrupt, a commit with
+                                                two ID-0 lanes gets RESULT 4, and traffic is untouched
+top_partner_restart,            long            The partner restarts its markers at a new phase: the
+top_partner_restart_l4                          group goes down and forms anew
+top_repair_200,                 long            200 randomized reconfiguration events at 26 dB, at 0,
+top_repair_200_plus,                            +200 and -200 ppm (the last at 0 ppm on the four-lane
+top_repair_200_minus,                           build), described below
+top_repair_200_l4
+top_dark_spare,                 long            The spare has no signal for 330,000 beats at +200 and
+top_dark_spare_minus,                           -200 ppm, then takes a repair
+top_dark_spare_l4,
+top_dark_spare_minus_l4
+top_ser                         long            Model SER curve, then the RTL at the model's SNR for
+                                                1e-4 plus 0.3 dB must reach SER ≤ 1e-4
+top_jitter                      long            +200 ppm and 0.2 UIpp at 2 MHz for 10^7 symbols per
+                                                lane: no slip (scoreboard) and RMS phase error under
+                                                0.02 UI
+top_lock_time                   long            Cold lock within 30,000 beats at +200 ppm and seeded
+                                                lock of a lane within 3,000 beats
+=============================== =============== =======================================================
+
+The names of the tests on the larger builds end in the build (``_l4``,
+``_l8``). They run the test function of the two-lane test of the same name
+with the same seed.
+
+``top_repair_200`` and its variants draw 200 events from a generator of
+their own, seeded from the test's seed, so the mix is the same on every run.
+Each event is a repair (40 %), a planned switch (15 %), a software bank
+load of a random lane (20 %), a master handoff (10 %) or a lane count
+change (15 %), and the bench waits for every active lane to be clean for
+200 beats and then 500 to 3,000 beats more before the next one. In a repair
+a mapped lane below the active count loses its signal, with signal detect
+held for 0 to 300 beats. The lane lost in the previous repair comes back as
+an idle spare, in half of the repairs only 20 beats after the new failure,
+so that the spare's CDR lock then comes after it. The repair is timed from
+the later of the failure and the spare's last CDR lock rise on
+``lm_status`` to the beat in which every active lane has delivered 200
+clean beats, and the worst of these must stay within 10,000 beats. A
+planned switch waits for a marker after the partner's change (E2 of the
+repair protocol), then for the spare aligned with the lane's ID, commits,
+and requires that no beat of the lane is erased. A master handoff sets
+``PREF_MASTER`` to another lane and holds the master in soft reset for 200
+beats, and the master must change. A lane count change commits the active
+map as read back with a count from 1 to NUM_LANES. The scoreboard is strict
+throughout, and a scoreboard failure does not end the run.
+
 Measured figures
 ----------------
 
