@@ -407,15 +407,15 @@ Figures
 ================================ =================================== ============ ==================
 Measurement                      Condition                           Target       Measured
 ================================ =================================== ============ ==================
-RMS phase error and slips        ±200 ppm, 0.2 UIpp at 2 MHz,        < 0.02 UI,   0.0180 to 0.0185
+RMS phase error and slips        ±200 ppm, 0.2 UIpp at 2 MHz,        < 0.02 UI,   0.0180 to 0.0183
 (make test-long,                 19.45 dB, 4 runs of 10^7 symbols    no slip      UI, no slip
 timing_jitter_low_snr)
-RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0140 to 0.0142
+RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0159 to 0.0163
 (make test-long,                                                     no slip      UI, no slip
 timing_jitter_long)
 RMS phase error and slips        25 dB, 2 runs of 3.2·10^6 symbols   < 0.02 UI,   0.0140 to 0.0142
 (make test, timing_jitter)                                           no slip      UI, no slip
-Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,652 to 4,797
+Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,651 to 4,929
 timing_cold_lock_long)                                                            beats
 Cold lock (make test,            as above, 2 runs                    30,000 beats 3,642 to 4,752
 timing_cold_lock)                                                                 beats
@@ -460,23 +460,21 @@ factors of two, so that is the resolution of the sweep.
 KP      KI      Proportional Integral     Stable               Worst RMS phase
                 gain         gain                              error (UI)
 ======= ======= ============ ============ ==================== =================
-4       10      1 (reset)    1 (reset)    yes                  0.0183
-3       10      2            1            yes                  0.0345
+4       10      1 (reset)    1 (reset)    yes                  0.0181
+3       10      2            1            yes                  0.0215
 2       10      4            1            no lock
-4       9       1            2            no lock in one run,  0.2904
-                                          slips in the other
-3       9       2            2            slips in one run     0.0917
-5       10      0.5          1            no lock in one run,  0.2846
-                                          slips in the other
-4       11      1            0.5          yes                  0.0202
+4       9       1            2            no                   0.2864
+3       9       2            2            yes                  0.0239
+5       10      0.5          1            yes                  0.0418
+4       11      1            0.5          yes                  0.0249
 ======= ======= ============ ============ ==================== =================
 
-The loop therefore goes unstable when both gains are doubled, and also when
-the integral gain alone is doubled or the proportional gain halved, so the
-reset values have less than a factor of two of margin. The test requires
-that doubled gains stay stable and is listed as a known issue. The missing
-damping is a matter of the gain settings of clock recovery, not of the
-detector.
+The reset values stay stable with both gains doubled, which is the factor of
+two of margin the test requires, and with either gain halved. Doubling the
+integral gain alone is unstable, because it takes away the damping that the
+proportional path gives, so software must keep KI at least KP + 6 (the rule
+of ``CDR_CFG`` in the interface specification). The figures are from one run
+of ``make test-long`` on the merged design.
 
 Adaptation and phase together
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -495,18 +493,18 @@ jitter above, at 19.45 dB, the lane must keep these bounds:
 * every other tap within ±8 LSB of its value at the start of TRACK.
 
 ``timing_lms_long`` (make test-long, 2 runs) measured block averages
-between -0.0227 and +0.0029 UI of the first one, no slip, and at most 2 LSB
-of movement of any tap. The first post-cursor tap has moved from the loaded
+between -0.0277 and 0 UI of the first one, no slip, no lock loss, the held
+tap unmoved and at most 3 LSB of movement of any other tap. The first post-cursor tap has moved from the loaded
 -5 to -11 by the start of TRACK, where sign-sign LMS settles away from the
-least-squares taps. The RMS phase error over these runs is 0.0200 and
-0.0202 UI, against 0.0180 to 0.0185 UI with the bank held, and it misses
-the jitter target by a small amount. The block averages of the phase vary
+least-squares taps. The RMS phase error over these runs is 0.0197 and
+0.0199 UI, against 0.0180 to 0.0183 UI with the bank held, so it meets the
+jitter target with little to spare. The block averages of the phase vary
 by 0.0054 UI RMS, which gives about 40% of the added variance. Where the
 rest comes from (a different detector gain or noise with the adapted taps,
 for example) has not been analysed. Because the gradients are summed over
 the K positions, K = 32 doubles the LMS step per beat. A hand run of the
 same test at ``+lms_shift=12``, which restores the step per beat of K = 16,
-gave 0.0203 and 0.0205 UI, so a slower LMS does not help.
+gave 0.0203 and 0.0205 UI on an earlier loop, so a slower LMS does not help.
 ``timing_jitter_lms_long`` repeats the runs and also requires the jitter
 target, and it is listed as a known issue.
 
