@@ -241,19 +241,55 @@ Row     Change                      Why no test kills it
 ======= =========================== ==================================================
 
 All seven look equivalent to the design by the reasoning in the table, so no
-test can kill them, but none has been proved equivalent. An eqy run of
-``m05`` with the SymbiYosys strategy was still working through the
-partitions after 10 minutes, a Yosys miter with temporal induction had not
-closed after 5 minutes, and a SymbiYosys miter of the lane manager against
-its ``m07`` copy from reset (abc pdr) had not closed after 10 minutes. All
-three were stopped.
+test can kill them. Three of them are now proved equivalent by eqy.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A survivor whose row has a file ``mutants/proofs/<id>.eqy`` is proved
+against an unmutated copy of the design by ``mutants/run.sh`` right after
+its tests pass, and its outcome is then ``equivalent``. Each proof reads the
+unit at its shipped size on both sides, leaves the mutated register or
+signal unmatched, keeps every other register, wire and output matched, and
+puts the whole unit into one partition, which eqy's ``sat`` strategy proves
+by temporal induction of depth 4. One partition matters: split per output,
+the partition that holds the interrupt of ``m05`` sees the lane status only
+as a free input and loses the fact that it is reset, so it cannot be
+proved. As a check that a proof can fail, the same flow does not prove the
+killed mutant ``m10``.
+
+======= ============================================= ================
+Row     Proof                                         Result
+======= ============================================= ================
+``m05`` ``ajr_lane_mgr``, ``duplicate_seen``          proved
+        unmatched
+``m07`` ``ajr_lane_mgr``, ``in_reset`` unmatched      proved
+``m36`` ``ajr_freq_share``, ``lowest`` unmatched      proved
+``m09`` none                                          not proved
+``m19`` none                                          not proved
+======= ============================================= ================
+
+``m09`` needs the fact that ``tracking`` is low in the first cycle after
+reset, which an induction over all states does not know: with ``dwell``
+unmatched, the induction finds a state with ``tracking`` high and the two
+``dwell`` registers apart. A SymbiYosys miter of the two clock recoveries
+from reset (P = 16, abc pdr) had not closed after 15 minutes and was
+stopped. ``m19`` offsets every path metric by a constant, so no metric
+register can be matched. A Yosys induction over a four-step block with
+3-bit errors ran past 15 minutes. Proving it one step at a time works for
+part of the argument: a SymbiYosys check (yices) proves at the shipped widths
+that one add-compare-select step gives the same survivors and the same
+offset outputs when its inputs are a common offset apart and lie within one
+branch metric of each other, but the step that keeps the metrics within
+that spread did not close in 7 minutes. Neither attempt is part of the
+project, and both rows stay known survivors.
 
 The sign-off rules allow two waived survivors. ``m27`` and ``m31`` are
 waived in the table, because each is the same circuit by inspection (a cast
-whose extra bits are cut off again, and a default that no path reads). The
-other five are marked "known survivor" in the table: ``make mutants``
-reports them and does not fail on them, and they stand in the README's
-known-issues list as an unmet sign-off rule until a proof or a new test
-settles them. Any other survivor fails the run. Six of the seven change a
-reset value or a default that is overwritten before use, a kind of line that
-the draw should learn to leave out.
+whose extra bits are cut off again, and a default that no path reads).
+``m09`` and ``m19`` are marked "known survivor" in the table: ``make
+mutants`` reports them and does not fail on them, and they stand in the
+README's known-issues list as an unmet sign-off rule. Any other survivor
+fails the run. Six of the seven survivors change a reset value or a default
+that is overwritten before use, so later draws leave such lines out (see
+"Drawing").
