@@ -45,11 +45,11 @@ SYNTH_KEEP ?= ajr_lane
 
 COVERAGE_TARGET := 90
 
-.PHONY: help lint test test-long elab synth coverage formal mutants model pnr \
+.PHONY: help lint test test-long elab synth coverage coverage-report formal mutants model pnr \
   clean check-tools format-check
 
 help:
-	@echo "targets: lint test test-long elab synth coverage formal mutants model pnr clean"
+	@echo "targets: lint test test-long elab synth coverage coverage-report formal mutants model pnr clean"
 	@echo "         check-tools format-check (tools are listed in tools/README.rst)"
 
 check-tools:
@@ -105,67 +105,19 @@ synth: $(BUILD)/design.f
 	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/results.txt
 
-# Line and branch coverage of the ci suite, built with Verilator. The macro
-# models are simulation-only and are left out of the figure.
+# Line and branch coverage of the ci suite, built with Verilator, and the
+# bench's cover points. dv/coverage_report.sh gives the exclusions and their
+# reasons. coverage-report redoes the report from the data of the last run.
 coverage:
 	@rm -rf $(BUILD)/cov $(BUILD)/coverage
-	@mkdir -p $(BUILD)/coverage
-	@status=0; \
+	@status=0; start=$$SECONDS; \
 	COVERAGE=1 COV_VERILATE="$(VERILATOR)" dv/run_tests.sh ci || status=1; \
-	shopt -s nullglob; data=($(BUILD)/cov/*/coverage.dat); \
-	if ((!$${#data[@]})); then echo "coverage: no coverage data"; exit 1; fi; \
-	$(VERILATOR_COVERAGE) --write $(BUILD)/coverage/merged.dat "$${data[@]}" || exit 1; \
-	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat || exit 1; \
-	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat >/dev/null || exit 1; \
-	modules=$$(grep -v '^rtl/macro/' $(DESIGN_LIST) | xargs grep -l '^module' | tr '\n' ' '); \
-	awk -v target=$(COVERAGE_TARGET) -v expected="$$modules" "$$COVERAGE_AWK" $(BUILD)/coverage/merged.info \
-	  | tee $(BUILD)/coverage/summary.txt || status=1; \
+	VERILATOR_COVERAGE="$(VERILATOR_COVERAGE)" dv/coverage_report.sh $(COVERAGE_TARGET) || status=1; \
+	echo "coverage: $$((SECONDS - start)) s"; \
 	exit $$status
 
-# Lines are DA records, branches the BRDA records of if, case and ?: arms
-define COVERAGE_AWK
-/^SF:/ {
-  file = substr($$0, 4)
-  keep = (file ~ /^rtl\// && file !~ /^rtl\/macro\//)
-  seen[file] = 1
-}
-keep && /^DA:/ {
-  split(substr($$0, 4), field, ",")
-  key = file ":" field[1]
-  if (!(key in line_hits)) line_hits[key] = 0
-  if (field[2] > 0) line_hits[key] = 1
-}
-keep && /^BRDA:/ {
-  split(substr($$0, 6), field, ",")
-  if (field[3] == "block") next
-  branches++
-  if (field[4] != "-" && field[4] > 0) branches_hit++
-}
-END {
-  count = split(expected, module_files, " ")
-  for (i = 1; i <= count; i++) {
-    if (!(module_files[i] in seen)) {
-      printf "coverage: no test covers %s\n", module_files[i]
-      missing++
-    }
-  }
-  for (key in line_hits) { lines++; lines_hit += line_hits[key] }
-  if (!lines) { print "coverage: no RTL lines measured"; exit 1 }
-  line_pct = 100 * lines_hit / lines
-  branch_pct = branches ? 100 * branches_hit / branches : 0
-  printf "line coverage   %6.2f%% (%d of %d)\n", line_pct, lines_hit, lines
-  printf "branch coverage %6.2f%% (%d of %d)\n", branch_pct, branches_hit, branches
-  if (missing) {
-    print "coverage: some RTL files have no coverage data"
-    exit 1
-  }
-  if (line_pct < target || branch_pct < target) {
-    printf "coverage: below the %d%% target\n", target
-    exit 1
-  }
-}
-endef
-export COVERAGE_AWK
+coverage-report:
+	@VERILATOR_COVERAGE="$(VERILATOR_COVERAGE)" dv/coverage_report.sh $(COVERAGE_TARGET)
 
 formal:
 	@formal/run.sh

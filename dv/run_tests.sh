@@ -3,8 +3,9 @@
 #
 # Environment: JOBS (tests at once, default nproc), BUILD_JOBS (compile jobs
 # of each build), SEED (random start state and $urandom, default 1),
-# COVERAGE=1 (build with Verilator's line and branch coverage into build/cov),
-# BUILD_TIMEOUT (seconds for one build, default 1800).
+# COVERAGE=1 (build with Verilator's line and branch coverage into build/cov,
+# one build shared by the tests that differ only in ARGS),
+# BUILD_TIMEOUT (seconds for one build, default 1800, or 3600 when covered).
 #
 # In coverage runs a C++ harness must write its own data before it returns,
 # with contextp->coveragep()->write() under #if VM_COVERAGE. The runner names
@@ -72,6 +73,8 @@ run_one() {
   else
     build_and_run "$name" "$dir"
   fi
+  # The build pass of a covered run only makes the shared build
+  ((build_only)) && return
 
   if [[ $verdict == FAIL && -n ${cfg[KNOWN_ISSUE]:-} ]]; then
     verdict=KNOWN
@@ -109,6 +112,7 @@ build_and_run() {
   if ((coverage)) || ((${#harness[@]})); then
     # Verilator-style build into obj, then run the binary
     local -a verilate cxx_includes=() kind
+    local obj=$dir/obj build_log=$dir/build.log
     if ((coverage)); then
       read -r -a verilate <<<"$cov_verilate"
       verilate+=(--coverage-line)
@@ -123,23 +127,47 @@ build_and_run() {
     else
       kind=(--binary --timing)
     fi
-    timeout -k 10 "$build_timeout" "${verilate[@]}" "${kind[@]}" --assert \
-      --x-assign unique --x-initial unique -Wno-fatal -j "$build_jobs" \
-      -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
-      --top-module "$top" -Mdir "$dir/obj" \
-      "${defines[@]}" "${params[@]}" "${includes[@]}" "${cxx_includes[@]}" \
-      "${files[@]}" "${harness[@]}" >"$dir/build.log" 2>&1
-    status=$?
+    local make_flags="OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+    ((coverage)) && [[ -n $objcache ]] && make_flags+=" OBJCACHE=$objcache"
+    local -a build_cmd=("${verilate[@]}" "${kind[@]}" --assert
+      --x-assign unique --x-initial unique -Wno-fatal -j "$build_jobs"
+      -CFLAGS -O1 -MAKEFLAGS "$make_flags"
+      --top-module "$top"
+      "${defines[@]}" "${params[@]}" "${includes[@]}" "${cxx_includes[@]}"
+      "${files[@]}" "${harness[@]}")
+    if ((coverage)); then
+      # Tests with the same sources and parameters share one covered build,
+      # which the first of them makes under a lock while the others wait.
+      local key
+      key=$(printf '%s\n' "${build_cmd[@]}" | sha1sum | cut -c1-12)
+      obj=build/cov/builds/$top-$key
+      build_log=$obj.log
+      mkdir -p build/cov/builds
+      (
+        flock 9
+        [[ -e $obj.status ]] && exit "$(cat "$obj.status")"
+        rm -rf "$obj"
+        timeout -k 10 "$build_timeout" "${build_cmd[@]}" -Mdir "$obj" >"$build_log" 2>&1
+        echo $? >"$obj.status"
+        exit "$(cat "$obj.status")"
+      ) 9>"$obj.lock"
+      status=$?
+      printf '%s\n' "$build_log" >"$dir/build.log"
+    else
+      timeout -k 10 "$build_timeout" "${build_cmd[@]}" -Mdir "$obj" >"$build_log" 2>&1
+      status=$?
+    fi
     if ((status != 0)); then
       verdict=FAIL
       if ((status == 124 || status == 137)); then
-        reason="build timed out after ${build_timeout} s ($dir/build.log)"
+        reason="build timed out after ${build_timeout} s ($build_log)"
       else
-        reason="build failed ($dir/build.log)"
+        reason="build failed ($build_log)"
       fi
       return
     fi
-    run_cmd=("$dir/obj/V$top" "+verilator+seed+$seed" "+verilator+rand+reset+2")
+    ((build_only)) && return
+    run_cmd=("$obj/V$top" "+verilator+seed+$seed" "+verilator+rand+reset+2")
     ((coverage)) && run_cmd+=("+verilator+coverage+file+$dir/coverage.dat")
     run_cmd+=("${args[@]}")
   else
@@ -170,9 +198,24 @@ build_and_run() {
 
 coverage=${COVERAGE:-0}
 seed=${SEED:-1}
-build_timeout=${BUILD_TIMEOUT:-1800}
+# A covered build of a whole lane or the top takes several times longer
+if ((coverage)); then
+  build_timeout=${BUILD_TIMEOUT:-3600}
+else
+  build_timeout=${BUILD_TIMEOUT:-1800}
+fi
 
-if [[ ${1:-} == --one ]]; then
+# Covered builds compile the same Verilator runtime and, on a rerun, mostly
+# the same model, so they go through ccache where it is installed
+objcache=""
+if ((coverage)) && command -v ccache >/dev/null; then
+  objcache=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+fi
+
+build_only=0
+[[ ${1:-} == --build ]] && build_only=1
+if [[ ${1:-} == --one || ${1:-} == --build ]]; then
   sim_sv=$SIM_SV_RESOLVED
   sim_sv_seed=$SIM_SV_SEED_RESOLVED
   sim_verilate=$SIM_VERILATE_RESOLVED
@@ -234,6 +277,35 @@ if ((${#selected[@]} == 0)); then
   exit 2
 fi
 
+# Shared covered builds last one run, so a changed source is always rebuilt
+((coverage)) && rm -rf build/cov/builds
+
+# A covered run first makes each distinct build once, the top-level builds
+# and the other C++ harnesses (the larger ones) first, so no test waits on
+# another's build
+if ((coverage)); then
+  declare -A build_seen=()
+  top_builds=()
+  harness_builds=()
+  other_builds=()
+  for file in "${selected[@]}"; do
+    key=$(grep -E '^(TOP|FILES|HARNESS|DEFINES|PARAMS|INCLUDES)=' "$file" | tr -d '\r' | sha1sum)
+    [[ -n ${build_seen[$key]:-} ]] && continue
+    build_seen[$key]=1
+    if grep -q '^FILES=.*\(rtl/ajr\.f\|dv/builds/\)' "$file"; then
+      top_builds+=("$file")
+    elif grep -q '^HARNESS=' "$file"; then
+      harness_builds+=("$file")
+    else
+      other_builds+=("$file")
+    fi
+  done
+  builds=("${top_builds[@]}" "${harness_builds[@]}" "${other_builds[@]}")
+  echo "building ${#builds[@]} covered build(s), $jobs at a time"
+  printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -n 1 "$0" --build
+  echo "builds done after $SECONDS s"
+fi
+
 echo "running ${#selected[@]} test(s) of suite $suite, $jobs at a time, seed $seed"
 printf '%s\n' "${selected[@]}" | xargs -d '\n' -P "$jobs" -n 1 "$0" --one
 
@@ -259,5 +331,12 @@ for file in "${selected[@]}"; do
 done
 
 echo "$known known issue(s) failed, not counted as failures"
+if ((coverage)); then
+  # Children's CPU time, as XmY.ZZZs user and system
+  read -r cpu_user cpu_system < <(times | tail -n 1)
+  cpu=$(awk -v u="$cpu_user" -v s="$cpu_system" 'function sec(t, p) { split(t, p, /[ms]/); return p[1] * 60 + p[2] }
+    BEGIN { printf "%d", sec(u) + sec(s) }')
+  echo "covered run: $SECONDS s, $cpu s of CPU time in its builds and tests"
+fi
 echo "$passed passed, $failed failed"
 ((failed == 0))

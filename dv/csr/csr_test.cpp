@@ -421,6 +421,9 @@ int main(int argc, char** argv) {
   test_pulses(h);
   test_reset_edges(h);
   h.dut.final();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   if (h.failures != 0) {
     std::printf("%u mismatches\n", h.failures);
     std::printf("TEST FAILED\n");

@@ -67,7 +67,7 @@ module tb_csr_dut
     glob_stat.master = 4'd6;
     glob_stat.master_valid = 1'b1;
     glob_stat.repair_outstanding = 1'b1;
-    glob_stat.repair_req = '{logical: 3'd2, failed_phys: 4'd2, spare_phys: 4'd8};
+    glob_stat.repair_req = '{logical: 3'd2, failed_phys: 4'd2, spare_phys: 4'd8, tag: 1'b0};
     glob_stat.eye_done = 1'b1;
     glob_stat.rsp_dropped = 16'h0123;
     for (int i = 0; i < int'(EYE_BINS); i++) begin

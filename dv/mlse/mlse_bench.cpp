@@ -625,5 +625,9 @@ int main(int argc, char** argv) {
         if (const char* v = value("watchdog")) options.watchdog = std::strtoull(v, nullptr, 0);
     }
     Bench bench(options, context.get());
-    return bench.run();
+    int status = bench.run();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
+    return status;
 }

@@ -334,6 +334,9 @@ class Bench {
                 name, (long long)cycle_, (long long)symbols_checked_, (long long)symbol_errors_,
                 errors_);
     for (const auto& point : cover_) std::printf("cover %s: %lld\n", point.first.c_str(), (long long)point.second);
+#if VM_COVERAGE
+    context_->coveragep()->write();
+#endif
     if (errors_ == 0) {
       std::printf("TEST PASSED\n");
       return 0;

@@ -1,0 +1,204 @@
+#!/usr/bin/env bash
+# Coverage report of a covered run: dv/coverage_report.sh [TARGET-PERCENT]
+#
+# Merges build/cov/*/coverage.dat of the tests that passed or failed as known
+# issues, and writes build/coverage/summary.txt with the line and branch
+# figures of the RTL, one row per RTL file, the excluded lines and the bench's
+# cover points. Exits 1 below the target or when anything is missing.
+set -uo pipefail
+
+cd "$(dirname "$0")/.."
+target=${1:-90}
+out=build/coverage
+verilator_coverage=${VERILATOR_COVERAGE:-verilator_coverage}
+mkdir -p "$out"
+
+# Data of the tests that ran to a verdict
+data=()
+failed_tests=()
+shopt -s nullglob
+for result in build/cov/*/result; do
+  dir=${result%/result}
+  verdict=$(cut -d' ' -f1 "$result")
+  if [[ $verdict == PASS || $verdict == KNOWN ]]; then
+    if [[ -s $dir/coverage.dat ]]; then
+      data+=("$dir/coverage.dat")
+    else
+      failed_tests+=("$(basename "$dir") (no coverage data)")
+    fi
+  else
+    failed_tests+=("$(basename "$dir")")
+  fi
+done
+if ((!${#data[@]})); then
+  echo "coverage: no coverage data in build/cov"
+  exit 1
+fi
+
+"$verilator_coverage" --write "$out/merged.dat" "${data[@]}" || exit 1
+"$verilator_coverage" --write-info "$out/merged.info" "$out/merged.dat" || exit 1
+rm -rf "$out/annotated"
+"$verilator_coverage" --annotate "$out/annotated" "$out/merged.dat" >/dev/null || exit 1
+
+# RTL files that must have data, without the macro models
+mapfile -t sources < <(grep -v '^rtl/macro/' rtl/ajr.f | grep '\.sv$')
+mapfile -t modules < <(grep -l '^module' "${sources[@]}")
+
+# Exclusions: lines between `ifndef SYNTHESIS and its `else or `endif hold
+# the assertions and their helper logic, which synthesis never sees
+awk '
+  FNR == 1 {
+    if (inside) print previous, first, "-", "unterminated ifndef SYNTHESIS"
+    depth = 0; inside = 0; previous = FILENAME
+  }
+  /^[[:space:]]*`if(n)?def[[:space:]]/ {
+    depth++
+    if (!inside && $1 == "`ifndef" && $2 == "SYNTHESIS") { inside = depth; first = FNR }
+    next
+  }
+  /^[[:space:]]*`(else|elsif)/ {
+    if (inside == depth) { print FILENAME, first, FNR, "assertions under ifndef SYNTHESIS"; inside = 0 }
+    next
+  }
+  /^[[:space:]]*`endif/ {
+    if (inside == depth) { print FILENAME, first, FNR, "assertions under ifndef SYNTHESIS"; inside = 0 }
+    depth--
+    next
+  }
+  END { if (inside) print previous, first, "-", "unterminated ifndef SYNTHESIS" }
+' "${modules[@]}" >"$out/excluded.txt"
+if grep -q unterminated "$out/excluded.txt"; then
+  echo "coverage: an ifndef SYNTHESIS block has no end:"
+  grep unterminated "$out/excluded.txt"
+  exit 1
+fi
+
+# Cover points the bench printed, as TEST<TAB>POINT<TAB>COUNT
+for log in build/cov/*/run.log; do
+  name=$(basename "$(dirname "$log")")
+  sed -n "s/^cover \(.*\): \([0-9][0-9]*\)$/$name\t\1\t\2/p" "$log"
+done >"$out/cover_points.tsv"
+
+# Points of the test plan. The first group is counted by the bench under
+# these names; the second is planned but not yet counted.
+cat >"$out/planned_points.txt" <<'EOF'
+counted	group marker beat
+counted	pi step of 4 codes
+counted	erased beat
+counted	remap request
+counted	remap response accept
+counted	remap response refuse
+counted	commit result 0
+counted	commit result 1
+counted	commit result 2
+counted	commit result 3
+counted	commit result 4
+counted	commit result 5
+planned	marker beat read with every lane aligned
+planned	marker beat read with a lane not aligned
+planned	remap response stale
+planned	remap response timed out
+planned	master handoff
+planned	bank swap on a marker beat
+planned	lane at delay DMIN
+planned	lane at delay DESKEW_DEPTH - 1
+planned	pi step of +4 codes
+planned	pi step of -4 codes
+EOF
+
+status=0
+{
+  echo "covered tests merged: ${#data[@]}"
+  if ((${#failed_tests[@]})); then
+    echo "tests left out (failed or wrote no data): ${failed_tests[*]}"
+    status=1
+  fi
+  echo
+
+  awk -v target="$target" -v expected="${modules[*]}" -v listed="${sources[*]}" '
+    FILENAME ~ /excluded\.txt$/ {
+      for (line = $2; line <= $3; line++) excluded[$1 ":" line] = 1
+      excluded_lines[$1] += $3 - $2 + 1
+      next
+    }
+    /^SF:/ {
+      file = substr($0, 4)
+      keep = (file ~ /^rtl\// && file !~ /^rtl\/macro\//)
+      if (keep) seen[file] = 1
+      next
+    }
+    !keep { next }
+    /^DA:/ {
+      split(substr($0, 4), field, ",")
+      key = file ":" field[1]
+      if (key in excluded) next
+      if (!(key in line_hit)) { line_hit[key] = 0; lines[file]++ }
+      if (field[2] > 0 && !line_hit[key]) { line_hit[key] = 1; lines_hit[file]++ }
+      next
+    }
+    /^BRDA:/ {
+      split(substr($0, 6), field, ",")
+      if (field[3] == "block") next
+      if ((file ":" field[1]) in excluded) next
+      key = file ":" field[1] ":" field[2] ":" field[3]
+      if (!(key in branch_hit)) { branch_hit[key] = 0; branches[file]++ }
+      if (field[4] != "-" && field[4] > 0 && !branch_hit[key]) { branch_hit[key] = 1; branches_hit[file]++ }
+      next
+    }
+    END {
+      count = split(expected, module_files, " ")
+      for (i = 1; i <= count; i++)
+        if (!(module_files[i] in seen)) { printf "coverage: no test covers %s\n", module_files[i]; missing++ }
+
+      printf "%-28s %18s %18s %9s\n", "RTL file", "lines", "branches", "excluded"
+      count = split(listed, source_files, " ")
+      for (i = 1; i <= count; i++) {
+        f = source_files[i]
+        if (!(f in seen)) continue
+        lp = lines[f] ? 100 * lines_hit[f] / lines[f] : 100
+        bp = branches[f] ? 100 * branches_hit[f] / branches[f] : 100
+        printf "%-28s %6.1f%% %4d/%-5d %6.1f%% %4d/%-5d %9d\n", substr(f, 5), lp, lines_hit[f], lines[f], bp, branches_hit[f], branches[f], excluded_lines[f]
+        all_lines += lines[f]; all_lines_hit += lines_hit[f]
+        all_branches += branches[f]; all_branches_hit += branches_hit[f]
+      }
+      if (!all_lines) { print "coverage: no RTL lines measured"; exit 1 }
+      line_pct = 100 * all_lines_hit / all_lines
+      branch_pct = all_branches ? 100 * all_branches_hit / all_branches : 0
+      printf "\nline coverage   %6.2f%% (%d of %d)\n", line_pct, all_lines_hit, all_lines
+      printf "branch coverage %6.2f%% (%d of %d)\n", branch_pct, all_branches_hit, all_branches
+      if (missing) { print "coverage: some RTL files have no coverage data"; exit 1 }
+      if (line_pct < target || branch_pct < target) { printf "coverage: below the %d%% target\n", target; exit 1 }
+      printf "coverage: meets the %d%% target\n", target
+    }
+  ' "$out/excluded.txt" "$out/merged.info" || status=1
+
+  echo
+  echo "excluded lines (file, first, last, reason):"
+  awk '{ printf "  %s %d-%d ", $1, $2, $3; $1 = $2 = $3 = ""; sub(/^ +/, ""); print }' "$out/excluded.txt"
+  echo "  rtl/macro/*.sv whole files: simulation models of the SRAM macros"
+
+  echo
+  echo "cover points of the test plan (count, tests that hit it):"
+  awk -F '\t' '
+    FILENAME ~ /cover_points\.tsv$/ {
+      total[$2] += $3
+      if ($3 > 0) tests[$2] = tests[$2] ? tests[$2] " " $1 : $1
+      printed[$2] = 1
+      any = 1
+      next
+    }
+    {
+      planned[$2] = 1
+      if ($1 == "planned" && !($2 in printed)) { printf "  %-44s not counted by the bench\n", $2; next }
+      if (total[$2] > 0) printf "  %-44s hit %d (%s)\n", $2, total[$2], tests[$2]
+      else printf "  %-44s not hit\n", $2
+    }
+    END {
+      for (point in printed)
+        if (!(point in planned)) printf "  %-44s hit %d, not in the plan (%s)\n", point, total[point], tests[point]
+      if (!any) { print "coverage: no test printed a cover point"; exit 1 }
+    }
+  ' "$out/cover_points.tsv" "$out/planned_points.txt" || status=1
+  exit $status
+} | tee "$out/summary.txt"
+exit "${PIPESTATUS[0]}"
