@@ -1,15 +1,17 @@
 #!/usr/bin/env bash
 # Coverage report of a covered run: dv/coverage_report.sh [TARGET-PERCENT]
 #
-# Merges build/cov/*/coverage.dat of the tests that passed or failed as known
-# issues, and writes build/coverage/summary.txt with the line and branch
-# figures of the RTL, one row per RTL file, the excluded lines and the bench's
-# cover points. Exits 1 below the target or when anything is missing.
+# Merges build/cov/*/coverage.dat (COVERAGE_RUNS) of the tests that passed or
+# failed as known issues, and writes build/coverage/summary.txt (COVERAGE_OUT)
+# with the line and branch figures of the RTL, one row per RTL file, the
+# excluded lines and the bench's cover points. Exits 1 below the target or
+# when anything is missing.
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
 target=${1:-90}
-out=build/coverage
+runs=${COVERAGE_RUNS:-build/cov}
+out=${COVERAGE_OUT:-build/coverage}
 verilator_coverage=${VERILATOR_COVERAGE:-verilator_coverage}
 mkdir -p "$out"
 
@@ -17,7 +19,7 @@ mkdir -p "$out"
 data=()
 failed_tests=()
 shopt -s nullglob
-for result in build/cov/*/result; do
+for result in "$runs"/*/result; do
   dir=${result%/result}
   verdict=$(cut -d' ' -f1 "$result")
   if [[ $verdict == PASS || $verdict == KNOWN ]]; then
@@ -31,7 +33,7 @@ for result in build/cov/*/result; do
   fi
 done
 if ((!${#data[@]})); then
-  echo "coverage: no coverage data in build/cov"
+  echo "coverage: no coverage data in $runs"
   exit 1
 fi
 
@@ -74,7 +76,7 @@ if grep -q unterminated "$out/excluded.txt"; then
 fi
 
 # Cover points the bench printed, as TEST<TAB>POINT<TAB>COUNT
-for log in build/cov/*/run.log; do
+for log in "$runs"/*/run.log; do
   name=$(basename "$(dirname "$log")")
   sed -n "s/^cover \(.*\): \([0-9][0-9]*\)$/$name\t\1\t\2/p" "$log"
 done >"$out/cover_points.tsv"
