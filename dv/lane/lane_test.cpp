@@ -126,6 +126,14 @@ class Bench {
     channel_ = std::make_unique<lane::Channel>(params, *partner_);
   }
 
+  // The coverage counters live in the model, so they are written before it goes
+  ~Bench() {
+#if VM_COVERAGE
+    dut_->contextp()->coveragep()->write();
+    dut_->contextp()->coveragep()->clear();
+#endif
+  }
+
   Vtb_lane_dut& dut() { return *dut_; }
   int p() const { return p_; }
   int pre() const { return pre_; }
@@ -577,9 +585,6 @@ int main(int argc, char** argv) {
   ctx->randReset(2);
   Options o = parse(ctx.get());
   run(ctx.get(), o);
-#if VM_COVERAGE
-  ctx->coveragep()->write();
-#endif
   if (errors || ctx->gotError()) {
     std::printf("TEST FAILED\n");
     return 1;

@@ -116,6 +116,19 @@ class Lane {
   Lane(VerilatedContext* ctx, const char* name, const timing::ChannelParams& params)
       : dut_(std::make_unique<Vtb_timing_dut>(ctx, name)), channel_(params) {}
 
+  // The coverage counters live in the model, so each lane writes them before
+  // its model goes, to a file of its own, and empties the registry
+  ~Lane() {
+#if VM_COVERAGE
+    static int written = 0;
+    VerilatedContext* ctx = dut_->contextp();
+    std::string file = ctx->coverageFilename();
+    if (written++) file += "." + std::to_string(written);
+    ctx->coveragep()->write(file);
+    ctx->coveragep()->clear();
+#endif
+  }
+
   Vtb_timing_dut& dut() { return *dut_; }
   timing::Channel& channel() { return channel_; }
   int p() const { return channel_.params().p; }
@@ -598,9 +611,6 @@ int main(int argc, char** argv) {
   } else {
     check(false, "unknown mode");
   }
-#if VM_COVERAGE
-  ctx->coveragep()->write();
-#endif
   if (failed || ctx->gotError()) {
     std::printf("TEST FAILED\n");
     return 1;
