@@ -17,14 +17,17 @@ mkdir -p "$out"
 
 # Data of the tests that ran to a verdict
 data=()
+tests_merged=0
 failed_tests=()
 shopt -s nullglob
 for result in "$runs"/*/result; do
   dir=${result%/result}
   verdict=$(cut -d' ' -f1 "$result")
   if [[ $verdict == PASS || $verdict == KNOWN ]]; then
+    # A harness that runs models one after another writes one file for each
     if [[ -s $dir/coverage.dat ]]; then
-      data+=("$dir/coverage.dat")
+      data+=("$dir"/coverage.dat "$dir"/coverage.dat.*)
+      tests_merged=$((tests_merged + 1))
     else
       failed_tests+=("$(basename "$dir") (no coverage data)")
     fi
@@ -110,7 +113,7 @@ EOF
 
 status=0
 {
-  echo "covered tests merged: ${#data[@]}"
+  echo "covered tests merged: $tests_merged"
   if ((${#failed_tests[@]})); then
     echo "tests left out (failed or wrote no data): ${failed_tests[*]}"
     status=1
@@ -121,6 +124,26 @@ status=0
     FILENAME ~ /excluded\.txt$/ {
       for (line = $2; line <= $3; line++) excluded[$1 ":" line] = 1
       excluded_lines[$1] += $3 - $2 + 1
+      next
+    }
+    # Branch arms from the points of the merged data, one per file, line,
+    # column and kind over every instance and parameter set. The info file
+    # is not used for them, because it gives BRDA records only for lines
+    # with more than one point.
+    FILENAME ~ /merged\.dat$/ {
+      if ($0 !~ /^C /) next
+      split("", point)
+      fields = split($2, pair, "\001")
+      for (i = 1; i <= fields; i++) {
+        split(pair[i], part, "\002")
+        point[part[1]] = part[2]
+      }
+      file = point["f"]
+      if (file !~ /^rtl\// || file ~ /^rtl\/macro\// || point["o"] == "block") next
+      if ((file ":" point["l"]) in excluded) next
+      key = file ":" point["l"] ":" point["n"] ":" point["o"]
+      if (!(key in branch_hit)) { branch_hit[key] = 0; branches[file]++ }
+      if ($3 + 0 > 0 && !branch_hit[key]) { branch_hit[key] = 1; branches_hit[file]++ }
       next
     }
     /^SF:/ {
@@ -136,15 +159,6 @@ status=0
       if (key in excluded) next
       if (!(key in line_hit)) { line_hit[key] = 0; lines[file]++ }
       if (field[2] > 0 && !line_hit[key]) { line_hit[key] = 1; lines_hit[file]++ }
-      next
-    }
-    /^BRDA:/ {
-      split(substr($0, 6), field, ",")
-      if (field[3] == "block") next
-      if ((file ":" field[1]) in excluded) next
-      key = file ":" field[1] ":" field[2] ":" field[3]
-      if (!(key in branch_hit)) { branch_hit[key] = 0; branches[file]++ }
-      if (field[4] != "-" && field[4] > 0 && !branch_hit[key]) { branch_hit[key] = 1; branches_hit[file]++ }
       next
     }
     END {
@@ -172,7 +186,7 @@ status=0
       if (line_pct < target || branch_pct < target) { printf "coverage: below the %d%% target\n", target; exit 1 }
       printf "coverage: meets the %d%% target\n", target
     }
-  ' "$out/excluded.txt" "$out/merged.info" || status=1
+  ' "$out/excluded.txt" "$out/merged.info" FS="\047" "$out/merged.dat" || status=1
 
   echo
   echo "excluded lines (file, first, last, reason):"

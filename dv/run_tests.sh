@@ -332,8 +332,12 @@ done
 
 echo "$known known issue(s) failed, not counted as failures"
 if ((coverage)); then
-  # Children's CPU time, as XmY.ZZZs user and system
-  read -r cpu_user cpu_system < <(times | tail -n 1)
+  # Children's CPU time, as XmY.ZZZs user and system. times runs in this
+  # shell, since in a pipeline it would see only the subshell's children.
+  times_file=$(mktemp)
+  times >"$times_file"
+  read -r cpu_user cpu_system < <(tail -n 1 "$times_file")
+  rm -f "$times_file"
   cpu=$(awk -v u="$cpu_user" -v s="$cpu_system" 'function sec(t, p) { split(t, p, /[ms]/); return p[1] * 60 + p[2] }
     BEGIN { printf "%d", sec(u) + sec(s) }')
   echo "covered run: $SECONDS s, $cpu s of CPU time in its builds and tests"
