@@ -289,6 +289,119 @@ required. The points still to add are: a marker beat read with each lane aligned
 commit rejected for each RESULT code, a remap response accepted, refused,
 stale and timed out, a master handoff, a bank swap on a marker beat, a lane
 at the window edges (delay DMIN and DESKEW_DEPTH - 1), and a PI step of ±4.
+``make coverage`` collects the printed counts of every covered run and lists
+each point of the plan as hit, not hit or not yet counted by the bench (see
+"Coverage" below).
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL that the
+ci suite reaches. It rebuilds every ci test with Verilator's
+``--coverage-line``, which also records the arms of ``if``, ``case`` and
+``?:`` as branches, and runs it as ``make test`` does. Tests that differ
+only in their arguments share one build. A C++ harness writes its own data
+before it returns (under ``#if VM_COVERAGE``), a SystemVerilog testbench
+writes it at ``$finish``, and the runner fails a test that leaves no data.
+``dv/coverage_report.sh`` then merges the data of the tests that passed or
+failed as known issues, counts each RTL line and branch arm once over every
+instance and parameter set, and writes ``build/coverage/summary.txt``. The
+target is 90% of the lines and 90% of the branches. ``make coverage`` fails
+below it, and also when a test fails, when an RTL file has no data or when no
+test printed a cover point. ``make coverage-report`` redoes the report from
+the data of the last run.
+
+The figure leaves out the following, each for the reason given:
+
+============================== ===============================================
+Left out                       Reason
+============================== ===============================================
+Lines between ``ifndef         The concurrent assertions and their helper
+SYNTHESIS`` and its ``endif``  logic, which synthesis never sees. They run
+                               in every covered test, and a failing one fails
+                               the test.
+``rtl/macro/*.sv``             Simulation models of the SRAM macros, which
+                               synthesis replaces with the macros.
+Testbenches and build          Not RTL (``dv/``).
+wrappers
+Verilator's ``block`` records  They count entries into a statement block, not
+                               the arms of a decision, so they are neither
+                               lines nor branches.
+============================== ===============================================
+
+The report finds the ``ifndef SYNTHESIS`` blocks in the sources at each
+run, so a block added on another branch is left out without a change here.
+Branch arms are taken from the merged coverage points (``if``, ``elsif``,
+``else``, ``case`` items and both arms of ``?:``), each counted once per
+source position, because Verilator's info file lists a line's points as
+branches only where the line has more than one instance.
+
+The figures below come from one ``make coverage`` run of the ci suite on
+the RTL of this branch. Every ci test passed in its covered build, except
+``top_phase_jump_step``, which fails as its known issue (case V4) and whose
+data is counted. With 4 tests at a time on a shared machine the run took
+245 s (810 s of CPU time) with a warm build cache. The first run, with a
+cold cache and a load of about 50 on the 8 cores, took 40 minutes.
+
+========= ====================== ========= =========================
+Measure   Covered                Target    Make target
+========= ====================== ========= =========================
+Lines     98.3% (1,938 of 1,971) 90%       ``make coverage``
+Branches  98.0% (673 of 687)     90%       ``make coverage``
+========= ====================== ========= =========================
+
+The units below full coverage are listed here. Every other RTL file has
+all its lines and branch arms covered.
+
+====================== ============== ============= ================================
+File                   Lines          Branches      Missed
+====================== ============== ============= ================================
+ajr_adapt.sv           133 / 152      54 / 59       The saturation arms of two
+                                                    adders, the ``default`` arm of
+                                                    the training state machine and
+                                                    the ``default_bank`` function,
+                                                    which no ci test reaches
+ajr_slicer.sv          80 / 86        23 / 26       The error saturation function
+ajr_cdr.sv             194 / 200      81 / 84       A return to the acquisition
+                                                    search and the integrator's
+                                                    upper clamp
+ajr_health.sv          103 / 104      39 / 40       The ``default`` arm of the
+                                                    state machine
+ajr_lane_mgr_repair.sv 142 / 143      57 / 58       The ``default`` arm of the
+                                                    state machine
+ajr_csr.sv             369 / 369      109 / 110     One branch arm
+====================== ============== ============= ================================
+
+A ``default`` arm is entered only from a state value that no named
+transition produces. The saturation and clamp arms need inputs that no ci
+test gives. None of these has a directed test yet, because the figures meet
+the target without them.
+
+``build/coverage/annotated`` holds the sources with the count of every
+point, which shows each missed line.
+
+The cover points of the same run, summed over the top-level tests:
+
+=================================== ============ ================================
+Point                               Count        State
+=================================== ============ ================================
+Group marker beat                   31           Hit in 13 tests
+PI step of exactly 4 codes          14           Hit (``top_repair``,
+                                                 ``top_repair_stale``)
+Erased beat                         75,466       Hit in 11 tests
+Remap request                       7            Hit in 5 tests
+Remap response accepted             4            Hit in 3 tests
+Remap response refused              2            Hit (``top_repair_refused``)
+Commit RESULT 1, 2 and 5            1, 1 and 2   Hit (``top_commit_reject``)
+Commit RESULT 0, 3 and 4            0            Not hit, because the bench
+                                                 counts commit results only in
+                                                 ``top_commit_reject``
+The points still to add (above)     none         Not counted by the bench
+=================================== ============ ================================
+
+On a shared machine ``make coverage`` can be slowed down with
+``JOBS=4 BUILD_JOBS=1``. The covered builds go through ccache where it is
+installed (CI installs it), which makes a rerun rebuild only what changed.
 
 Current state
 -------------
