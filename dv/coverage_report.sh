@@ -19,6 +19,7 @@ mkdir -p "$out"
 data=()
 tests_merged=0
 failed_tests=()
+known_without_data=()
 shopt -s nullglob
 for result in "$runs"/*/result; do
   dir=${result%/result}
@@ -28,6 +29,9 @@ for result in "$runs"/*/result; do
     if [[ -s $dir/coverage.dat ]]; then
       data+=("$dir"/coverage.dat "$dir"/coverage.dat.*)
       tests_merged=$((tests_merged + 1))
+    elif [[ $verdict == KNOWN ]]; then
+      # A known issue that stopped before writing is listed, not failed
+      known_without_data+=("$(basename "$dir")")
     else
       failed_tests+=("$(basename "$dir") (no coverage data)")
     fi
@@ -114,6 +118,9 @@ EOF
 status=0
 {
   echo "covered tests merged: $tests_merged"
+  if ((${#known_without_data[@]})); then
+    echo "known-issue tests without data, not counted: ${known_without_data[*]}"
+  fi
   if ((${#failed_tests[@]})); then
     echo "tests left out (failed or wrote no data): ${failed_tests[*]}"
     status=1
