@@ -363,6 +363,9 @@ class Bench {
                 "(bound %lld)\n",
                 (long long)hold_worst_, (long long)options_.hold_codes);
     for (const auto& point : cover_) std::printf("cover %s: %lld\n", point.first.c_str(), (long long)point.second);
+#if VM_COVERAGE
+    context_->coveragep()->write();
+#endif
     if (errors_ == 0) {
       std::printf("TEST PASSED\n");
       return 0;
