@@ -466,8 +466,9 @@ The figure leaves out the following, each for the reason given:
 ============================== ===============================================
 Left out                       Reason
 ============================== ===============================================
-Lines between ``ifndef         The concurrent assertions and their helper
-SYNTHESIS`` and its ``endif``  logic, which synthesis never sees. They run
+Assertion blocks               The concurrent assertions and their helper
+                               logic under ``ifndef SYNTHESIS``, which
+                               synthesis never sees. They run
                                in every covered test, and a failing one fails
                                the test.
 ``rtl/macro/*.sv``             Simulation models of the SRAM macros, which
