@@ -4,7 +4,9 @@ Design review
 Before any RTL was written the plan was reviewed by working concrete cases
 through it: operations that meet on the same state, full windows, errors and
 resets in mid-operation, and the budgets recomputed. A second reading of the
-plan against the requirements added the cases marked S1 to S5. Each row gives
+plan against the requirements added the cases marked S1 to S5, and the
+strict top-level runs, in which no shifted beat may leave unflagged, added
+H1 to H5 (lane events and the health monitor). Each row gives
 the failing case, its severity, the fix in the design, and the test or run
 that covers it. "Open" in the last column means that the covering test does
 not exist yet or does not pass, and the README's known-issues list says so.
@@ -93,7 +95,9 @@ not exist yet or does not pass, and the README's known-issues list says so.
        DMIN covers the worst detection latency, so the read-time check
        erases every beat written after the event.
      - ``health`` (fast detector latency), ``bond_lane_loss``.
-       ``top_loss_of_signal`` passes. A one-UI jump ramped over 8 beats is not caught before the next marker read (``top_phase_jump``): open
+       ``top_loss_of_signal`` and ``top_phase_jump`` pass (see H1 and H2).
+       A one-UI step of the sampling phase is caught only at the next
+       marker read (``top_phase_jump_step``, H3): open
    * - R9
      - Two add-compare-select steps per stage may not fit 3.01 ns.
      - High
@@ -116,7 +120,9 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - Window half-width W = 64 + 8 beats, φR = a + W + DMIN, and a buffer
        of at least 2W + DMIN + 1 beats (256 are built).
      - ``bond_skew_64_*`` at offsets 0 and P - 1 in both directions.
-       ``top_skew_64`` passes, ``top_skew_64_late`` fails on one seed: open
+       ``top_skew_64`` passes. ``top_skew_64_late`` passes since the phase
+       watch (H2) takes its walking lane down, while the walk itself
+       (case V6) is open
    * - R12
      - With only the main tap fixed, a sampling shift of 0.1 UI is absorbed
        by the taps next to it and phase and taps wander together.
@@ -180,3 +186,73 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - A commit is rejected when two physical lanes of the new map are
        marker-locked with the same ID.
      - ``lane_mgr`` (commit rejected with RESULT 4)
+   * - H1
+     - A one-UI jump of a lane's phase ramped over 8 beats closes the eye
+       for about five beats, but the nearest-level slicer folds every error
+       into half a spacing, so the burst check (errors above half a
+       spacing) never fires and about 2,900 shifted beats leave unflagged
+       until the next marker read. A fixed count of errors above a quarter
+       spacing does not help: over 32 positions it reaches 16 to 20 in
+       normal traffic at 17.5 to 18 dB, and 19 at the worst beat of the
+       jump at 26 dB.
+     - High
+     - A closed-eye check compares the squared errors of the last 32
+       timing positions with the lane's own average of about 256 beats
+       (at least 8 per position) and fires at ``CLOSED_THRESH``/4 times
+       it (6.5 by default). Normal traffic from 17.5 to 26 dB, with and
+       without ±200 ppm and 0.2 UIpp, stays at or below 5.75 times; ramped
+       jumps reach 6.75 to 13.25 times on nine seeds.
+     - ``health`` and ``health_k8`` (closed eye: latency, threshold, floor,
+       average, zero threshold, random traffic against the model),
+       ``top_phase_jump`` passes
+   * - H2
+     - A lane's clock recovery walks about 10 UI at a steady rate while
+       the taps follow (case V6), so the slicer errors stay small and the
+       lane's shifted beats leave unflagged until its first bad marker is
+       read.
+     - High
+     - The phase watch sums the lane's step minus the common step from a
+       snapshot at each good marker and fires at half a UI: the hunt
+       restarts at once and the good state is low until the lane has
+       locked again. The alarm is a one-cycle hunt restart rather than a
+       held one, because a held restart would keep the hunt from ever
+       finding its marker. A snapshot needs a tracking lane, and a lane
+       that stops tracking is disarmed.
+     - ``phase_watch`` (exact alarm beat, relative jitter of 0.2 UIpp
+       and ±200 ppm, lanes that do not track, soft reset, random traffic
+       against the model), ``top_skew_64_late`` passes, and the no-alarm
+       runs of ``top_jitter``, ``top_master_fail_step``,
+       ``top_loss_of_signal`` and ``top_repair``
+   * - H3
+     - A step of exactly one UI between two ADC words moves the partner's
+       stream by one symbol with no movement of the lane's phase and no
+       slicer error above 7 LSB, so no check of the lane sees it.
+     - High
+     - None in the health monitor. The timing branch sees K of the P
+       positions, and the discontinuity is absorbed by the slicer's
+       decision paths. Catching it needs a check on every symbol (the
+       FFE output or the MLSE's metrics at the step) or a faster check of
+       the lane's alignment than the marker read.
+     - ``top_phase_jump_step`` (known issue): open
+   * - H4
+     - A lane that is dead from reset (no signal, or no CDR lock) never
+       comes up, so no failure cause applies and a mapped dead lane is
+       never repaired.
+     - High
+     - A mapped lane still acquiring that has gone ``ACQ_TIMEOUT`` beats
+       in a row without CDR lock (30,000 by default, the cold-lock bound)
+       is declared failed, with ``LANE_STATUS.ACQ_TIMEOUT``, and the lane
+       manager repairs it.
+     - ``health`` and ``health_k8`` (acquisition timeout: exact beat,
+       unmapped then mapped, CDR lock restarting the count, zero
+       timeout). A top-level test of a dead mapped lane: open
+   * - H5
+     - A lane whose hunt is restarted by a fast check shows only that it
+       is not locked, so software cannot tell a slip from a closed eye or a
+       lane that never locked.
+     - Low
+     - ``LANE_STATUS`` bits 16 (phase alarm), 17 (quality alarm) and 18
+       (acquisition timeout), each held until the lane is locked again or
+       recovers.
+     - ``health`` and ``phase_watch`` (held flags against the model); the
+       register bits are wired by the register block

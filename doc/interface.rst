@@ -282,19 +282,82 @@ When ``m_axis_tvalid`` is low, ``m_axis_tdata`` is zero and
 ``m_axis_tuser`` is all ones. Every beat that leaves with its bit clear is the
 correct payload of its logical lane, in order, with none lost or repeated.
 
-A lane event (loss of signal, a cycle slip, lock loss, failure) lowers the
-lane's good state within DMIN beats, so every beat written after the event
-leaves erased. The fast quality detector lowers it at once when, in four
-consecutive beats, at least ``BURST_THRESH`` of the K timing positions per
-beat show a slicer error larger than half a level spacing, or when three
-consecutive beats show no decision on an outer level at any timing position
-(a dead input that alternates between the inner levels otherwise looks like a
-locked lane).
+A lane event (loss of signal, a slip or walk of the lane's sampling phase,
+lock loss, failure) lowers the lane's good state before the first beat that
+the event has changed is read from the lane's buffer, so that beat and every
+later one leave erased until the lane is marker-locked and aligned again.
+The bound comes from the lane's latencies. The symbols of the ADC word that
+arrives in cycle c reach the deskew buffer no earlier than cycle c + 41
+(front end 1, FFE 2, MLSE 36, marker aligner 2), and a beat written in cycle
+w is read no earlier than cycle w + DMIN + 2, when rule 5 above looks at
+the lane's current good state. A good state that is low by cycle
+c + 41 + DMIN + 2 = c + 59 therefore erases every beat that holds a symbol of
+word c, whatever the lane's delay. Each check of the lane lowers the good
+state within that bound, counted from the ADC word that completes the
+check's condition:
 
-A slip that produces no slicer errors at all, such as the partner's stream
-jumping by exactly one symbol between two beats, cannot be told from good data
-and is caught only at the group's next marker read, which drops the lane from
-alignment. Beats of that lane read before then leave unflagged and shifted.
+============== ===================================================== =======
+Check          Condition                                             Beats
+============== ===================================================== =======
+Signal detect  ``adc_valid`` low                                     0
+Phase watch    the lane's phase against the common phase has moved   0
+               more than 32 codes (half a UI) since the lane's last
+               good marker
+Closed eye     the squared slicer errors of the last 32 timing       6
+               positions reach ``CLOSED_THRESH``/4 times the lane's
+               own average of about 256 beats (at least 8 per
+               position)
+Burst          in four consecutive beats, at least ``BURST_THRESH``  4
+               of the K timing positions have a slicer error above
+               half a level spacing
+Dead input     in three consecutive beats, no timing position has a  4
+               decision on an outer level
+============== ===================================================== =======
+
+For the phase watch the 0 means that the good state is low in the cycle in
+which the first ADC word sampled beyond the limit arrives. The checks other
+than signal detect also restart the lane's marker hunt, so the lane stays
+erased until it has locked again on two good markers and rejoined at the
+group's marker read. ``LANE_STATUS.PHASE_ALARM`` and ``QUALITY_ALARM`` show
+which check took the lane down, from the event until the lane is
+marker-locked again.
+
+A slip or walk of one UI or more on any lane is flagged, by these rules,
+before the first shifted beat of that lane leaves the block:
+
+* A walk, in which the lane's clock recovery moves its phase by a UI against
+  the other lanes, moves the lane's symbols by one position only once the
+  phase is about half a UI from the eye centre. The lane's phase at its last
+  good marker is within a few codes of the eye centre, so the phase watch
+  has fired by then, and the 59 beats of the data path and DMIN cover the
+  rest. This holds for a walk of one UI within one marker period (4,096
+  beats). A slower walk is left to the marker check below.
+* A slip that passes through a closed eye, such as a one-UI jump of the
+  partner's phase that the clock recovery cannot follow, closes the eye for
+  several beats around the moment the symbols move, and the closed-eye check
+  fires within 6 beats of the worst of them, well inside the 59. On the
+  reference channel at 26 dB a jump ramped over 8 beats closes the eye to
+  6.75 to 13.25 times its average (nine seeds), against the default
+  threshold of 6.5.
+* Not covered: a step of exactly one UI between two ADC words, after which
+  the partner's stream sits one symbol later with no movement of the lane's
+  phase. The timing branch shows no trace of it (every slicer error stays
+  within 7 LSB through the step at 26 dB), so the lane's first bad marker
+  takes it out of alignment at the group's next marker read, and the beats
+  read before then leave shifted and unflagged. This is a known issue of
+  the block.
+
+The closed-eye check compares the lane with its own average, so its
+false-alarm behaviour does not depend on the SNR. In normal traffic on the
+reference channel, from 17.5 to 26 dB (the detector's operating point, SER
+1e-4, is at 17.7 dB for the floating-point model and about 19.5 dB for the
+P = 32 build) and with ±200 ppm and 0.2 UIpp of 2 MHz jitter, the ratio has
+stayed at or below 5.75 times the average, against the default threshold of
+6.5, and no false alarm has been seen. A false alarm would cost the lane
+one restarted hunt, up to two marker periods of erased beats, and never a
+wrong beat. The phase watch's sum has stayed within 15 codes under the same
+conditions, against its limit of 32. The lane management chapter gives the
+measurements.
 
 Active map and lane count
 -------------------------
@@ -462,11 +525,14 @@ Offset Name            Type Reset       Fields
                                         [15:12] spare
 0x03C  REPAIR_TIMEOUT  RW   0x4000      [15:0] beats
 0x040  HEALTH_MSE      RW   0x0400      [15:0] MSE threshold
-0x044  HEALTH_CFG      RW   0x08040408  [3:0] MSE window log2 (beats),
+0x044  HEALTH_CFG      RW   0x1A040408  [3:0] MSE window log2 (beats),
                                         [11:8] BURST_THRESH,
                                         [19:16] bad-marker threshold
                                         (zero turns that check off),
-                                        [31:24] CLOSED_THRESH
+                                        [31:24] CLOSED_THRESH, the closed-eye
+                                        limit in quarters of the lane's
+                                        average squared error (26 = 6.5
+                                        times; zero turns the check off)
 0x048  RSP_DROPPED     RO   0x0         [15:0] dropped remap responses,
                                         saturating
 0x04C  REPAIR_RELEASE  WO   0x0         [0] write 1 to release the lanes held
@@ -477,7 +543,12 @@ Offset Name            Type Reset       Fields
 0x05C  REPAIR_HOLDOFF  RW   0x0400      [15:0] beats from a refusal to the
                                         next request for the same lane
 0x060  ACQ_TIMEOUT     RW   0x7530      [15:0] beats a mapped lane may take
-                                        to reach clock lock
+                                        to reach clock lock after reset or
+                                        its soft reset; a lane that has
+                                        gone that many beats in a row
+                                        without CDR lock and has never come
+                                        up is declared failed while mapped
+                                        (zero turns the check off)
 0x100  EYE_BIN[i]      RO   0x0         64 bins at 0x100 + 4i, [15:0] count
 ====== =============== ==== =========== =============================================
 
@@ -507,7 +578,7 @@ Offset Name            Type Reset       Fields
                                         [8] reserved, [11:9] training state,
                                         [15:12] marker ID, [16] phase alarm,
                                         [17] quality alarm, [18] acquisition
-                                        timeout
+                                        timeout (see below)
 0x008  FE_OFFSET       RW   0x0         [7:0] signed offset, ADC units
 0x00C  FE_TRIM         RW   0x80        [7:0] gain trim, 128 = 1.0
 0x010  AGC_CFG         RW   0x00000423  [7:0] mean-absolute target,
@@ -541,3 +612,17 @@ Offset Name            Type Reset       Fields
 SHADOW_TAP and ACTIVE_TAP registers at or above NUM_TAPS are unmapped. Writes to the main
 tap are ignored and it reads 64. The reset values of the taps are 1.0 on the
 main tap and zero elsewhere.
+
+``LANE_STATUS`` bits 16 to 18 say why a lane went down ("Bonded output"):
+
+* [16] phase alarm: the lane's phase watch fired. It is set from the alarm
+  until the lane's marker lock rises again, and cleared by the lane's soft
+  reset.
+* [17] quality alarm: the fast quality detector dropped (closed eye, burst
+  or dead input). It is set from the drop until the lane's marker lock rises
+  again, and cleared by the lane's soft reset.
+* [18] acquisition timeout: the lane was declared failed because it was
+  mapped and had gone ``ACQ_TIMEOUT`` beats in a row without CDR lock since
+  reset or its soft reset, without ever coming up. It is set with that
+  failure and clears when the lane recovers from it or is reset. Bit 4
+  (failed) is set with it.

@@ -14,8 +14,11 @@ Health monitor
 --------------
 
 The monitor takes the timing branch's K positions per beat and the lane's
-status bits, and produces the MSE, the ``failed`` state and the fast
-``quality_ok`` flag.
+status bits, and produces the MSE, the ``failed`` state, the fast
+``quality_ok`` flag and two flags for software, ``quality_alarm`` and
+``acq_failed``. Beside it in every lane, the phase watch
+(``ajr_phase_watch``, below) compares the lane's phase with the common
+phase.
 
 MSE
 ~~~
@@ -39,9 +42,10 @@ Failure and recovery
 ~~~~~~~~~~~~~~~~~~~~
 
 The monitor has three states: acquiring (after ``rst_n`` or the lane's soft
-reset), up and failed. Only an up lane can be declared failed, so a lane that
+reset), up and failed. The causes below fail only an up lane, so a lane that
 is still acquiring never raises a failure just because its loops have not
-settled yet. A lane goes from acquiring or failed to up at the end of a
+settled yet. The one failure of an acquiring lane is the acquisition timeout
+described after the table. A lane goes from acquiring or failed to up at the end of a
 window in which every beat was healthy and whose MSE is not above
 ``mse_thresh``. A beat is healthy when ``pd_valid``, signal detect and CDR
 lock are high and the lane is marker-locked. An unmapped lane needs no
@@ -68,37 +72,216 @@ so a failed lane stays failed for at least one full window of good health.
 While the lane manager asserts ``hold_failed`` for the lane, a failed lane
 does not recover at all (see the repair section for why).
 
+Acquisition timeout
+~~~~~~~~~~~~~~~~~~~
+
+A lane that is dead from reset (no signal, or a clock recovery that never
+locks) never comes up, so none of the causes above can fail it, and the lane
+manager would never repair it. The monitor therefore counts, while it is
+acquiring, the beats in a row without CDR lock: the count starts at zero in
+the first cycle after ``rst_n`` or the soft reset, restarts whenever
+``cdr_lock`` is high, stops at 65,535 and is cleared when the lane comes up.
+A mapped lane whose count has reached ``acq_timeout`` is declared failed,
+with ``failed_event``, in the next cycle, and ``acq_failed`` rises with the
+failure. With a timeout of N beats and no lock, a lane mapped from reset is
+failed in the (N + 1)th cycle after reset. An unmapped lane keeps counting
+and is declared failed in the cycle after it is mapped, if its count has
+reached the timeout by then; an idle spare is therefore never failed by the
+timeout, and a dark lane that software maps is failed at once. A zero
+``acq_timeout`` turns the check off.
+
+The lane then recovers as any failed lane does, at the end of a window of good
+health, and ``acq_failed`` falls with the failure. ``acq_failed`` also clears
+on ``rst_n`` and the soft reset. The register default, 30,000 beats, is the
+cold-lock bound of the requirements: ``top_lock_time`` measures cold lock of
+every lane at +200 ppm in 2,354 beats on the shipped build and 537 on the
+two-lane build, so a lane still unlocked after 30,000 beats is dead.
+
 Fast quality detector
 ~~~~~~~~~~~~~~~~~~~~~
 
-``quality_ok`` drops for one cycle or more when either of these holds:
+``quality_ok`` drops for one cycle or more when any of these holds:
 
 * in four consecutive beats, at least ``burst_thresh`` of the K positions
   per beat have a slicer error above 16 LSB in magnitude, which is half the
   level spacing of the default levels (a ``burst_thresh`` of 0 turns this
   check off),
+* the eye has closed: the squared slicer errors of the last W beats reach
+  ``closed_thresh``/4 times the lane's own average (below),
 * in three consecutive beats, no position has a decision on an outer level.
   A dead input that swings between the inner levels would otherwise look
   like a locked lane with a small error.
 
-The flag is registered, so it is low in the cycle after the fourth burst
-beat (or the third inner-only beat) is presented, and high again once the
-condition no longer holds. The lane wrapper uses it to restart the marker
-hunt and to clear the lane's good state. The worst latency from a lane
-event to ``quality_ok`` low is the sum below, well inside DMIN = 16 beats.
+The lane wrapper uses the flag to restart the marker hunt and to clear the
+lane's good state, so a lane whose flag drops stays erased until it is
+marker-locked again. ``quality_alarm`` rises with the drop and holds until the
+marker lock rises again (or ``rst_n`` or the soft reset), so software sees
+why the lane went down.
+
+Closed eye
+^^^^^^^^^^
+
+A decision-directed slicer picks the nearest level, so its error never
+exceeds half a level spacing by much, even with the eye fully closed: the
+burst check above almost never fires. What does change is the spread of the
+errors. With W = ceil(32 / K) beats (4 in the P = 32 builds, 2 in the shipped
+build), so that the window always holds 32 timing positions:
+
+* the energy E is the sum of the squared errors of the last W beats,
+* the lane's average A is the sum of the squared errors of one beat,
+  averaged over about 256 beats (A ← A + S - A/256 on 256 times the value,
+  S being the beat's sum), and never taken below 8 per position (8·K),
+* the check fires when 4·E ≥ ``closed_thresh``·W·A, that is when the mean
+  square per position over the window is at least ``closed_thresh``/4 times
+  the lane's average.
+
+Beats without ``pd_valid`` add zero. The squares and the beat sum are the
+registers that the MSE uses, so the check sees a beat two cycles after it is
+presented, and the product ``closed_thresh``·W·A is registered from the
+average of the cycle before. After ``rst_n`` and the soft reset the average
+restarts from zero (the floor), and the product holds all ones until its
+first cycle, so the check cannot fire in that cycle. A ``closed_thresh`` of 0
+turns the check off. The reset value, 26, asks for 6.5 times the average.
+
+Comparing the lane with its own average makes the check independent of the
+SNR. A fixed count, such as the number of positions with an error above a
+quarter spacing, cannot separate a closing eye from noise at the detector's
+operating point: over 32 positions that count reaches 16 to 20 in normal
+traffic at 17.5 to 18 dB, and 19 at the worst beat of a ramped one-UI jump at
+26 dB. The figures below were measured on the two-lane build (K = 8)
+with the check off, so that nothing else changed the run. The ratio is
+4·E/(W·A) in units of a quarter, as the check compares it.
+
+============================================ ================ ==============
+Condition                                    Lane-beats       Highest ratio
+============================================ ================ ==============
+26, 20, 19.5, 19, 18.5, 18, 17.7 and 17.5 dB, about 650,000      4.6
+0 ppm and ±200 ppm with 0.2 UIpp at 2 MHz    (30,000 a step)
+(three runs of ``snr_sweep``), lanes that
+did not walk
+26 dB, 0 ppm, ``top_phase_jump`` on seed 10, 126,000          5.75
+and the same on eight more seeds, lanes 1
+and 2
+26 dB, +200 ppm and -200 ppm, 0.2 UIpp       see below        see below
+(``top_jitter`` by hand, 10^7 symbols a
+lane)
+One-UI jump ramped over 8 beats, lane 0,     nine seeds       6.75 to 13.25
+26 dB (``top_phase_jump``)
+============================================ ================ ==============
+
+The highest ratio of normal traffic, 5.75, came from one event on the idle
+spare, a 10-code excursion of its own clock recovery that partly closed its
+eye. At the default of 6.5 a false alarm has not been seen, and the margin
+above the highest normal ratio is 13 %. The margin is small, and both sides
+of it are measured, not derived: a ramped jump of one UI closes the eye to
+at most about ten times its average, because the slicer folds every error
+into half a spacing, and normal tracking reaches about half of that. A false
+alarm costs the lane one restarted hunt, up to two marker periods of erased
+beats, but never lets a wrong beat through. When a lane walks at a low SNR
+(seen at 18.5 and 19 dB, a clock-recovery effect), the ratio rises to about
+5 before the phase watch takes the lane down.
+
+Latency
+^^^^^^^
+
+The flag is registered. It is low in the cycle after the fourth burst beat
+(or the third inner-only beat) is presented, and in the second cycle after
+the beat that brings the energy to the limit. From the ADC word that
+completes a pattern, the lane's good state is low after:
 
 ============================================== =========
 Step                                           Beats
 ============================================== =========
 ADC word to timing-branch output               3
-Beats needed to see the pattern (burst)        4
+Squares and beat sum (closed eye only)         2
 Register of ``quality_ok``                     1
-Total, burst (dead input: 3 + 3 + 1 = 7)       8
+Total, burst or dead input                     4
+Total, closed eye                              6
 ============================================== =========
 
-The health test measures the last two rows from the monitor's input: the
-flag is low exactly one cycle after the fourth burst beat and after the third
-inner-only beat.
+Counted from the first beat of the pattern, a burst takes 3 + 4 + 1 = 8
+beats, a dead input 7, and an eye that is closed from its first beat at most
+3 + W + 2 + 1, which is 10 beats at K = 8 and 8 at K = 16 (a deeply closed
+eye fires before the window is full: two beats at K = 8 and one at K = 16
+when every error reaches 16 LSB after an average of 16 per position). The
+interface chapter ("Bonded output") sets these against DMIN. The health
+tests measure the register and the closed-eye pipeline from the monitor's
+input: the flag is low exactly one cycle after the fourth burst beat and
+after the third inner-only beat, and exactly two cycles after the closed
+beat that completes the limit.
+
+Phase watch
+~~~~~~~~~~~
+
+A lane can slip or walk without any slicer error worth counting: its clock
+recovery moves its phase by a UI, smoothly enough that the taps and the
+slicer follow, and the lane's symbols move by one position. The phase watch
+(``ajr_phase_watch``, one per lane) sees this as a movement of the lane's
+phase against the common phase.
+
+The clock recovery moves the lane's phase by its own applied step (``step``)
+and the reference phase by the common step one beat later (``common_step``
+as registered, see "Common step and reference phase"). The watch therefore
+sums, every beat, the lane's step minus the common step of the beat before,
+with all 16 fractional bits, which is exactly the lane's unwrapped phase
+against the reference phase. It keeps that sum from a snapshot:
+
+* At every good marker (``good_marker``, the hunt's candidate included) of
+  a tracking lane the sum restarts from zero and the watch is armed.
+* While armed, the alarm rises in the cycle after the sum passes
+  ``PHASE_ALARM_CODES`` (32 codes, half a UI) in either direction. Since
+  ``step`` is the step already taken by the phase accumulator, the alarm is
+  up in the cycle in which the first ADC word sampled at that phase
+  arrives. The watch is then disarmed until the next good marker.
+* A lane that stops tracking (``tracking`` low: signal detect low, the soft
+  reset, ``CDR_EN`` cleared, or training not yet at the timing step) is
+  disarmed, and a good marker of
+  a lane that is not tracking takes no snapshot. ``rst_n`` and the soft
+  reset disarm it too.
+
+The alarm (``alarm``, one cycle) restarts the marker hunt through the lane's
+``force_unlock``, and ``alarm_held`` rises with it and holds until the
+marker lock rises again, so the lane's good state is low from the alarm
+cycle until the lane has locked again (two good markers, one period apart).
+The held alarm is the lane's ``LANE_STATUS.PHASE_ALARM``. The next snapshot
+is taken at the hunt's candidate marker, so a lane that is still walking
+alarms again and never relocks while it walks.
+
+What the watch measures and what it does not:
+
+* The snapshot is retaken at every good marker, so the watch bounds the
+  movement between two good markers. A walk of one UI within one marker
+  period (4,096 beats) always passes the limit. A walk slower than half a UI
+  per marker period (0.0078 codes per beat) is not seen by the watch; its
+  first bad marker takes the lane out of alignment at the group's next
+  marker read.
+* While a lane locks, its phase at the snapshot is within the clock
+  recovery's static offset of the eye centre (under 3 codes in the
+  top-level runs), so the lane's symbols move by one position only after the
+  phase has moved about half a UI, close to the limit. Because the alarm
+  comes in the cycle of the ADC word and the data path to the deskew buffer
+  is 41 beats long, a walk of v codes per beat leaves 41 + DMIN + 2 = 59
+  beats, or 59·v codes, of slack for that offset.
+* The common phase follows the elected master. A lane that is the master
+  watches its own steps against themselves, delayed by two beats, so its sum
+  stays within two steps and it never alarms; a walk of the master shows as
+  an alarm on every other tracking lane and is caught on the master itself
+  only if its eye closes. While there is no master (no healthy lane, which
+  only happens before the first CDR lock or when every lane is down), the
+  common step is F, which is zero before F is valid. An armed lane then
+  drifts against it at its own frequency offset and may alarm, which
+  restarts its hunt: such a lane is not healthy, so it is not good, and the
+  alarm costs at most one extra marker period of lock time. The top-level
+  runs show no change in bring-up time.
+* When a master loses its signal, the common phase follows its steps until
+  its CDR lock drops (about 30 beats). The largest movement this caused on
+  the other lanes in ``top_loss_of_signal``, ``top_master_fail_step`` and
+  ``top_repair`` was 13 codes.
+* Jitter of 0.2 UIpp and ±200 ppm move both the lane and the master, so the
+  sum moves only by the difference of their tracking errors. The largest
+  sum seen in normal tracking was 15 codes (``top_phase_jump``, lane 2, 26 dB).
+  The phase-watch test drives a relative jitter of 0.2 UIpp (12.8 codes
+  peak to peak) between lane and common phase without an alarm.
 
 Lane manager
 ------------
@@ -365,8 +548,8 @@ ajr_lane_mgr   irq_event          out  The manager's interrupt causes as
 Verification
 ------------
 
-Each unit has its own testbench with a cycle model written from this
-chapter, run from a random initial state with asynchronous resets in
+Each unit (the phase watch included) has its own testbench with a cycle
+model written from this chapter, run from a random initial state with asynchronous resets in
 mid-traffic. Each testbench prints ``TEST PASSED`` only when no check
 failed. The ci runs below are part of ``make test`` and the long one of
 ``make test-long``.
@@ -378,8 +561,27 @@ health           ci    MSE against a reference sum over windows of 1 to 64
                        beats, every failure cause, recovery with and without
                        marker lock, a held failure, the bad-marker run past
                        the counter's range, fast detector latency with a burst
-                       and with an inner-only input, and 400,000 random beats
-                       against the model
+                       and with an inner-only input, the closed-eye check
+                       (latency, noise at three times the average, an average
+                       that follows a noisier lane, the floor, a zero
+                       threshold, ``quality_alarm`` held until the marker
+                       lock rises), the acquisition timeout (the exact beat,
+                       an unmapped lane that is mapped later, CDR lock that
+                       restarts the count, a zero timeout, recovery clearing
+                       ``acq_failed``), and 400,000 random beats against the
+                       model, with dark runs and changing thresholds and
+                       timeouts, in the default build (K = 16)
+health_k8        ci    The same in the P = 32 builds (K = 8, a 4-beat
+                       closed-eye window)
+phase_watch      ci    A steady walk alarming in the exact beat, the common
+                       step counted one beat late, relative jitter of 0.2
+                       UIpp at two rates and ±200 ppm over whole marker
+                       periods without an alarm, a walk under jitter, a
+                       ramped jump, lanes that do not track and snapshots
+                       they may not take, soft reset, the held alarm until
+                       the marker lock rises, and 300,000 random beats with
+                       walks, snapshots, tracking changes and resets against
+                       the model
 freq_share       ci    Election with and without a preferred master, a master
                        failure during a step of 2.048 codes per beat (F holds
                        for 64 beats and then settles within 512 of the new
@@ -419,18 +621,22 @@ two marker periods, and they stand in for the health monitor, the marker
 unit and the deskew unit, so the timing of a whole repair is measured only
 by the top-level tests.
 
-Line and branch coverage of the three units, from the lane_mgr, health and
+Line and branch coverage of the units, from the lane_mgr, health and
 freq_share tests alone in the runner's coverage build
-(``COVERAGE=1 dv/run_tests.sh ci``), is below. The lines missed are the
-``default`` arms of the two state machines, which no reachable state enters.
-The branch missed in ``ajr_lane_mgr.sv`` fills the map entries at and above
-NUM_LANES, which only the small builds take, and their tests were not part
-of this run.
+(``COVERAGE=1 dv/run_tests.sh ci``), is below. The rows of ``ajr_health.sv``
+and ``ajr_phase_watch.sv`` come from the health, health_k8 and phase_watch
+tests of the closed-eye and phase-watch change, the others from the run
+before it. The lines missed are the ``default`` arms of the two state
+machines, which no reachable state enters (the health monitor's arm also
+counts as its one missed branch). The branch missed in ``ajr_lane_mgr.sv``
+fills the map entries at and above NUM_LANES, which only the small builds
+take, and their tests were not part of this run.
 
 ====================== ============ ==============
 File                   Lines        Branches
 ====================== ============ ==============
-ajr_health.sv          103 / 104    35 / 35
+ajr_health.sv          154 / 155    50 / 51
+ajr_phase_watch.sv     37 / 37      11 / 11
 ajr_freq_share.sv      78 / 78      31 / 31
 ajr_lane_mgr.sv        92 / 92      52 / 53
 ajr_lane_mgr_commit.sv 53 / 53      32 / 32

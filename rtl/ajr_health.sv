@@ -1,11 +1,12 @@
 // Lane health monitor.
 // We keep a windowed mean squared slicer error and watch signal detect, CDR
 // lock and the bad-marker run, and declare the lane failed when any of them
-// crosses its threshold once the lane has been up for a whole window. A
-// failed lane clears after one more whole window of good health. Beside
-// that, a fast quality detector drops quality_ok one cycle after a burst of
-// large errors or a run of inner-only decisions, long before the slow
-// checks could react.
+// crosses its threshold once the lane has been up for a whole window. A lane
+// that is still acquiring is declared failed too when it is mapped and has
+// gone acq_timeout beats without CDR lock. A failed lane clears after one more
+// whole window of good health. Beside that, a fast quality detector drops
+// quality_ok one cycle after a burst of large errors, a closed eye or a run of
+// inner-only decisions, long before the slow checks could react.
 module ajr_health #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     parameter type pd_pos_t = ajr_pkg::ajr_pd_pos_t
@@ -28,11 +29,15 @@ module ajr_health #(
     input logic [               3:0] mse_window_log2,
     input logic [               7:0] burst_thresh,
     input logic [               3:0] bad_marker_thresh,
+    input logic [               7:0] closed_thresh,
+    input logic [              15:0] acq_timeout,
 
     output logic [ajr_pkg::MSE_W-1:0] mse,
     output logic                      quality_ok,
+    output logic                      quality_alarm,
     output logic                      failed,
-    output logic                      failed_event
+    output logic                      failed_event,
+    output logic                      acq_failed
 );
 
   import ajr_pkg::*;
@@ -46,6 +51,19 @@ module ajr_health #(
   localparam int unsigned POS_CNT_W = $clog2(CFG.K + 1);
   localparam int unsigned BURST_BEATS = 4;
   localparam int unsigned DEAD_BEATS = 3;
+
+  // Closed eye: the squared errors of the last CLOSED_BEATS beats (at least 32 timing
+  // positions in whole beats, and at least two beats) against the lane's own average of
+  // about 256 beats, which is kept as 256 times the average beat sum and never taken below
+  // CLOSED_FLOOR per position
+  localparam int unsigned CLOSED_POSITIONS = 32;
+  localparam int unsigned CLOSED_BEATS = (CFG.K >= CLOSED_POSITIONS / 2) ? 2 :
+      (CLOSED_POSITIONS + CFG.K - 1) / CFG.K;
+  localparam int unsigned AVG_SHIFT = 8;
+  localparam int unsigned CLOSED_FLOOR = 8;
+  localparam int unsigned AVG_W = BEAT_SUM_W + AVG_SHIFT;
+  localparam int unsigned ENERGY_W = BEAT_SUM_W + $clog2(CLOSED_BEATS) + 2;
+  localparam int unsigned LIMIT_W = 8 + BEAT_SUM_W + $clog2(CLOSED_BEATS + 1);
 
   // Half the spacing of the default levels (-48, -16, +16, +48)
   localparam int HALF_SPACING = (int'(LEVEL_DEFAULT[2]) - int'(LEVEL_DEFAULT[1])) / 2;
@@ -68,6 +86,7 @@ module ajr_health #(
   logic                 any_outer;
   logic                 burst_now;
   logic                 dead_now;
+  logic                 closed_now;
 
   always_comb begin
     large_count = '0;
@@ -89,6 +108,10 @@ module ajr_health #(
 
   logic [BURST_BEATS-2:0] burst_history;
   logic [ DEAD_BEATS-2:0] dead_history;
+  logic                   quality_next;
+
+  assign quality_next = !((burst_now && (&burst_history)) || (dead_now && (&dead_history)) ||
+                          closed_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,7 +125,27 @@ module ajr_health #(
     end else begin
       burst_history <= {burst_history[BURST_BEATS-3:0], burst_now};
       dead_history  <= {dead_history[DEAD_BEATS-3:0], dead_now};
-      quality_ok    <= !((burst_now && (&burst_history)) || (dead_now && (&dead_history)));
+      quality_ok    <= quality_next;
+    end
+  end
+
+  // The alarm seen by software holds from the drop until the marker lock rises again
+  logic marker_lock_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_lock_q <= 1'b0;
+      quality_alarm <= 1'b0;
+    end else if (hold) begin
+      marker_lock_q <= 1'b0;
+      quality_alarm <= 1'b0;
+    end else begin
+      marker_lock_q <= marker_lock;
+      if (!quality_next) begin
+        quality_alarm <= 1'b1;
+      end else if (marker_lock && !marker_lock_q) begin
+        quality_alarm <= 1'b0;
+      end
     end
   end
 
@@ -153,6 +196,48 @@ module ajr_health #(
       beat_sum <= '0;
     end else begin
       beat_sum <= square_valid ? beat_sum_next : '0;
+    end
+  end
+
+  // Closed eye. The energy is the sum of the last CLOSED_BEATS beat sums, and the check fires
+  // when four times the energy reaches closed_thresh times the reference, which is
+  // CLOSED_BEATS times the average beat sum (at least K times CLOSED_FLOOR). The limit is
+  // formed a beat ahead from the registered average and holds all ones out of reset, so
+  // nothing fires before it is formed. A zero threshold disables the check.
+
+  logic [CLOSED_BEATS-2:0][BEAT_SUM_W-1:0] energy_history;
+  logic [        ENERGY_W-1:0]             energy;
+  logic [           AVG_W-1:0]             average;
+  logic [      BEAT_SUM_W-1:0]             reference;
+  logic [         LIMIT_W-1:0]             limit;
+
+  always_comb begin
+    energy = ENERGY_W'(beat_sum);
+    for (int b = 0; b < int'(CLOSED_BEATS) - 1; b++) begin
+      energy = energy + ENERGY_W'(energy_history[b]);
+    end
+  end
+
+  assign reference = (average[AVG_W-1:AVG_SHIFT] > BEAT_SUM_W'(CFG.K * CLOSED_FLOOR)) ?
+      average[AVG_W-1:AVG_SHIFT] : BEAT_SUM_W'(CFG.K * CLOSED_FLOOR);
+  assign closed_now = (closed_thresh != '0) && ((LIMIT_W'(energy) << 2) >= limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_history <= '0;
+      average        <= '0;
+      limit          <= '1;
+    end else if (hold) begin
+      energy_history <= '0;
+      average        <= '0;
+      limit          <= '1;
+    end else begin
+      for (int b = int'(CLOSED_BEATS) - 2; b > 0; b--) begin
+        energy_history[b] <= energy_history[b-1];
+      end
+      energy_history[0] <= beat_sum;
+      average <= average + AVG_W'(beat_sum) - (average >> AVG_SHIFT);
+      limit <= LIMIT_W'(closed_thresh) * LIMIT_W'(CLOSED_BEATS) * LIMIT_W'(reference);
     end
   end
 
@@ -246,6 +331,25 @@ module ajr_health #(
     end
   end
 
+  // Acquisition timeout: beats in a row without CDR lock while acquiring,
+  // saturating. A zero timeout disables the check.
+
+  logic [15:0] acq_count;
+  logic        acq_expired;
+
+  assign acq_expired = (state == HEALTH_ACQUIRE) && mapped && (acq_timeout != '0) &&
+                       (acq_count >= acq_timeout);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_count <= '0;
+    end else if (hold || cdr_lock || state != HEALTH_ACQUIRE) begin
+      acq_count <= '0;
+    end else if (acq_count != '1) begin
+      acq_count <= acq_count + 16'd1;
+    end
+  end
+
   // Failure declaration
 
   logic mse_high;
@@ -253,15 +357,17 @@ module ajr_health #(
 
   assign mse_high = window_done && (mse > mse_thresh);
   assign cause = mse_high || !signal_detect || !cdr_lock || bad_run_hit;
-  assign declare = (state == HEALTH_UP) && cause;
+  assign declare = ((state == HEALTH_UP) && cause) || acq_expired;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= HEALTH_ACQUIRE;
       failed_event <= 1'b0;
+      acq_failed   <= 1'b0;
     end else if (hold) begin
       state        <= HEALTH_ACQUIRE;
       failed_event <= 1'b0;
+      acq_failed   <= 1'b0;
     end else begin
       failed_event <= 1'b0;
       case (state)
@@ -271,9 +377,19 @@ module ajr_health #(
             failed_event <= 1'b1;
           end
         end
-        HEALTH_ACQUIRE, HEALTH_FAILED: begin
-          if (window_done && window_clean && !mse_high && !(state == HEALTH_FAILED && hold_failed)) begin
+        HEALTH_ACQUIRE: begin
+          if (acq_expired) begin
+            state        <= HEALTH_FAILED;
+            failed_event <= 1'b1;
+            acq_failed   <= 1'b1;
+          end else if (window_done && window_clean && !mse_high) begin
             state <= HEALTH_UP;
+          end
+        end
+        HEALTH_FAILED: begin
+          if (window_done && window_clean && !mse_high && !hold_failed) begin
+            state      <= HEALTH_UP;
+            acq_failed <= 1'b0;
           end
         end
         default: state <= HEALTH_ACQUIRE;
@@ -306,6 +422,20 @@ module ajr_health #(
   a_dead_drops_quality :
   assert property (@(posedge clk) disable iff (!rst_n || hold)
       (dead_now && (&dead_history)) |=> !quality_ok);
+
+  a_closed_drops_quality :
+  assert property (@(posedge clk) disable iff (!rst_n || hold) closed_now |=> !quality_ok);
+
+  a_quality_alarm_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !quality_ok |-> quality_alarm);
+
+  a_acq_failed_is_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_failed |-> failed);
+
+  a_acq_failed_only_from_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(acq_failed) |-> $past(
+      state == HEALTH_ACQUIRE
+  ));
 `endif
 
 endmodule

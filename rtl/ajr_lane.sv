@@ -1,8 +1,8 @@
 // One physical lane: front end, equalizer, timing branch, adaptation, detector, clock
 // recovery, marker lock and health monitor. The lane delivers aligned symbol beats with their
 // tags to the deskew buffer and its phase to the shared frequency unit. The good state that
-// tags each beat combines clock lock, marker lock, the health monitor and the fast quality
-// detector, so a lane event erases every beat written after it.
+// tags each beat combines clock lock, marker lock, the health monitor, the fast quality
+// detector and the phase watch, so a lane event erases every beat written after it.
 module ajr_lane #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -22,6 +22,8 @@ module ajr_lane #(
     input logic                   [               3:0] mse_window_log2,
     input logic                   [               7:0] burst_thresh,
     input logic                   [               3:0] bad_marker_thresh,
+    input logic                   [               7:0] closed_thresh,
+    input logic                   [              15:0] acq_timeout,
 
     // Frequency sharing
     input  logic signed [ ajr_pkg::STEP_W-1:0] freq,
@@ -215,6 +217,8 @@ module ajr_lane #(
   logic crc_error;
   logic id_mismatch;
   logic quality_ok;
+  logic quality_alarm;
+  logic acq_failed;
   logic [MSE_W-1:0] mse;
   logic bad_marker;
 
@@ -237,16 +241,39 @@ module ajr_lane #(
       .mse_window_log2(mse_window_log2),
       .burst_thresh(burst_thresh),
       .bad_marker_thresh(bad_marker_thresh),
+      .closed_thresh(closed_thresh),
+      .acq_timeout(acq_timeout),
       .mse(mse),
       .quality_ok(quality_ok),
+      .quality_alarm(quality_alarm),
       .failed(failed),
-      .failed_event(failed_event)
+      .failed_event(failed_event),
+      .acq_failed(acq_failed)
+  );
+
+  // Phase watch
+  logic phase_alarm;
+  logic phase_alarm_held;
+
+  ajr_phase_watch #(
+      .CFG(CFG)
+  ) u_phase_watch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(soft_reset),
+      .tracking(tracking),
+      .step(step),
+      .common_step(common_step),
+      .good_marker(good_marker),
+      .marker_lock(marker_lock),
+      .alarm(phase_alarm),
+      .alarm_held(phase_alarm_held)
   );
 
   // Marker lock and alignment
   logic force_unlock;
 
-  assign force_unlock = soft_reset || !adc_valid || !quality_ok;
+  assign force_unlock = soft_reset || !adc_valid || !quality_ok || phase_alarm;
 
   ajr_marker #(
       .CFG(CFG)
@@ -275,7 +302,7 @@ module ajr_lane #(
 
   // Lane good state
   assign healthy  = cdr_lock && !failed && !soft_reset && adc_valid;
-  assign good_now = healthy && marker_lock && quality_ok && !hold_failed;
+  assign good_now = healthy && marker_lock && quality_ok && !phase_alarm_held && !hold_failed;
 
   // Status and counted events
   always_comb begin
@@ -295,6 +322,9 @@ module ajr_lane #(
     lane_stat.shadow = shadow;
     lane_stat.active = banks[active_sel];
     lane_stat.mse = mse;
+    lane_stat.phase_alarm = phase_alarm_held;
+    lane_stat.quality_alarm = quality_alarm;
+    lane_stat.acq_failed = acq_failed;
   end
 
   always_comb begin
@@ -310,6 +340,12 @@ module ajr_lane #(
     @(posedge clk) disable iff (!rst_n) good_now |-> marker_lock && cdr_lock && !failed;
   endproperty
   assert property (p_good_needs_lock);
+
+  // A phase alarm or a quality drop lowers the good state in its own cycle
+  property p_alarm_lowers_good;
+    @(posedge clk) disable iff (!rst_n) (phase_alarm || !quality_ok) |-> !good_now;
+  endproperty
+  assert property (p_alarm_lowers_good);
 
   // Good marker and bad marker never in one beat
   property p_marker_verdict_exclusive;

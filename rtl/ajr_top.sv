@@ -140,6 +140,8 @@ module ajr_top #(
         .mse_window_log2(glob_cfg.mse_window_log2),
         .burst_thresh(glob_cfg.burst_err_thresh),
         .bad_marker_thresh(glob_cfg.bad_marker_thresh),
+        .closed_thresh(glob_cfg.closed_thresh),
+        .acq_timeout(glob_cfg.acq_timeout),
         .freq(freq),
         .freq_valid(freq_valid),
         .common_step(common_step),

@@ -1,16 +1,24 @@
 // Health monitor testbench: directed causes and random traffic against a cycle model
 module tb_health #(
     parameter int unsigned SEED = 1,
-    parameter int unsigned RANDOM_BEATS = 400000
+    parameter int unsigned RANDOM_BEATS = 400000,
+    // 0 runs the default build (K = 16), 1 the P = 32 builds (K = 8)
+    parameter bit SMALL = 0
 );
 
   import ajr_pkg::*;
 
-  localparam ajr_cfg_t CFG = AJR_CFG_DEFAULT;
+  localparam ajr_cfg_t CFG = SMALL ? ajr_cfg_small(2, 32, 8) : AJR_CFG_DEFAULT;
   localparam int unsigned K = CFG.K;
   localparam int unsigned K_LOG2 = $clog2(K);
   localparam int HALF = 16;
-  localparam longint unsigned WATCHDOG = 600000;
+  localparam longint unsigned WATCHDOG = 800000;
+
+  // Closed eye, as the lane management chapter gives it: at least 32 timing positions in
+  // whole beats and at least two beats, against an average of about 256 beats, at least 8
+  // per position
+  localparam int unsigned CLOSED_BEATS = (K >= 16) ? 2 : (32 + K - 1) / K;
+  localparam longint FLOOR_SUM = 8 * K;
 
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
@@ -28,10 +36,14 @@ module tb_health #(
   logic        [      3:0] mse_window_log2 = 4'd4;
   logic        [      7:0] burst_thresh = 8'd4;
   logic        [      3:0] bad_marker_thresh = 4'd3;
+  logic        [      7:0] closed_thresh = 8'd28;
+  logic        [     15:0] acq_timeout = 16'd0;
   logic        [MSE_W-1:0] mse;
   logic                    quality_ok;
+  logic                    quality_alarm;
   logic                    failed;
   logic                    failed_event;
+  logic                    acq_failed;
 
   ajr_health #(
       .CFG(CFG)
@@ -52,10 +64,14 @@ module tb_health #(
       .mse_window_log2(mse_window_log2),
       .burst_thresh(burst_thresh),
       .bad_marker_thresh(bad_marker_thresh),
+      .closed_thresh(closed_thresh),
+      .acq_timeout(acq_timeout),
       .mse(mse),
       .quality_ok(quality_ok),
+      .quality_alarm(quality_alarm),
       .failed(failed),
-      .failed_event(failed_event)
+      .failed_event(failed_event),
+      .acq_failed(acq_failed)
   );
 
   always #5 clk = ~clk;
@@ -105,6 +121,20 @@ module tb_health #(
   bit model_window_clean;
   bit model_window_healthy;
   int model_bad_run;
+  // Closed eye: energy, limit and average as they stand after the previous edge
+  longint model_energy;
+  longint model_limit;
+  longint model_average;
+  bit model_quality_alarm;
+  bit model_lock_q;
+  int model_acq_count;
+  bit model_acq_failed;
+
+  // Beat sum of squares presented at step index i, zero outside the run
+  function automatic longint beat_at(longint i);
+    if (i < 0 || i >= longint'(beat_sums.size())) return 0;
+    return longint'(beat_sums[i]);
+  endfunction
 
   function automatic void model_reset();
     since_reset = 0;
@@ -119,6 +149,13 @@ module tb_health #(
     model_window_clean = 0;
     model_window_healthy = 0;
     model_bad_run = 0;
+    model_energy = 0;
+    model_limit = longint'(1) << 62;
+    model_average = 0;
+    model_quality_alarm = 0;
+    model_lock_q = 0;
+    model_acq_count = 0;
+    model_acq_failed = 0;
   endfunction
 
   function automatic void model_step();
@@ -134,6 +171,9 @@ module tb_health #(
     bit cause;
     bit declare;
     bit bad_hit;
+    bit closed;
+    bit acq_expired;
+    longint reference;
     int unsigned length;
 
     length = 1 << mse_window_log2;
@@ -151,10 +191,22 @@ module tb_health #(
     dead = pd_valid && !outer;
     model_burst_run = burst ? model_burst_run + 1 : 0;
     model_dead_run = dead ? model_dead_run + 1 : 0;
-    model_quality = !(model_burst_run >= 4 || model_dead_run >= 3);
 
-    // The MSE pipeline runs two beats behind the input
+    // Closed eye, from the energy and limit of the previous edge and the threshold now
+    closed = closed_thresh != 0 && 4 * model_energy >= model_limit;
+    model_quality = !(model_burst_run >= 4 || model_dead_run >= 3 || closed);
+    if (!model_quality) model_quality_alarm = 1;
+    else if (marker_lock && !model_lock_q) model_quality_alarm = 0;
+    model_lock_q = marker_lock;
+
+    // The squares and the beat sum take one stage each, so the beat sum register holds
+    // the beat presented one edge before, and the energy the CLOSED_BEATS before that
     beat_sums.push_back(pd_valid ? beat : 0);
+    reference = (model_average >>> 8) > FLOOR_SUM ? (model_average >>> 8) : FLOOR_SUM;
+    model_limit = longint'(closed_thresh) * longint'(CLOSED_BEATS) * reference;
+    model_average = model_average + beat_at(longint'(since_reset) - 2) - (model_average >>> 8);
+    model_energy = 0;
+    for (int b = 1; b <= int'(CLOSED_BEATS); b++) model_energy += beat_at(longint'(since_reset) - b);
     window_end = ((since_reset + 1) % length) == 0;
     window_done = since_reset > 0 && (since_reset % length) == 0;
 
@@ -162,16 +214,24 @@ module tb_health #(
     model_mse_high = window_done && model_mse > mse_thresh;
     bad_hit = bad_marker && bad_marker_thresh != 0 && (model_bad_run + 1) >= int'(bad_marker_thresh);
     cause = model_mse_high || !signal_detect || !cdr_lock || bad_hit;
-    declare = model_state == M_UP && cause;
+    acq_expired = model_state == M_ACQUIRE && mapped && acq_timeout != 0 &&
+        model_acq_count >= int'(acq_timeout);
+    declare = (model_state == M_UP && cause) || acq_expired;
     healthy = pd_valid && signal_detect && cdr_lock && (marker_lock || !mapped);
+
+    // Beats in a row without CDR lock while acquiring, saturating at 16 bits
+    if (cdr_lock || model_state != M_ACQUIRE) model_acq_count = 0;
+    else if (model_acq_count != 65535) model_acq_count++;
 
     model_event = 0;
     if (declare) begin
+      if (model_state == M_ACQUIRE) model_acq_failed = 1;
       model_state = M_FAILED;
       model_event = 1;
     end else if (model_state != M_UP && window_done && model_window_clean && !model_mse_high &&
                  !(model_state == M_FAILED && hold_failed)) begin
       model_state = M_UP;
+      model_acq_failed = 0;
     end
 
     if (window_end) begin
@@ -222,6 +282,10 @@ module tb_health #(
         fail($sformatf("failed %b, model state %s", failed, model_state.name()));
       if (failed_event !== model_event)
         fail($sformatf("failed_event %b, model %b", failed_event, model_event));
+      if (quality_alarm !== model_quality_alarm)
+        fail($sformatf("quality_alarm %b, model %b", quality_alarm, model_quality_alarm));
+      if (acq_failed !== model_acq_failed)
+        fail($sformatf("acq_failed %b, model %b", acq_failed, model_acq_failed));
     end
   end
 
@@ -241,7 +305,7 @@ module tb_health #(
 
   function automatic void burst_beat(int count);
     quiet_beat(8);
-    for (int k = 0; k < count; k++) pd[k].err = (k % 2) ? ERR_W'(17) : -ERR_W'(40);
+    for (int k = 0; k < count && k < int'(K); k++) pd[k].err = (k % 2) ? ERR_W'(17) : -ERR_W'(40);
   endfunction
 
   function automatic void dead_beat();
@@ -425,6 +489,8 @@ module tb_health #(
   task automatic case_fast_detector();
     int latency;
     $display("case: fast detector latency");
+    // The bursts below close the eye too, so that check is off here
+    closed_thresh = 8'd0;
     burst_thresh = 8'd4;
     healthy_inputs();
     for (int b = 0; b < 10; b++) begin
@@ -472,10 +538,206 @@ module tb_health #(
     end
     if (!quality_ok) fail("burst check fired with a zero threshold");
     burst_thresh = 8'd4;
+    closed_thresh = 8'd28;
+  endtask
+
+  // Every position at the error `e`, signs alternating, with an outer decision
+  function automatic void flat_beat(int e);
+    for (int k = 0; k < int'(K); k++) begin
+      pd[k].err   = (k % 2) ? ERR_W'(e) : -ERR_W'(e);
+      pd[k].level = 2'(rand_range(0, 3));
+    end
+    pd[0].level = 2'd3;
+  endfunction
+
+  task automatic settle_flat(int e, int beats);
+    for (int b = 0; b < beats; b++) begin
+      flat_beat(e);
+      tick();
+    end
+  endtask
+
+  task automatic case_closed_eye();
+    int latency;
+    int needed;
+    int expected;
+    $display("case: closed eye, %0d beats of %0d positions against the average", CLOSED_BEATS, K);
+    healthy_inputs();
+    burst_thresh = 8'd0;
+    closed_thresh = 8'd28;
+
+    // Errors of 4 LSB settle the average at 16 per position, above the floor of 8. Beats
+    // with every error at 16 (256 per position) then fire once 4 x energy reaches
+    // 28 x CLOSED_BEATS x 16 K, which takes this many of them:
+    needed = 0;
+    while (4 * (256 * needed + 16 * (int'(CLOSED_BEATS) - needed)) < 28 * int'(CLOSED_BEATS) * 16)
+      needed++;
+    expected = needed + 2;
+    settle_flat(4, 2000);
+    if (!quality_ok) fail("flat errors of 4 LSB dropped quality_ok");
+    latency = -1;
+    for (int b = 0; b < 10; b++) begin
+      if (b < needed) flat_beat(16);
+      else flat_beat(4);
+      tick();
+      if (!quality_ok && latency < 0) latency = b + 1;
+    end
+    $display("  closed eye: quality_ok low %0d beats after the first closed beat (%0d closed beats needed)",
+             latency, needed);
+    if (latency != expected) fail($sformatf("closed-eye latency %0d beats, expected %0d", latency, expected));
+
+    // The alarm seen by software holds until the marker lock rises again
+    settle_flat(4, 50);
+    if (!quality_alarm) fail("quality_alarm not held after the drop");
+    marker_lock = 0;
+    tick(3);
+    if (!quality_alarm) fail("quality_alarm cleared while the lane was not locked");
+    marker_lock = 1;
+    tick();
+    if (quality_alarm) fail("quality_alarm not cleared by the marker lock");
+
+    // Noise at three times the average never fires: errors of 7 give 49 per position
+    settle_flat(4, 2000);
+    for (int b = 0; b < 200; b++) begin
+      flat_beat(7);
+      tick();
+      if (!quality_ok) begin
+        fail("errors of 7 LSB against an average of 16 dropped quality_ok");
+        break;
+      end
+    end
+
+    // The average follows a noisier lane, so the same errors no longer fire once it settles
+    settle_flat(10, 2000);
+    for (int b = 0; b < int'(CLOSED_BEATS) + 4; b++) begin
+      flat_beat(16);
+      tick();
+      if (!quality_ok) begin
+        fail("errors of 16 LSB against an average of 100 dropped quality_ok");
+        break;
+      end
+    end
+
+    // Below the floor: after errors of 1 LSB, errors of 5 LSB (25 per position) are 25 times
+    // the average but only about three times the floor of 8, and never fire
+    settle_flat(1, 2000);
+    for (int b = 0; b < 20; b++) begin
+      flat_beat(5);
+      tick();
+      if (!quality_ok) begin
+        fail("errors of 5 LSB after 1 LSB dropped quality_ok although the floor is 8");
+        break;
+      end
+    end
+    settle_flat(1, 2000);
+    latency = -1;
+    for (int b = 0; b < 20; b++) begin
+      flat_beat(16);
+      tick();
+      if (!quality_ok && latency < 0) latency = b + 1;
+    end
+    if (latency < 0) fail("a closed eye after errors below the floor did not fire");
+
+    // A zero threshold turns the check off
+    closed_thresh = 8'd0;
+    settle_flat(1, 300);
+    for (int b = 0; b < 20; b++) begin
+      flat_beat(40);
+      tick();
+      if (!quality_ok) begin
+        fail("closed-eye check fired with a zero threshold");
+        break;
+      end
+    end
+    closed_thresh = 8'd28;
+    burst_thresh = 8'd4;
+    settle_flat(4, 300);
+  endtask
+
+  task automatic case_acq_timeout();
+    int waited;
+    $display("case: acquisition timeout");
+    acq_timeout = 16'd100;
+    mapped = 1;
+    pd_valid = 1;
+    signal_detect = 0;
+    cdr_lock = 0;
+    marker_lock = 0;
+
+    // A mapped lane without CDR lock from reset fails once it has acquired for 100 beats
+    do_reset();
+    waited = 0;
+    while (!failed && waited < 200) begin
+      quiet_beat(6);
+      tick();
+      waited++;
+    end
+    $display("  dark mapped lane: failed %0d beats after reset", waited);
+    if (waited != 101) fail($sformatf("acquisition timeout after %0d beats, expected 101", waited));
+    if (!acq_failed) fail("acq_failed not set with the timeout failure");
+
+    // It recovers as any failed lane, and acq_failed clears with it
+    healthy_inputs();
+    waited = 0;
+    while (failed && waited < 200) begin
+      quiet_beat(6);
+      tick();
+      waited++;
+    end
+    if (failed || acq_failed) fail("lane failed by the acquisition timeout did not recover");
+
+    // An unmapped lane is not failed, and fails once it is mapped
+    signal_detect = 0;
+    cdr_lock = 0;
+    mapped = 0;
+    do_reset();
+    for (int b = 0; b < 300; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (failed) fail("unmapped lane failed by the acquisition timeout");
+    mapped = 1;
+    tick(2);
+    if (!failed || !acq_failed) fail("lane mapped after the timeout was not failed");
+
+    // CDR lock before the timeout restarts the count
+    do_reset();
+    for (int b = 0; b < 250; b++) begin
+      cdr_lock = (b == 80) || (b == 170);
+      quiet_beat(6);
+      tick();
+      if (failed && b < 270) begin
+        fail($sformatf("lane failed at beat %0d although CDR lock came every 90 beats", b));
+        break;
+      end
+    end
+    cdr_lock = 0;
+    tick(100);
+    if (!failed) fail("lane not failed 100 beats after its last CDR lock");
+
+    // A zero timeout disables the check
+    acq_timeout = 16'd0;
+    do_reset();
+    tick(400);
+    if (failed) fail("acquisition timeout fired with a zero timeout");
+    acq_timeout = 16'd100;
+
+    // An up lane that loses lock fails through the CDR cause, not the timeout
+    healthy_inputs();
+    bring_up();
+    cdr_lock = 0;
+    tick();
+    if (acq_failed) fail("a lane failed from up set acq_failed");
+    cdr_lock = 1;
+    acq_timeout = 16'd0;
+    bring_up();
   endtask
 
   task automatic case_random();
+    int dark_left;
     $display("case: random traffic, %0d beats", RANDOM_BEATS);
+    dark_left = 0;
+    acq_timeout = 16'd150;
     for (int b = 0; b < int'(RANDOM_BEATS); b++) begin
       int kind;
       kind = rand_range(0, 99);
@@ -499,13 +761,22 @@ module tb_health #(
         soft_reset = rand_range(0, 9999) == 0;
       end
       burst_thresh = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 17)) : burst_thresh;
+      closed_thresh = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 40)) : closed_thresh;
+      acq_timeout = (rand_range(0, 1999) == 0) ? 16'(rand_range(0, 300)) : acq_timeout;
+      if (dark_left == 0 && rand_range(0, 1999) == 0) dark_left = rand_range(1, 400);
+      if (dark_left > 0) begin
+        dark_left--;
+        cdr_lock = 0;
+        signal_detect = rand_range(0, 1);
+      end
       bad_marker_thresh = (rand_range(0, 999) == 0) ? 4'(rand_range(0, 6)) : bad_marker_thresh;
       mse_thresh = (rand_range(0, 999) == 0) ? 16'(rand_range(0, 2000)) : mse_thresh;
       if (rand_range(0, 9999) == 0) begin
         // Asynchronous reset in mid-traffic
         #2 rst_n = 0;
         #1;
-        if (failed !== 1'b0 || quality_ok !== 1'b1 || mse !== '0 || failed_event !== 1'b0)
+        if (failed !== 1'b0 || quality_ok !== 1'b1 || mse !== '0 || failed_event !== 1'b0 ||
+            quality_alarm !== 1'b0 || acq_failed !== 1'b0)
           fail("outputs not at their reset values during reset");
         tick(2);
         rst_n = 1;
@@ -528,6 +799,8 @@ module tb_health #(
     case_mse_reference();
     case_causes();
     case_fast_detector();
+    case_closed_eye();
+    case_acq_timeout();
     case_random();
     tick(5);
     if (errors == 0) begin

@@ -11,6 +11,7 @@ rtl/ajr_mlse_block.sv
 rtl/ajr_mlse.sv
 rtl/ajr_cdr.sv
 rtl/ajr_health.sv
+rtl/ajr_phase_watch.sv
 rtl/ajr_marker_crc.sv
 rtl/ajr_marker_header.sv
 rtl/ajr_marker_search.sv

@@ -146,6 +146,8 @@ module tb_lane_dut
       .mse_window_log2(health_cfg[3:0]),
       .burst_thresh({4'd0, health_cfg[11:8]}),
       .bad_marker_thresh(health_cfg[19:16]),
+      .closed_thresh(health_cfg[31:24]),
+      .acq_timeout(ACQ_TIMEOUT_DEFAULT),
       .freq(freq),
       .freq_valid(freq_valid),
       .common_step(common_step),
