@@ -42,6 +42,11 @@ health monitor. The shared part holds frequency sharing, the deskew buffers,
 the crossbar and output stage, the lane manager, the eye histogram and the
 register block.
 
+A lane registers its settings from the register block (gains, shifts,
+enables, offsets, trims and targets) once at its boundary, so they reach the
+units one beat after the register write. Soft reset and the bank handshake
+(``SW_OWN``, commit and shadow writes) are not delayed.
+
 Fixed point
 -----------
 
@@ -138,10 +143,8 @@ ajr_slicer
   in: ``in_valid``, ``in_data[P][FE_W]``, ``active_sel``, ``banks``.
   out: ``pd_valid``, ``pd_tag``, ``pd[K]`` of ``ajr_pd_pos_t`` (decision and
   previous decision, errors, equalized value, and the signs of the front-end
-  samples under each tap for LMS). The second stage reads
-  ``banks[pd_tag].expected`` one beat after the beat entered, so a bank must
-  stay unchanged for one beat after the last beat that entered with its tag,
-  which the swap guard covers.
+  samples under each tap for LMS). Like the FFE, it reads the bank only in
+  the cycle in which the beat enters.
 
 ajr_adapt
   in: ``lms_en``, ``level_adapt_en``, ``lms_shift``, ``swap_interval``,
@@ -166,9 +169,9 @@ ajr_marker
   in: ``soft_reset``, ``in_valid``, ``in_data[P][SYM_W]``, ``force_unlock``,
   ``hunt_restart``, ``hunt_id``, ``hunt_id_valid``.
   out: ``out_valid``, ``out_data[P][SYM_W]``, ``out_marker``,
-  ``out_seq[SEQ_W]``, ``locked``, ``marker_id``, and one-cycle events
-  ``good_marker``, ``bad_marker``, ``crc_error``, ``lock_loss``,
-  ``id_mismatch``.
+  ``out_marker_good``, ``out_seq[SEQ_W]``, ``locked``, ``marker_id``, and
+  one-cycle events ``good_marker``, ``bad_marker``, ``crc_error``,
+  ``lock_loss``, ``id_mismatch``.
 
 ajr_health
   in: ``pd_valid``, ``pd[K]``, ``signal_detect``, ``cdr_lock``,
@@ -186,7 +189,8 @@ ajr_freq_share
 
 ajr_deskew
   in: ``bond_en``, per lane ``wr_valid``, ``wr_data[P][SYM_W]``,
-  ``wr_marker``, ``wr_seq``, ``wr_good``, ``lane_reset``, ``mapped``.
+  ``wr_marker``, ``wr_marker_good``, ``wr_seq``, ``wr_good``,
+  ``lane_reset``, ``group_lanes``.
   out: per lane ``rd_data``, ``rd_marker``, ``rd_seq``, ``rd_good``,
   ``aligned``, ``skew_error``, ``delay``; ``group_up``, ``marker_beat``,
   ``read_phase``, ``expected_seq`` and events ``align_drop[p]``,
@@ -223,12 +227,12 @@ Deskew buffer
 -------------
 
 Each physical lane's buffer is a single-port SRAM behind ``ajr_ram_1rw``,
-two beats to a word: a write register collects two beats and writes them on
-an even cycle, and a read on the odd cycle fills a read register that hands
-out two beats. With DESKEW_DEPTH = 256 beats a lane needs 128 words of about
-670 bits (two beats of 320 data bits and the tags), which maps to eleven
-128 x 64 macros. The depth covers 2W + DMIN + 1 = 161 beats with room to
-spare.
+two beats to a word, written in odd cycles and read in even ones. The RAM
+gives read data only in the cycle after a read, so the lane keeps the beats
+it still needs in two holding registers of one beat each. With
+DESKEW_DEPTH = 256 beats a lane needs 128 words of 662 bits (two beats of 320
+data bits and 11 tag bits), which maps to eleven 128 x 64 macros. The depth
+covers 2W + DMIN + 1 = 161 beats with room to spare.
 
 Budgets
 -------

@@ -4,12 +4,14 @@ Design review
 Before any RTL was written the plan was reviewed by working concrete cases
 through it: operations that meet on the same state, full windows, errors and
 resets in mid-operation, and the budgets recomputed. A second reading of the
-plan against the requirements added the cases marked S1 to S5, and the
-strict top-level runs, in which no shifted beat may leave unflagged, added
-H1 to H5 (lane events and the health monitor). Each row gives
-the failing case, its severity, the fix in the design, and the test or run
-that covers it. "Open" in the last column means that the covering test does
-not exist yet or does not pass, and the README's known-issues list says so.
+plan against the requirements added the cases marked S1 to S5, and case R14
+is a design change made once the timing loop had been measured at the
+operating SNR. The strict top-level runs, in which no shifted beat may leave
+unflagged, added H1 to H5 (lane events and the health monitor). Each row
+gives the failing case, its severity, the fix in the design, and the test or
+run that covers it. "Open" in the last column means that the covering test
+does not exist yet or does not pass, and the README's known-issues list says
+so.
 
 .. list-table::
    :header-rows: 1
@@ -49,8 +51,8 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - A 5-beat round trip: front end in the input stage, a two-stage timing
        branch fed straight from the front end, and a last stage that only
        sums, clamps and accumulates.
-     - ``timing_round_trip`` (5 beats), ``timing_jitter`` (0.016 UI
-       at 25 dB). At 20 dB the figure is 0.022 UI: open
+     - ``timing_round_trip`` (5 beats), ``timing_jitter_low_snr``
+       (0.0185 UI at the operating SNR, see R14)
    * - R4
      - With a free-running clock at +200 ppm each lane receives 160.032
        symbols per beat, which the plan's PHY model hid.
@@ -130,7 +132,9 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - The first pre-cursor tap is also held at a programmed value outside
        LMS.
      - ``adapt_*`` (first pre-cursor and main tap never move under
-       LMS). A long adaptation run at the SER operating point: open
+       LMS), ``timing_lms_long`` (10^7 symbols at the operating SNR,
+       phase and taps within the bounds of the clock-recovery chapter).
+       The RMS phase error with LMS on is 0.0202 UI: open
    * - R13
      - Asserting the global reset moves a PI code from 40 to 0 at once.
      - Low
@@ -138,6 +142,21 @@ not exist yet or does not pass, and the README's known-issues list says so.
        reset. The 4-code rule holds in every beat outside ``rst_n`` and the
        PHY is reset with the block.
      - ``timing_cold_lock`` (``rst_n`` in mid-traffic with the step check from the first beat after it), ``top_reset_traffic``
+   * - R14
+     - At the operating SNR (19.45 dB, where the detector's SER is 1e-4 on
+       the reference channel) 16 detector positions per beat give 0.0235 UI
+       RMS against 0.02 UI, because noise on the detector dominates. The
+       timing branch's decision stage also misses the period by 453 ps
+       before repair.
+     - High
+     - 32 positions at P = 160, with the gain bases of clock recovery
+       scaled so the gain registers keep their meaning. The thresholds and
+       expected levels are registered in the entry stage, a copy per four
+       positions, and the decision stage compares its four path metrics
+       pairwise.
+     - ``timing_jitter_low_snr`` (0.0180 to 0.0185 UI), ``slicer_*``,
+       ``cdr_*``, synthesis of the timing branch alone (+84 ps before
+       repair at ``pd``)
    * - S1
      - F settles short of the true frequency by less than one transfer step
        and the remainder stays in the master's integrator, so ``clk`` and
@@ -159,7 +178,8 @@ not exist yet or does not pass, and the README's known-issues list says so.
        after 8,192 beats without a healthy lane.
      - ``deskew_window`` and ``bond_regroup`` (group down after two
        idle periods, formed anew), ``freq_share`` (F cleared after
-       8,192 dark beats). ``top_partner_restart`` re-forms the group but leaks one marker beat per lane: open
+       8,192 dark beats), ``bond_partner_restart`` and
+       ``top_partner_restart`` (restart with every lane locked, see B2)
    * - S3
      - A lane that fails while no spare is eligible is never repaired, and
        after a brief loss of light on every lane the failed lanes stay
@@ -186,6 +206,174 @@ not exist yet or does not pass, and the README's known-issues list says so.
      - A commit is rejected when two physical lanes of the new map are
        marker-locked with the same ID.
      - ``lane_mgr`` (commit rejected with RESULT 4)
+   * - B1
+     - The RAM wrapper keeps the last read word in a register of its own
+       (about 680 flops per deskew lane at P = 160) beside the deskew
+       lane's read holding register, to cover the cycle after a write in
+       which the macros give no read data.
+     - Low
+     - The wrapper's read data is defined only in the cycle after a read
+       and it has no register of its own. The deskew lane keeps the beats
+       it still needs in its read holding register and, for an odd delay,
+       in its beat holding register, which the write has just emptied, and
+       passes tags on only from beats that were really read.
+     - ``ram_macro_*`` (no old word after a write), ``deskew_window`` and
+       ``bond_*`` (odd and even delays), the deskew-order proof (aligned
+       lanes use only beats that were read)
+   * - B2
+     - After the partner restarts its markers at a new phase, a locked
+       lane checks only its locked position, so the first marker at the
+       new phase leaves as an unflagged payload beat on every lane, and
+       the lane keeps its lock for four periods.
+     - High
+     - A locked lane keeps watching the search results of every other
+       position. A stray sync word erases the beat holding it and the
+       beats before and after, and a stray header with a good CRC drops
+       the lock at once, after which that marker starts the new hunt. The
+       expected marker's own block is not watched while that marker is
+       present, since a CRC of 0xF9 followed by the fill reads as a sync
+       word.
+     - ``marker_*`` (stray headers with good and bad CRC, a slip),
+       ``bond_partner_restart``, ``top_partner_restart``
+   * - B3
+     - A single marker damaged by noise on a locked lane carries no marker
+       tag, so the group's marker read drops the lane for a whole marker
+       period although its symbols never moved.
+     - Medium
+     - The marker tag follows the locked position and a second tag says
+       whether the marker was good. The group checks the count of good
+       markers and lets one damaged marker in a row pass, so a moved lane
+       is still dropped by the marker lock (B2), by its phase watch and
+       closed-eye detector, or at the read after a second damaged marker.
+     - ``deskew_window`` (one damaged marker kept, two in a row dropped),
+       ``marker_*`` (position and good tags), ``top_phase_jump_step``
+       (dropped at the first moved marker, still a known issue before
+       it)
+   * - B4
+     - In the 2 + 1 build with both mapped lanes failed, the spare of an
+       accepted repair cannot align: the group goes down and only a mapped
+       lane may form it again, so the repair times out.
+     - High
+     - The group forms from and is kept by the group lanes, which are the
+       mapped lanes plus the spare of an accepted, outstanding repair, as
+       the lane manager gives them. The spare then joins the group that is
+       up or forms a new one on its own.
+     - ``deskew_window`` (a group formed by a lane that only the mask
+       names), and with the lane manager's mask (row V7)
+       ``top_repair_second_failure``
+   * - V5
+     - A planned switch commits map[l] = s as soon as s reads aligned with
+       ID l. After the partner switches s to lane l, s drops its old lock,
+       shows the new candidate ID at once, and stays aligned in the deskew
+       unit until the group's next marker read, so it reads aligned with ID
+       l about one marker period before it has locked. The commit passes
+       and lane l is erased until s has locked and joined.
+     - High
+     - The lane manager reports a lane aligned (in ``lm_status`` and
+       ``LANE_STATUS``) only while it is marker-locked, and the interface
+       specification names the three bits a planned switch waits for.
+     - ``top_planned_switch`` passes in strict mode, ``csr_header``
+       (aligned read only with marker lock), ``lane_mgr`` (``lm_status``
+       against the model)
+   * - V7
+     - With every mapped lane failed the group goes down, only a mapped
+       lane can form it again, and the spare of an accepted repair can
+       never align, so the repair times out.
+     - High
+     - The lane manager gives the deskew unit ``group_lanes``, the mapped
+       lanes and the spare of an accepted, outstanding repair, which may
+       form and keep the group.
+     - ``top_repair_second_failure`` passes in strict mode in the 2 + 1
+       build, ``lane_mgr`` (``group_lanes`` against the model), ``make
+       model`` (dead scope and ``fault_group_from_mapped_only``)
+   * - LM1
+     - A soft reset of a failed mapped lane takes its health monitor back
+       to acquisition, which clears the failure and with it the repair
+       need, so a lane that relocks with another ID is never repaired.
+     - Medium
+     - A lane in soft reset never counts as relocked with its own ID, so
+       the kept need and the hold survive the reset until the lane locks
+       with its own ID again.
+     - ``lane_mgr`` (soft reset waiting for a spare, with a relock under
+       another ID, and under an outstanding repair). Top-level test: open
+   * - LM2
+     - Clearing ``REPAIR_EN`` does not end an outstanding repair, and a
+       link manager that keeps refusing gets a new request in the cycle
+       after each refusal.
+     - Medium
+     - Clearing ``REPAIR_EN`` ends the repair as a timeout does, with both
+       lanes held until release or until the link manager refuses the
+       request. A refused lane waits ``REPAIR_HOLDOFF`` beats before its
+       next request.
+     - ``lane_mgr`` (hold-off length, cancel before the request is taken
+       and after the accept, and a late refusal), ``make model`` (cancel
+       scope, ``fault_cancel_frees_lanes`` and
+       ``fault_cancel_release_on_accept``), ``top_repair_refused``.
+       Top-level tests of the cancel with an accepting or silent link
+       manager: open
+   * - LM3
+     - A lane dead from reset is never declared failed, so it is never
+       repaired, and in a build where it is the only mapped lane the group
+       never forms.
+     - Medium
+     - The health monitor declares it failed after ``ACQ_TIMEOUT``, the
+       lane manager repairs it like any failed lane, and the spare of the
+       accepted repair may form the group (V7).
+     - ``lane_mgr`` (mapped lane dead from reset), ``make model`` (dead
+       scope). Top-level test: open
+   * - V6
+     - With the 1+αD target the Mueller-Muller detector also measures the
+       signal amplitude: a signal g times the slicer levels gives it a mean
+       of (g - 1)·α·L·E[a²] per position. At P = 32 the AGC gain wanders by
+       about 6% with the data, which pulled a lane 0.1 UI off, and with the
+       loop's 20 degrees of phase margin the decision errors that followed
+       slipped it, so it walked 10 UI with its shifted beats unflagged.
+     - High
+     - Clock recovery subtracts α times the gain term Σ v(d)·err, a beat
+       late and outside the loop stage, and the gains were lowered to
+       about 0.10 codes per code and 1/16 of that per beat.
+     - ``cdr_*`` (the correction against the model). In
+       ``top_skew_64_late`` lane 1 no longer walks and its phase stays
+       within 0.07 UI, but two beats still carry one wrong symbol each.
+       They come from the amplitude error itself in the data path: with
+       AGC shift 5 or 6 they vanish. Open with the front end
+   * - V8
+     - Bursts of 1 to 8 wrong symbols in 32 at 26 dB on a lane that is not
+       being repaired. The steady-state runs show them at the phase
+       excursions of about 0.1 UI that the gain-error bias and the ringing
+       loop of case V6 cause, not at a repair, a handoff or a transfer.
+     - High
+     - The fix of case V6. F + Ip is also formed from the registered F and
+       integrator, so a transfer leaves every lane's total frequency
+       unchanged in every beat (it lagged by one transfer before).
+     - ``top_dark_spare`` and ``top_dark_spare_minus`` pass with no
+       symbol error, and so does ``top_repair_200`` cut to 20 events
+       (seed 20). The full 200 events were not run
+   * - D1
+     - A lane that is not tracking held whatever distance from the common
+       phase it had when it stopped, and a tracking lane that slipped
+       repeatedly could walk past the PHY's ±32 UI, so a spare could be
+       outside the deskew window when a repair needed it.
+     - High
+     - While F is valid an idle lane is steered onto the common phase
+       (an eighth of its distance per beat, at most one code, through the
+       one 4-code clamp), and a tracking lane more than 1,536 codes away
+       stops tracking until it is back within 32 codes. Before F is valid
+       the common phase follows the lowest tracking lane, so lanes that
+       acquire on their own stay near it.
+     - ``cdr_*`` (steering and the guard), ``freq_share`` (the common
+       step without F), ``top_dark_spare``, ``top_dark_spare_minus``
+   * - D2
+     - The clock-recovery gains sat a factor of two from instability on
+       the default channel, and the loop gain grew with K, so a slicer with
+       more positions would have made the loop unstable.
+     - Medium
+     - The gains count per 16 positions, and the defaults are stable with
+       every gain doubled and unstable between two and four times.
+       Software sets the gains of another channel by the rule in the
+       interface specification (``CDR_CFG``).
+     - ``timing_jitter`` at the default and doubled gains (by hand),
+       ``cdr_*`` at K = 8 and 16
    * - H1
      - A one-UI jump of a lane's phase ramped over 8 beats closes the eye
        for about five beats, but the nearest-level slicer folds every error

@@ -23,7 +23,7 @@ NUM_LANES        8       Logical lanes, 1 to 8. There are NUM_LANES + 1
 P                160     Symbols per lane per beat: 32, 64 or 160.
 NUM_TAPS         12      FFE taps, 8 to 16.
 NUM_PRE          3       Pre-cursor taps. Tap NUM_PRE is the main tap.
-K                16      Phase-detector positions per beat.
+K                32      Phase-detector positions per beat.
 MLSE_BLOCK       16      Decided symbols per trellis block.
 MLSE_OVERLAP     8       Trellis overlap on each side of a block.
 ACS_PER_STAGE    1       Add-compare-select steps per pipeline stage.
@@ -138,17 +138,31 @@ at δ = 200 ppm every phase must move by 2.048 codes per beat (downward, since a
 fast partner must be sampled earlier and earlier).
 
 The PHY retimes each lane's ADC word into ``clk`` through a FIFO that absorbs a
-drift of ±32 UI (2,048 codes) between that lane's phase and the common phase.
-Before the common frequency is valid ``clk`` is not yet locked to the partner,
-so a lane that acquires on its own drifts against the common phase by as much
-as its frequency offset accumulates (a few hundred UI in a cold lock at
-200 ppm), and the PHY re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is
-set. From the beat in which F becomes valid the block keeps every lane within
-±32 UI of the difference it had in that beat, except for whole-UI slips. Lanes that
-are not tracking (signal detect low, lane in reset, clock recovery disabled)
-advance by exactly the common step, so they hold their position against the
-common phase. Tracking lanes differ from it only by their own loop's phase
-error.
+drift of ±32 UI (2,048 codes) between that lane's phase and the common phase,
+the unwrapped phase of ``ref_pi_code``. Both phases are zero after ``rst_n``.
+Before the common frequency is valid the common phase follows the
+lowest-numbered tracking lane, so the other lanes that acquire on their own
+differ from it by their skew and their own slips during acquisition, lanes
+that are not tracking advance by exactly the common step, and the PHY
+re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is set. From then on the
+FIFO is centred on the common phase.
+
+While F is valid no lane moves further than 1,536 codes (24 UI) from the
+common phase, plus at most 12 codes for the steps in flight, and a lane that
+is further away when F becomes valid is brought back at up to one code per
+beat:
+
+* A lane that is not tracking (signal detect low, lane in soft reset, clock
+  recovery disabled, a dark spare) advances by the common step plus a
+  correction towards the common phase of an eighth of its distance, at most
+  one code per beat, within the same 4-code limit. It reaches the common
+  phase at up to one code per beat and then stays within one code of it
+  (exactly on it to 2^-13 code), so a spare is always where a repair needs
+  it, however long it has been dark.
+* A tracking lane differs from the common phase by the skew of its data and
+  its own loop's phase error. A lane that drifts more than 1,536 codes from
+  the common phase stops tracking and loses CDR lock, is steered back to
+  within 32 codes as above, and then acquires again.
 
 Every code, the common one included, moves by at most 4 codes per beat in
 every beat outside ``rst_n``. Asserting ``rst_n`` moves every code to zero at
@@ -220,39 +234,73 @@ once when its fast quality detector fires, when its signal detect falls, and
 when it is reset. The lane manager can restart a lane's hunt with an expected
 ID, after which only markers with that ID count as good.
 
+A locked lane keeps searching every other symbol offset and beat. A sync word
+on outer levels found anywhere but at the locked position clears the good tag
+of the beat that holds the start of that header and of the beats just before
+and after it, so no marker beat leaves as payload. When that header also has
+a good CRC, the lane drops lock at once and hunts again, starting from that
+marker. A partner restart, or a slip whose next marker arrives intact, is
+therefore seen as that marker passes the lane. While the sync word is present
+at the locked position, the rest of that marker's own block is not searched,
+because the block seen from a shifted offset can look like a sync word.
+
 Once locked, the lane is rotated so that the marker fills exactly one beat,
-and every later beat goes into the deskew buffer with three tags: marker (set
-only on a good marker at the locked position, so a bad marker, while it
-keeps the lock, takes the lane out of alignment at the group's next marker
-read),
-good (CDR-locked, marker-locked, not failed, not in reset and passing the
-fast quality check at write time) and the marker's sequence count.
+and every later beat goes into the deskew buffer with four tags: marker (set
+on the beat at the locked position in every marker period while the lane
+stays locked, whether the marker there is good or damaged, so that the beat
+is removed by its position), marker good (set when that marker is good, so
+its sequence count was received), good (CDR-locked, marker-locked, not
+failed, not in reset and passing the fast quality check at write time) and
+the marker's sequence count.
 
 Deskew and the bonding group
 ----------------------------
 
-All buffers are written at one common write counter. The group forms when
-``CTRL.BOND_EN`` is set and the first marker-locked, mapped lane writes a
-marker at write time a. The group then reads markers at phase
-φR = a + W + DMIN (modulo MARKER_PERIOD) and expects the sequence count of
-that marker plus one at each later marker read. φR does not move while the
-group is up. Any lane, the spare included, that writes a marker at time t
-while the group is up joins with the delay Dp = φR - t (modulo
-MARKER_PERIOD), provided DMIN ≤ Dp ≤ DESKEW_DEPTH - 1. A lane outside that
-range reports a skew error (``LANE_STATUS.SKEW_ERR`` and ``IRQ_SKEW_ERR``) and
-stays erased until a later marker lands inside it.
+All buffers are written at one common write counter. The lanes that may
+form or keep the group (the group lanes) are the mapped lanes plus the spare
+of an accepted, outstanding repair. The group forms when ``CTRL.BOND_EN`` is
+set and the first marker-locked group lane writes a good marker at write time
+a. The group then reads markers at phase φR = a + W + DMIN (modulo
+MARKER_PERIOD) and expects the sequence count of that marker plus one at each
+later marker read. φR does not move while the group is up. Any lane, the
+spare included, that writes a good marker at time t while the group is up
+joins with the delay Dp = φR - t (modulo MARKER_PERIOD), provided
+DMIN ≤ Dp ≤ DESKEW_DEPTH - 1. A lane outside that range reports a skew error
+(``LANE_STATUS.SKEW_ERR`` and ``IRQ_SKEW_ERR``) and stays erased until a later
+marker lands inside it.
 
-In the group's marker beat every aligned lane must read a marker tag with the
-expected sequence count. A lane that does not is dropped from alignment,
-counted in ``CNT_ALIGN_ERR``, reported by ``IRQ_ALIGN_DROP``, and rejoins at
-its next good marker. Lanes that are not involved in an event never see a
-change in their delay.
+In the group's marker beat every aligned lane must read a marker tag. If the
+marker good tag is set, the sequence count must be the expected one. A
+damaged marker (marker tag without marker good) keeps the lane aligned only
+when the lane's marker at the previous group marker read was good, so one
+damaged marker is passed over and two in a row drop the lane. A lane that
+has joined since the last read must read a good marker with the expected
+count. A lane that fails these checks is dropped from alignment, counted in
+``CNT_ALIGN_ERR``, reported by ``IRQ_ALIGN_DROP``, and rejoins at its next good
+marker. Lanes that are not involved in an event never see a change in their
+delay.
+
+Note that the read of a damaged marker checks only its position, that is,
+that the lane's locked marker position still meets the group's read phase.
+A lane whose symbols really moved is caught by its marker lock when its next
+marker arrives intact at the new position, by its phase watch and closed-eye
+detector, which lower its good state and restart its hunt, or at the latest
+by the group's marker read after a second damaged marker.
 
 The group is taken down, and ``m_axis_tvalid`` goes low, when ``BOND_EN`` is
-cleared, or when no mapped lane has been aligned for two marker periods
+cleared, or when no group lane has been aligned for two marker periods
 (8,192 beats), which is what a partner restart produces. ``IRQ_GROUP_DOWN``
-reports it. The group then forms anew from the next marker as above, with a
-new φR and a new expected count.
+reports it. The group then forms anew from the next good marker of a group
+lane as above, with a new φR and a new expected count. The group thus forms
+from whatever group lanes are aligned, and a repair never needs another
+healthy lane to align. For example, in a 2 + 1 build in which both mapped
+lanes have failed, the spare of the accepted repair joins the group that is
+still up if its delay is in range. Otherwise the group is taken down two
+marker periods after its last aligned group lane, and the spare forms a new
+group on its own at its next good marker. The repair then completes as
+"Repair" states. A spare whose repair ends without completing (refused or
+timed out) is no longer a group lane, so a group that only it kept is taken
+down two marker periods later.
 
 Bonded output
 -------------
@@ -296,69 +344,7 @@ word c, whatever the lane's delay. Each check of the lane lowers the good
 state within that bound, counted from the ADC word that completes the
 check's condition:
 
-============== ===================================================== =======
-Check          Condition                                             Beats
-============== ===================================================== =======
-Signal detect  ``adc_valid`` low                                     0
-Phase watch    the lane's phase against the common phase has moved   0
-               more than 32 codes (half a UI) since the lane's last
-               good marker
-Closed eye     the squared slicer errors of the last 32 timing       6
-               positions reach ``CLOSED_THRESH``/4 times the lane's
-               own average of about 256 beats (at least 8 per
-               position)
-Burst          in four consecutive beats, at least ``BURST_THRESH``  4
-               of the K timing positions have a slicer error above
-               half a level spacing
-Dead input     in three consecutive beats, no timing position has a  4
-               decision on an outer level
-============== ===================================================== =======
-
-For the phase watch the 0 means that the good state is low in the cycle in
-which the first ADC word sampled beyond the limit arrives. The checks other
-than signal detect also restart the lane's marker hunt, so the lane stays
-erased until it has locked again on two good markers and rejoined at the
-group's marker read. ``LANE_STATUS.PHASE_ALARM`` and ``QUALITY_ALARM`` show
-which check took the lane down, from the event until the lane is
-marker-locked again.
-
-A slip or walk of one UI or more on any lane is flagged, by these rules,
-before the first shifted beat of that lane leaves the block:
-
-* A walk, in which the lane's clock recovery moves its phase by a UI against
-  the other lanes, moves the lane's symbols by one position only once the
-  phase is about half a UI from the eye centre. The lane's phase at its last
-  good marker is within a few codes of the eye centre, so the phase watch
-  has fired by then, and the 59 beats of the data path and DMIN cover the
-  rest. This holds for a walk of one UI within one marker period (4,096
-  beats). A slower walk is left to the marker check below.
-* A slip that passes through a closed eye, such as a one-UI jump of the
-  partner's phase that the clock recovery cannot follow, closes the eye for
-  several beats around the moment the symbols move, and the closed-eye check
-  fires within 6 beats of the worst of them, well inside the 59. On the
-  reference channel at 26 dB a jump ramped over 8 beats closes the eye to
-  6.75 to 13.25 times its average (nine seeds), against the default
-  threshold of 6.5.
-* Not covered: a step of exactly one UI between two ADC words, after which
-  the partner's stream sits one symbol later with no movement of the lane's
-  phase. The timing branch shows no trace of it (every slicer error stays
-  within 7 LSB through the step at 26 dB), so the lane's first bad marker
-  takes it out of alignment at the group's next marker read, and the beats
-  read before then leave shifted and unflagged. This is a known issue of
-  the block.
-
-The closed-eye check compares the lane with its own average, so its
-false-alarm behaviour does not depend on the SNR. In normal traffic on the
-reference channel, from 17.5 to 26 dB (the detector's operating point, SER
-1e-4, is at 17.7 dB for the floating-point model and about 19.5 dB for the
-P = 32 build) and with ±200 ppm and 0.2 UIpp of 2 MHz jitter, the ratio has
-stayed at or below 5.75 times the average, against the default threshold of
-6.5, and no false alarm has been seen. A false alarm would cost the lane
-one restarted hunt, up to two marker periods of erased beats, and never a
-wrong beat. The phase watch's sum has stayed within 15 codes under the same
-conditions, against its limit of 32. The lane management chapter gives the
-measurements.
-
+============== ===================================================== 
 Active map and lane count
 -------------------------
 
@@ -384,7 +370,17 @@ in every cycle. Lanes that leave the active count are erased at once, and
 lanes that join stay erased until aligned. Lanes that are not involved keep
 their delay, buffer and map entry. A planned switch is hitless: the partner
 sends logical lane l on both p and s, and software commits map[l] = s once s
-is aligned with ID l.
+is aligned with ID l, that is once s shows marker lock, marker ID l and
+aligned together in ``LANE_STATUS`` or ``lm_status``.
+
+A lane reads aligned (``LANE_STATUS`` bit 3, the ``aligned`` field of
+``lm_status``) only while it is also marker-locked. A lane that loses its
+lock stays in the deskew unit's alignment until the group's next marker
+read, and its marker ID already shows the candidate of its new hunt, so
+without this rule a spare that the partner has just switched to lane l
+would read aligned with ID l about one marker period before it has locked
+to l. A commit made then is accepted, but lane l stays erased until the
+spare has locked and joined the group.
 
 Repair
 ------
@@ -406,6 +402,68 @@ are then held: they stay failed, no new request is raised and a commit that
 names either of them is rejected with RESULT 3, until software writes
 ``REPAIR_RELEASE``. A released lane stays failed until its restarted hunt has
 dropped the old lock.
+
+Every failed mapped lane is repaired the same way, whatever made it fail:
+a lane that never came up after reset (no signal, or no clock lock within
+``ACQ_TIMEOUT`` beats) is repaired once the health monitor declares it
+failed, and nothing in the lane manager waits for a lane to have been up
+first.
+
+The bonding group forms from whatever lanes may belong to it and are
+aligned, and a repair never needs another healthy lane to align. The lanes
+that may form or keep the group are the mapped lanes and the spare of an
+accepted repair that is still outstanding. The spare counts from the cycle
+after the accept is taken to the cycle in which the repair ends, and after a
+completion it stays in the group as a mapped lane without a gap. So when
+every mapped lane has failed and the group has gone down, the spare of an
+accepted repair forms the group anew from its own markers, aligns and
+completes the repair.
+
+After a refusal, the next request for the same logical lane is decided no
+earlier than ``REPAIR_HOLDOFF`` beats after the cycle in which the refusal
+was taken (a value of 0 or 1 allows it in the next cycle), so for a value
+of 1 or more ``lm_req_valid`` rises at the earliest ``REPAIR_HOLDOFF`` + 1
+beats after that cycle. A failed lane in its hold-off is not pending, and another
+logical lane that needs a repair may be served in the meantime. When a
+second lane is refused during a hold-off, the hold-off of both lanes runs
+from the second refusal, so each lane waits at least ``REPAIR_HOLDOFF``
+beats after its own refusal.
+
+Clearing ``CTRL.REPAIR_EN`` stops new requests and ends an outstanding
+repair as a timeout does, but without ``IRQ_REPAIR_TIMEOUT``.
+``REPAIR_STATUS.OUTSTANDING`` reads 0 and both lanes read
+``LANE_STATUS.RESERVED`` from the cycle after the ``CTRL`` write
+completes:
+
+* The reservation ends, and the spare and the failed lane are both held
+  (``LANE_STATUS.RESERVED`` reads 1 on both), because the link manager may
+  still take and accept the request.
+* A request still waiting for ``lm_req_ready`` stays on ``lm_req``, unchanged,
+  until the link manager takes it. No new request is raised while the lanes
+  are held.
+* A refusal of that request that arrives afterwards (tag, l, p and s all
+  matching) is taken: ``IRQ_REPAIR_REFUSED`` pulses, the hold-off of l
+  starts, and both lanes are released at once, with no restarted hunt,
+  because the partner has changed neither of them. Any other response,
+  the accept of that request included, is dropped and counted in
+  ``RSP_DROPPED`` with ``IRQ_RSP_DROPPED``, and the lanes then stay held
+  until software writes ``REPAIR_RELEASE``.
+* The logical lane under repair stays on its failed lane and stays erased.
+  The spare's expected ID is withdrawn, and the spare no longer counts for
+  the group.
+
+A response or a completion in the same cycle as the clear is handled first,
+as at a timeout. Software releases the lanes once the link manager has
+confirmed that nothing naming them is left, and with ``REPAIR_EN`` set again
+a lane that is still failed is then repaired anew.
+
+A soft reset does not end a repair. A failed mapped lane that is put into
+soft reset keeps needing its repair and stays held (erased, and failed
+towards the crossbar) during the soft reset and the acquisition after it,
+until it is marker-locked again with the ID of its logical lane. It is then
+released like a failed lane that recovers with its own ID. If it locks with
+another ID instead, the repair goes on. The failed lane of an outstanding
+repair stays held until the repair ends in any case.
 
 The request's ``tag`` flips with every new request, so a retry of the same
 (l, p, s) after a refusal carries the other tag, and a response must echo the
@@ -434,8 +492,10 @@ while F is valid clears its integrator and uses F at once.
 
 The common step, which moves ``ref_pi_code`` and every lane that is not
 tracking, is the master's total step when a master exists, and F when none
-does. The common phase therefore follows the live lanes without drift, and a
-dark spare keeps its place in the deskew window however long it waits.
+does, except that before F is valid it is the step of the lowest-numbered
+tracking lane. The common phase therefore follows the live lanes without drift, and a
+dark spare, steered onto the common phase while F is valid ("Clocking and the
+PHY contract"), keeps its place in the deskew window however long it waits.
 
 Coefficient banks
 -----------------
@@ -477,6 +537,11 @@ Software map commit and repair completion        The repair completes first, the
                                                  checked against the updated map
 Software map commit and repair request           The commit is checked with the spare reserved
 Remap response and new lane failure              The response is handled, the failure waits
+``REPAIR_EN`` cleared and a matching response    The response is handled first, and an accept
+                                                 then ends with both lanes held in the next
+                                                 cycle
+``REPAIR_EN`` cleared and repair completion      The completion wins
+``REPAIR_EN`` cleared and repair timeout         The timeout wins, with ``IRQ_REPAIR_TIMEOUT``
 Lane soft reset and marker read of the group     The lane drops from alignment, counted
 Counter increment and counter clear              The clear wins
 IRQ status set and W1C write of the same bit     The bit stays set
@@ -573,7 +638,8 @@ Offset Name            Type Reset       Fields
 0x000  LANE_CTRL       RW   0x0000003E  [0] SOFT_RESET, [1] AGC_EN, [2] CDR_EN,
                                         [3] LMS_EN, [4] LEVEL_EN, [5] TRAIN_EN
 0x004  LANE_STATUS     RO   0x0         [0] signal detect, [1] CDR lock,
-                                        [2] marker lock, [3] aligned, [4] failed,
+                                        [2] marker lock, [3] aligned (only while
+                                        marker-locked), [4] failed,
                                         [5] master, [6] good, [7] skew error,
                                         [8] reserved, [11:9] training state,
                                         [15:12] marker ID, [16] phase alarm,
@@ -585,7 +651,8 @@ Offset Name            Type Reset       Fields
                                         [11:8] loop shift
 0x014  AGC_GAIN        RO   0x80        [9:0] AGC gain, 128 = 1.0
 0x018  CDR_CFG         RW   0x00100A04  [3:0] Kp shift, [11:8] Ki shift,
-                                        [23:16] lock threshold
+                                        [23:16] lock threshold, all per 16
+                                        detector positions (see below)
 0x01C  CDR_STATUS      RO   0x0         [5:0] code, [31:8] integrator [23:0]
 0x024  BANK_CTRL       RW   0x0         [0] SW_OWN, [1] COMMIT (WO, self-clearing),
                                         [8] active bank (RO), [9] SWAP_PENDING (RO)
@@ -626,3 +693,13 @@ main tap and zero elsewhere.
   reset or its soft reset, without ever coming up. It is set with that
   failure and clears when the lane recovers from it or is reset. Bit 4
   (failed) is set with it.
+
+``CDR_CFG`` counts per 16 detector positions, so one setting gives the same
+loop for every K: the proportional term is (16/K)·PD·2^(12-KP), with KP above
+7 acting as 7, and the integral term (16/K)·PD·2^(14-KI), in 2^-16 code, and
+the lock thresholds
+apply to the averaged detector scaled by 16/K. The reset values suit a
+detector gain of about 100 per UI per position, which both test channels
+have. For a channel with r times that gain, software sets KP = 4 +
+round(log2 r) and KI = KP + 6 (chapter "Lane adaptation and clock recovery",
+section "Loop gain and margin").

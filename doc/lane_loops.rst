@@ -63,6 +63,14 @@ Saturation keeps the visible value within -128 and +127. The shift s is
 For example, with the default s = 8 and K = 16 a tap moves at most 1/16 of
 its LSB per beat.
 
+The settings of the sequencer (``LMS_EN``, ``LEVEL_EN``, ``LMS_SHIFT``,
+``SWAP_INTERVAL``, ``TRAIN_EN`` and the AGC and clock-recovery enables) are
+registered where they enter the lane, so a setting written in beat b acts
+from beat b + 1. The shift s is registered once more from the shift setting
+and the training state, so s in beat t follows the state of beat t - 1. The
+software bank port (``SW_OWN``, the shadow writes and ``COMMIT``) is not
+delayed.
+
 The gradients of beat t count when, in beat t, ``pd_valid`` is set, the
 beat's tag is the active bank and the loop runs. Beats of the previous bank
 that are still in the slicer after a swap are discarded. The update lands at
@@ -133,32 +141,80 @@ where d and d' are the decision and the previous decision, err and err' their
 errors, and v maps the levels to -3, -1, +1 and +3. PD is positive when the
 lane samples early, and a higher code samples later.
 
-The total step of a tracking lane in beat n, in units of 2^-16 code, is
+With the 1+αD target this detector also responds to the signal amplitude. A
+signal g times the slicer levels L gives it a mean of (g - 1)·α·L·E[a²] per
+position whatever the phase, so every movement of the AGC gain pulls the
+phase. The gain term G = Σ v(d_k)·err_k has the mean (g - 1)·L·E[a²] and
+almost no dependence on the phase, so we subtract
 
-  step(n) = clamp(F(n-1) + Ip(n) + 1.5·PD(n)·2^(12-Kp), ±4 codes)
+  C(n) = (154·G(n - 1)) >> 8
 
-and every other lane takes ``clamp(common_step)``. The factor 1.5 is part of
-the detector tree. It puts the default proportional gain halfway between two
-shifts, where the jitter target is met. F + Ip is registered a beat ahead,
-so the one stage from the slicer's register to the code sums the detector,
-adds, clamps and accumulates. The round trip from a code leaving the block
-to the first code that responds to it is therefore 5 beats: the PHY's beat,
-the front end, two slicer stages and this stage.
+from the detector, where 154/256 is the default α. The correction runs one
+beat behind the detector, because the gain error moves over tens of beats,
+and it never enters the loop stage: the proportional path takes it through
+F + Ip and the integral path through the registered detector. For example, a
+gain 8% low at P = 32 gives PD a mean of about -30 per beat, which without the
+correction moved the phase by 0.1 UI and, with the decision errors that
+followed, slipped a lane (case V6 of the verification chapter).
+
+The gains count per 16 positions, so the loop gain is the same for every K
+(a power of two up to 512, folded into the shifts). The total step of a tracking lane
+in beat n, in units of 2^-16 code, is
+
+  step(n) = clamp(F(n-1) + Ip(n-1) - Cp(n) + (16/K)·PD(n)·2^(12-KP), ±4 codes)
+
+where Cp is the correction scaled like the proportional term and held within
+8 codes. KP above 7 acts as 7. Every other lane takes the common step plus its steering term
+(below), through the same clamp. F + Ip - Cp is registered a beat ahead from
+registers only, so the one stage from the slicer's register to the code sums
+the detector, adds, clamps and accumulates. The round trip from a code
+leaving the block to the first code that responds to it is therefore 5
+beats: the PHY's beat, the front end, two slicer stages and this stage.
 
 The integrator runs one beat behind the detector, off the critical path:
 
-  Ip(n+1) = sat24(Ip(n) + PD(n-1)·2^(15-Ki) - transfer(n))
+  Ip(n+1) = sat24(Ip(n) + (16/K)·(PD(n-1) - C(n-1))·2^(14-KI) - transfer(n))
 
 The detector term counts only once the integrator is released (below), and
-``transfer`` is subtracted in every beat the lane tracks, so a movement of F
-by the shared unit leaves the lane's total frequency unchanged.
+``transfer`` is subtracted in every beat the lane tracks. F and Ip are both
+registers that the transfer moves at the same edge, so their sum, and the
+lane's total frequency, does not change.
 
 The phase accumulator holds the 6-bit code and 16 fractional bits and wraps
 modulo 64 codes. ``pi_code`` is its integer part and ``step`` this beat's
-total step. Only ``rst_n`` resets it. It moves in every beat, so a lane in
-soft reset, without signal or with clock recovery disabled follows the common
-step. The lane tracks from the beat after ``cdr_run`` and signal detect are
-both high and ``soft_reset`` is low.
+total step. Only ``rst_n`` resets it. It moves in every beat. The lane
+tracks from the beat after ``cdr_run`` and signal detect are both high,
+``soft_reset`` is low and the lane is not recentring. ``KP``, ``KI`` and
+``LOCK`` are registered at the unit's inputs, so a write takes effect one
+beat later.
+
+Distance from the common phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane keeps its distance D from the common phase, the lane's phase
+minus the reference phase of the frequency unit. Both start at zero at
+``rst_n``, and in every beat D adds the lane's step and subtracts the common
+step of the same edge, so it is exact and one beat late. It saturates at
+±2^17 codes.
+
+While F is valid, a lane that does not track (signal detect low, soft
+reset, clock recovery disabled) moves by the common step plus a steering
+term of -D/8, at most one code per beat and registered, so it returns to the
+common phase at up to one code per beat and then sits on it (D between 0 and
+7 units of 2^-16 code), moving by exactly the common step. A lane that stops
+tracking 2,000 codes away is back within a code of the common phase after
+about 2,050 beats.
+
+A tracking lane whose D passes ±1,536 codes (24 UI) while F is valid stops
+tracking and recentres: it is steered as above until D is within ±32 codes,
+and then starts again as a seeded start. Its lock drops, so the health
+monitor fails it and the lane manager repairs it. Every lane therefore stays
+within 1,536 codes plus the few codes of the steps in flight of the common
+phase once F is valid.
+
+Before F is valid the common phase follows a lane that is still acquiring
+(the lowest-numbered tracking lane), so neither steering nor recentring
+applies, and a lane that does not track moves by exactly the common step.
 
 Acquisition
 ~~~~~~~~~~~
@@ -181,20 +237,20 @@ let the proportional path pull the phase in:
 
 Trials one code apart captured in every cold-lock run of the testbench. A
 lane that starts while F is valid only acquires phase, which is the seeded
-start.
+start. F + Ip follows a trial change one beat later.
 
 Lock detector
 ~~~~~~~~~~~~~
 
-The detector sum is averaged over about 64 beats. The lane locks after 256
-beats in a row with the released loop quiet and the average below
-2·``LOCK_THRESH``, and it loses lock after 16 beats in a row with the average
-above 4·``LOCK_THRESH`` or a large-error rate of twice the quiet limit. Lock
-is cleared whenever the lane stops tracking. A seeded lane therefore locks at
-the earliest about 55 + 128 + 256 beats, about 440, after it starts (the
-first term is the large-error average decaying from its reset value, with its
-decay rounded up so that it falls back to zero). A cold lane
-adds one 1,024-beat trial for every trial that does not capture.
+The corrected detector sum is averaged over about 64 beats. The lane locks
+after 256 beats in a row with the released loop quiet and the average below
+2·``LOCK`` per 16 positions, and it loses lock after 16 beats in a row with
+the average above 4·``LOCK`` per 16 positions or a large-error rate of twice
+the quiet limit. Lock is cleared whenever the lane stops tracking. A seeded
+lane therefore locks at the earliest about 55 + 128 + 256 beats, about 440,
+after it starts (the first term is the large-error average decaying from its
+reset value, with its decay rounded up so that it falls back to zero). A
+cold lane adds one 1,024-beat trial for every trial that does not capture.
 
 Settings
 --------
@@ -202,75 +258,153 @@ Settings
 ================ ====== ============================================================
 Field            Reset  Meaning
 ================ ====== ============================================================
-CDR_CFG.KP       4      Proportional term 1.5·PD·2^(12-KP) step LSB (2^-16 code)
-CDR_CFG.KI       10     Integral term PD·2^(15-KI) step LSB per beat
+CDR_CFG.KP       4      Proportional term (16/K)·PD·2^(12-KP) step LSB (2^-16 code),
+                        KP above 7 acting as 7
+CDR_CFG.KI       10     Integral term (16/K)·PD·2^(14-KI) step LSB per beat
 CDR_CFG.LOCK     16     Lock below 2·LOCK, loss above 4·LOCK, of the averaged PD
+                        per 16 positions
 ADAPT_CFG.SHIFT  11     LMS step 2^-SHIFT of a tap or level LSB per unit gradient
 ADAPT_CFG.SWAP   256    Beats of adaptation between LMS swaps
 ================ ====== ============================================================
 
-At the default channel of the timing testbench the proportional gain seen in
-the round-trip measurement is 0.10 to 0.17 codes per code of phase error,
-and the integral gain about a twelfth of that per beat. These defaults sit a
-factor of two from instability: with KI = 9 the lane does not lock and with
-KP = 5 it slips, while KP = 3 gives 0.055 UI and KI = 11 gives 0.018 UI
-(timing_jitter settings, 25 dB). A channel whose detector gain differs much
-from the default one needs the gains retuned.
+Loop gain and margin
+~~~~~~~~~~~~~~~~~~~~
+
+The detector gain per position is about the same on the channels of both
+testbenches (the timing-loop testbench at P = 160 and K = 16, and the
+top-level bench at P = 32 and K = 8): the top-level lanes rang at the period
+that the loop model gives for the same gain per position. With the gains per
+16 positions the defaults give both the same loop, about 0.10 codes per code
+of phase error in the proportional path and 1/16 of that per beat in the
+integral path. The previous defaults had 1.5 times the proportional and
+twice the integral gain, which left about 20 degrees of phase margin and a
+gain margin under two, so the loop rang at about 70 beats and doubled the
+detector noise.
+
+The margins were measured with the timing-loop testbench
+(``timing_jitter`` settings, 25 dB, ±200 ppm, 2 runs of 20,000 beats),
+setting KP and KI by plusarg:
+
+============================ ========== ================================
+Gains                        KP, KI     RMS phase error, slips
+============================ ========== ================================
+Default                      4, 10      0.0165 to 0.0167 UI, none
+Twice both                   3, 9       0.0271 to 0.0278 UI, none
+Four times both              2, 8       0.26 UI with 583 slips in the
+                                        first run
+Twice the proportional gain  3, 10      0.0185 to 0.0187 UI, none (before
+                                        the gain-error correction)
+Twice the integral gain      4, 9       0.025 to 0.027 UI, none (before
+                                        the correction)
+Half the proportional gain   5, 10      0.026 to 0.027 UI, none (before
+                                        the correction)
+============================ ========== ================================
+
+On the top-level bench (P = 32, K = 8, 26 dB, 0 ppm, the setup of
+``top_skew_64_late`` with CDR_CFG written after bring-up) the default gains
+give 0.014 to 0.015 UI RMS, twice both gains 0.036 to 0.039 UI with no slip,
+and four times both gains slip from the start. So on both channels the
+defaults are stable with every gain doubled and become unstable between
+twice and four times, which the loop model (a 5-beat round trip)
+puts at about three times. Half of both gains (KP 5, KI 11) did not capture
+a cold start from trials one code apart under the test's jitter (measured
+before the correction), so that setting is for seeded lanes only.
+
+A channel whose detector gain differs from these sets the gains in
+software. The detector gain per position is 80·(p'(-T) - p'(T)) per UI for
+an equalized pulse p with the main cursor at 1 (in level units, at 16 LSB
+per level unit). Software computes it from the same channel estimate that
+gives the FFE taps, and for a gain r times that of the default channels it
+sets KP = 4 + round(log2 r) and KI = KP + 6, which keeps the loop the same
+within a factor of √2.
 
 Timing
 ------
 
-The detector tree of ``ajr_cdr`` was rebuilt as one flat sum of ±3·v·err
-terms after a first synthesis missed the period by 0.15 ns there. The
-figures of both units inside a whole lane are in the chapter "Synthesis and
-timing of one lane".
+The loop stage forms the phase and the step each as one flat sum: the
+detector parts, with every error shifted left by the proportional shift
+before the parts are formed, plus F + Ip (and the phase, for the phase).
+Synthesis builds each as one carry-save tree with a single carry chain, so
+the stage has one carry chain after the tree instead of three (the
+detector's, the total's and the accumulator's). Only three bits of the shift
+are variable, which is why KP stops at 7. The clamp compares the unshifted
+detector sum with the room that F + Ip leaves below each limit, scaled down
+by the same shift, and both are registered or formed from registers early in
+the beat. The detector sum for the integral path and the gain term are
+separate trees that end in registers. The configuration inputs are
+registered at the unit's boundary, and F + Ip is one sum of registers.
+
+Synthesized alone at the slow corner (``make synth SYNTH_TOP=ajr_cdr
+SYNTH_KEEP= SYNTH_SCRIPT=tools/synth_units.tcl``, every input with the 1.0 ns
+input delay of the project's constraints):
+
+=============================== ======= ============ ============== =====================
+Version                         Cells   Slack before Slack by       Worst path
+                                        repair (ps)  layout
+                                                     estimate (ps)
+=============================== ======= ============ ============== =====================
+Shift after the detector sum,   4,344   -76          +39            ``pd`` to ``phase``
+clamp on the total
+Clamp against the registered    4,602   -110         +30            ``pd`` to ``phase``
+room
+Errors shifted before the tree, 8,674   +33          +44            ``pd`` to ``phase``
+three-bit shift, two trees
+=============================== ======= ============ ============== =====================
+
+The last row is the present design, and the trees cost about 4,100 cells.
+A run of the same structure one change earlier (only a reset value differed)
+gave +23 ps, with the integrator's path from ``transfer`` worst. That input
+is a combinational output of the frequency unit and gets the full input
+delay here. The lane-level figures in the chapter "Synthesis and timing of
+one lane" predate this structure.
 
 Timing-loop testbench
 ---------------------
 
-The testbench in dv/timing runs one lane's front end, adaptation sequencer
-(holding a fixed bank), slicer and clock recovery against a C++ model of the
-partner, channel and PHY. The model follows the PHY contract of the
-interface specification: sample k of the word delivered in beat b + 1 is
-taken at (P·(b + 1) + k + Φ(b)/64)·Tref, the partner's symbols arrive every
+The testbench in dv/timing runs one lane's front end, adaptation sequencer,
+slicer and clock recovery against a C++ model of the partner, channel and
+PHY. The model follows the PHY contract of the interface specification:
+sample k of the word delivered in beat b + 1 is taken at
+(P·(b + 1) + k + Φ(b)/64)·Tref, the partner's symbols arrive every
 Tref/(1 + δ) with a sinusoidal jitter added to their timing, and Φ is the
-running sum of the code steps read in -32 to +31. The pulse is the 1+0.6D
-target with small extra cursors (-0.04 before the main one, 0.07, -0.03 and
-0.02 after the second), each shaped as a raised cosine with a roll-off of
-0.5. Gaussian noise is added before a 7-bit ADC at 8 LSB per level unit. The
-harness loads a least-squares FFE for this channel through the shadow and a
-commit, and sets the AGC target to the mean absolute sample.
+running sum of the code steps read in -32 to +31. The channel is the
+reference channel of the verification plan (the 1+0.6D target with three
+pre-cursors and eight post-cursors of residual ISI), each cursor shaped as a
+raised cosine with a roll-off of 0.5. Gaussian noise is added before a 7-bit
+ADC at 8 LSB per level unit, and the SNR is E[a²]/σ² with E[a²] = 5, as in
+the verification plan. The harness loads a least-squares FFE for this
+channel through the shadow and a commit, and sets the AGC target to the mean
+absolute sample. Unless a test turns LMS on, the sequencer holds that bank.
+``+channel=short`` selects the shorter channel of earlier runs (-0.04 before
+the main cursor, 0.07, -0.03 and 0.02 after the second), and ``+noise``
+sets the noise in level units directly.
 
 The phase error is the partner's symbol position of the mid-beat sample
 minus its locked mean, and a cycle slip is a change of the nearest symbol
-index. Noise of 0.15 level units RMS gives an SNR at the ADC of about 25 dB,
-and 0.25 level units about 20 dB.
+index.
 
-============================== =================================== ============ ==============
-Measurement                    Condition                           Target       Measured
-============================== =================================== ============ ==============
-RMS phase error and slips      ±200 ppm, 0.2 UIpp at 2 MHz, 25 dB, < 0.02 UI,   0.0159 to
-(make test, timing_jitter)     2 runs of 3.2·10^6 symbols          no slip      0.0161 UI, 0
-RMS phase error and slips      as above, 4 runs of 10^7 symbols    < 0.02 UI,   0.0159 to
-(make test-long,                                                   no slip      0.0164 UI, 0
-timing_jitter_long)
-RMS phase error and slips      as above at 20 dB, 2 runs of 10^7   < 0.02 UI,   0.0222 UI, 0
-(make test-long,               symbols                             no slip      (missed)
-timing_jitter_low_snr)
-Cold lock (make test,          ±200 ppm, jitter, 25 dB, 2 runs     30,000 beats 3,645 to 4,680
-timing_cold_lock)                                                               beats
-Cold lock (make test-long,     as above, 8 runs                    30,000 beats 3,636 to 4,891
-timing_cold_lock_long)                                                          beats
-Seeded lock (make test,        F exact, start phases 0 to 7/8 UI   3,000 beats  459 to 586
-timing_seeded_lock)                                                             beats
-Round trip (make test,         phase step of ±4 codes after lock   5 beats      5 beats
-timing_round_trip)
-============================== =================================== ============ ==============
+Operating point
+~~~~~~~~~~~~~~~
 
-The 20 dB run misses the target and is listed as a known issue. Without
-jitter the same noise alone gives most of that error, so the detector noise
-rather than the jitter sets the figure at that SNR.
+The link runs at the SNR where the detector's symbol error rate is 1e-4 on
+the reference channel, so that is where the jitter target is measured. The
+model's floating-point receiver (12 taps, the MLSE of the design) reaches
+SER 1e-4 at 19.45 dB: its curve, printed by ``top_ser`` (seed 21, run on the
+2-lane build), gives 2.6e-4 at 19.0 dB and 9.1e-5 at 19.5 dB. The union
+bound for an ideally equalized 1+0.6D signal reaches 1e-4 at 17.65 dB
+(``top_model``). The 1.8 dB between the two is what the FFE's noise
+enhancement, the residual ISI and the receiver's own timing and adaptation
+cost. Every loop figure below is at 19.45 dB unless
+it says 25 dB.
 
+The loop runs at the register reset values, KP = 4 and KI = 10, which
+clock recovery scales per 16 positions, so they give the same loop at
+K = 32 as at K = 16.
+
+Figures
+~~~~~~~
+
+================================ =================================== ============ ===========
 The round trip is measured with two identical lanes driven by the same
 channel, where the PHY of one adds 4 codes to the code that leaves in beat
 b0. The first beat in which their ``step`` outputs differ is b0 + 5. The
@@ -278,22 +412,90 @@ integer codes follow in that beat or up to two beats later, as the
 difference accumulates in the fraction.
 
 The cold-lock runs also check that a soft reset in mid-traffic moves the code
-by exactly the common step, and that the lane locks again after the soft
+by exactly the common step (F is not valid there, so no steering applies), and that the lane locks again after the soft
 reset and after ``rst_n`` in mid-traffic, with no code step above 4 codes
 outside reset. The lock times count from the release of ``rst_n`` for a cold
 start (AGC settling included) and from the first tracking beat for a seeded
 one.
 
+Loop-gain sweep
+~~~~~~~~~~~~~~~
+
+``timing_gain_sweep`` (make test-long) runs the jitter measurement (2 runs
+of 3.2·10^6 symbols at ±200 ppm, 19.45 dB) at each gain setting. A setting
+is unstable when the lane does not lock within 60,000 beats, slips, drops
+lock or steps the code by more than 4 codes. The registers set the gains in
+factors of two, so that is the resolution of the sweep.
+
+======= ======= ============ ============ ==================== =================
+KP      KI      Proportional Integral     Stable               Worst RMS phase
+                gain         gain                              error (UI)
+======= ======= ============ ============ ==================== =================
+4       10      1 (reset)    1 (reset)    yes                  0.0183
+3       10      2            1            yes                  0.0345
+2       10      4            1            no lock
+4       9       1            2            no lock in one run,  0.2904
+                                          slips in the other
+3       9       2            2            slips in one run     0.0917
+5       10      0.5          1            no lock in one run,  0.2846
+                                          slips in the other
+4       11      1            0.5          yes                  0.0202
+======= ======= ============ ============ ==================== =================
+
+The loop therefore goes unstable when both gains are doubled, and also when
+the integral gain alone is doubled or the proportional gain halved, so the
+reset values have less than a factor of two of margin. The test requires
+that doubled gains stay stable and is listed as a known issue. The missing
+damping is a matter of the gain settings of clock recovery, not of the
+detector.
+
+Adaptation and phase together
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the main tap the only fixed tap, a sampling shift can be absorbed by
+the taps next to it, so phase and taps could wander together. Holding the
+first pre-cursor tap as well removes that freedom. Over 10^7 symbols from
+the first beat of the TRACK state, with tap and level LMS at the register
+step (``ADAPT_CFG.SHIFT`` 11, two shifts slower in TRACK), ±200 ppm and the
+jitter above, at 19.45 dB, the lane must keep these bounds:
+
+* the sampling phase, averaged over blocks of 1,000 beats, within ±0.05 UI
+  of its first block average, with no slip and no lock loss,
+* the first pre-cursor tap at its loaded value and the main tap at 64 in
+  every beat,
+* every other tap within ±8 LSB of its value at the start of TRACK.
+
+``timing_lms_long`` (make test-long, 2 runs) measured block averages
+between -0.0227 and +0.0029 UI of the first one, no slip, and at most 2 LSB
+of movement of any tap. The first post-cursor tap has moved from the loaded
+-5 to -11 by the start of TRACK, where sign-sign LMS settles away from the
+least-squares taps. The RMS phase error over these runs is 0.0200 and
+0.0202 UI, against 0.0180 to 0.0185 UI with the bank held, and it misses
+the jitter target by a small amount. The block averages of the phase vary
+by 0.0054 UI RMS, which gives about 40% of the added variance. Where the
+rest comes from (a different detector gain or noise with the adapted taps,
+for example) has not been analysed. Because the gradients are summed over
+the K positions, K = 32 doubles the LMS step per beat. A hand run of the
+same test at ``+lms_shift=12``, which restores the step per beat of K = 16,
+gave 0.0203 and 0.0205 UI, so a slower LMS does not help.
+``timing_jitter_lms_long`` repeats the runs and also requires the jitter
+target, and it is listed as a known issue.
+
 Unit tests
 ----------
 
 dv/cdr checks ``ajr_cdr`` beat by beat against a model of the equations
-above, for K = 16 and K = 8: the clamp on random inputs (common steps far
+above, for K = 8, 16, 32 and 64 (``cdr_p32``, ``cdr_p160``, ``cdr_k32`` and
+``cdr_k64``): the clamp on random inputs (common steps far
 outside the limit included), the accumulator through soft resets and a
 ``rst_n`` in mid-traffic, the common step of lanes that do not track, the
-transfer subtraction, the cleared integrator of a seeded start, the hold at F
-during the quiet wait, the trial sequence of a cold start that never
-captures, and the lock and loss times.
+transfer subtraction, the gain-error correction, the registered settings,
+the cleared integrator of a seeded start, the hold at F during the quiet
+wait, the trial sequence of a cold start that never captures, and the lock
+and loss times. With F valid it checks that an idle lane returns to the
+common phase at one code per beat and then moves by exactly the common step,
+and that a tracking lane pushed away stops at the 1,536-code guard (at most
+12 codes past it), is steered back and starts again.
 
 dv/adapt checks ``ajr_adapt`` against a model of the shadow and the training
 sequence in the shipped build and at P = 32 with 8 taps and P = 64 with 16

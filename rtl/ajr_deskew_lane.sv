@@ -1,11 +1,14 @@
 // Deskew buffer and alignment state of one physical lane.
-// Beats go into a single-port RAM two to a word: the even beat waits in a
-// holding register and the pair is written with the odd beat, while reads
-// take the even cycles. The lane reads at the common write count minus its
-// own delay, and a second holding register keeps the upper beat of a word
-// for one more cycle when the delay is odd. A lane joins when it writes a
-// good marker while the group is up, and stays aligned as long as every
-// group marker read finds its marker with the expected count.
+// Beats go into a single-port RAM two to a word: the even beat waits in the
+// beat holding register and the pair is written with the odd beat, while
+// reads take the even cycles. The RAM word is only there in the cycle after
+// its read, so the beats still wanted later go to the read holding register
+// and, for an odd delay, back into the beat holding register, which the write
+// side has just emptied. A lane joins when it writes a good marker while the
+// group is up, and stays aligned as long as every group marker read finds
+// its marker. A marker whose count was received must carry the expected
+// count, and a damaged one at the lane's locked position is let through only
+// when the lane's marker at the read before was good.
 module ajr_deskew_lane #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned COUNT_W = $clog2(CFG.MARKER_PERIOD),
@@ -26,6 +29,7 @@ module ajr_deskew_lane #(
     input logic                                          wr_valid,
     input logic [         CFG.P-1:0][ajr_pkg::SYM_W-1:0] wr_data,
     input logic                                          wr_marker,
+    input logic                                          wr_marker_good,
     input logic [ajr_pkg::SEQ_W-1:0]                     wr_seq,
     input logic                                          wr_good,
     input logic                                          lane_reset,
@@ -49,7 +53,7 @@ module ajr_deskew_lane #(
 
   localparam int unsigned P = CFG.P;
   localparam int unsigned BEAT_W = P * SYM_W;
-  localparam int unsigned ENTRY_W = BEAT_W + 2 + SEQ_W;
+  localparam int unsigned ENTRY_W = BEAT_W + 3 + SEQ_W;
   localparam int unsigned WORD_W = 2 * ENTRY_W;
   localparam int unsigned WORDS = CFG.DESKEW_DEPTH / 2;
   localparam int unsigned WORD_ADDR_W = $clog2(WORDS);
@@ -61,6 +65,7 @@ module ajr_deskew_lane #(
   typedef struct packed {
     logic [BEAT_W-1:0] data;
     logic              marker;
+    logic              marker_good;
     logic              good;
     logic [SEQ_W-1:0]  seq;
   } entry_t;
@@ -74,7 +79,7 @@ module ajr_deskew_lane #(
   state_e state;
 
   entry_t write_entry;
-  entry_t write_hold;
+  entry_t beat_hold;
   logic write_slot;
   logic ram_en;
   logic ram_we;
@@ -92,35 +97,36 @@ module ajr_deskew_lane #(
   entry_t read_hold;
   entry_t read_entry;
   logic reading;
+  logic read_fresh;
+  logic low_held;
+  logic high_held;
+  logic entry_fresh;
 
+  logic rd_marker_good;
+  logic last_marker_good;
   logic [COUNT_W-1:0] join_delay;
   logic join_in_range;
   logic marker_ok;
 
   // Write side
-  assign marker_write = wr_valid && wr_marker && wr_good && !lane_reset;
+  assign marker_write = wr_valid && wr_marker && wr_marker_good && wr_good && !lane_reset;
 
   always_comb begin
     write_entry.data = wr_data;
     write_entry.marker = wr_valid && wr_marker && !lane_reset;
+    write_entry.marker_good = wr_valid && wr_marker && wr_marker_good && !lane_reset;
     write_entry.good = wr_valid && wr_good && !lane_reset;
     write_entry.seq = wr_seq;
   end
 
   assign write_slot = write_count[0];
 
-  always_ff @(posedge clk) begin
-    if (!write_slot) begin
-      write_hold <= write_entry;
-    end
-  end
-
   // RAM port, writes in odd beats and reads in even ones
   assign reading = (state != ST_IDLE) && !write_slot;
   assign ram_we = write_slot;
   assign ram_en = write_slot || reading;
   assign ram_addr = write_slot ? write_count[DELAY_W-1:1] : read_word;
-  assign ram_wdata = {write_entry, write_hold};
+  assign ram_wdata = {write_entry, beat_hold};
 
   ajr_ram_1rw #(
       .WIDTH(WORD_W),
@@ -144,28 +150,57 @@ module ajr_deskew_lane #(
   assign read_low  = ram_rdata[ENTRY_W-1:0];
   assign read_high = ram_rdata[WORD_W-1:ENTRY_W];
 
+  // Holding registers. In an even cycle the beat holding register takes the
+  // even beat for the next write. In an odd cycle the RAM word just read is
+  // on rdata, and the beats of it that are wanted later are kept: the upper
+  // beat for either delay parity, and the lower beat for an odd delay.
   always_ff @(posedge clk) begin
     if (!write_slot) begin
+      beat_hold <= write_entry;
+    end else begin
+      beat_hold <= read_low;
       read_hold <= read_high;
     end
   end
 
-  // Beat for the output register, chosen by delay and beat parity
-  always_comb begin
-    if (delay[0]) begin
-      read_entry = write_slot ? read_hold : read_low;
+  // Whether each holding register carries a word that was really read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_fresh <= 1'b0;
+      low_held   <= 1'b0;
+      high_held  <= 1'b0;
     end else begin
-      read_entry = write_slot ? read_low : read_high;
+      read_fresh <= reading;
+      if (write_slot) begin
+        low_held  <= read_fresh;
+        high_held <= read_fresh;
+      end else begin
+        low_held <= 1'b0;
+      end
+    end
+  end
+
+  // Beat for the output register, chosen by delay and beat parity. The RAM
+  // output is taken only in the odd cycle right after a read.
+  always_comb begin
+    if (write_slot) begin
+      read_entry  = delay[0] ? read_hold : read_low;
+      entry_fresh = delay[0] ? high_held : read_fresh;
+    end else begin
+      read_entry  = delay[0] ? beat_hold : read_hold;
+      entry_fresh = delay[0] ? low_held : high_held;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_marker <= 1'b0;
-      rd_good   <= 1'b0;
+      rd_marker_good <= 1'b0;
+      rd_good <= 1'b0;
     end else begin
-      rd_marker <= (state != ST_IDLE) && read_entry.marker;
-      rd_good   <= (state != ST_IDLE) && read_entry.good;
+      rd_marker <= (state != ST_IDLE) && entry_fresh && read_entry.marker;
+      rd_marker_good <= (state != ST_IDLE) && entry_fresh && read_entry.marker_good;
+      rd_good <= (state != ST_IDLE) && entry_fresh && read_entry.good;
     end
   end
 
@@ -178,12 +213,14 @@ module ajr_deskew_lane #(
   assign join_delay = join_phase - write_count;
   assign join_in_range = (join_delay >= COUNT_W'(CFG.DMIN)) &&
       (join_delay <= COUNT_W'(CFG.DESKEW_DEPTH - 1));
-  assign marker_ok = rd_marker && (rd_seq == expected_seq);
+  assign marker_ok = rd_marker && (rd_marker_good ? (rd_seq == expected_seq) :
+      ((state == ST_ALIGNED) && last_marker_good));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       delay <= '0;
+      last_marker_good <= 1'b0;
       skew_error <= 1'b0;
       align_drop <= 1'b0;
       skew_event <= 1'b0;
@@ -198,6 +235,7 @@ module ajr_deskew_lane #(
         skew_error <= 1'b0;
         align_drop <= marker_check && (state != ST_IDLE);
       end else if (marker_check && (state != ST_IDLE)) begin
+        last_marker_good <= rd_marker_good;
         if (marker_ok) begin
           state <= ST_ALIGNED;
         end else begin
@@ -240,7 +278,22 @@ module ajr_deskew_lane #(
   aligned_read_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       aligned |-> rd_data == expected.data && rd_good == expected.good &&
-      rd_marker == expected.marker);
+      rd_marker == expected.marker && rd_marker_good == expected.marker_good);
+
+  damaged_marker_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (marker_check && (state != ST_IDLE) && !group_clear && !lane_reset && !rd_marker_good &&
+       !last_marker_good) |=> (state == ST_IDLE));
+
+  // The RAM output is undefined except right after a read
+  aligned_reads_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) aligned |-> $past(entry_fresh));
+
+  checked_reads_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (marker_check && (state != ST_IDLE)) |-> $past(
+      entry_fresh
+  ));
 
   port_never_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_we && reading));

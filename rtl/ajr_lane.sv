@@ -46,6 +46,7 @@ module ajr_lane #(
     output logic                                          beat_valid,
     output logic [         CFG.P-1:0][ajr_pkg::SYM_W-1:0] beat_data,
     output logic                                          beat_marker,
+    output logic                                          beat_marker_good,
     output logic [ajr_pkg::SEQ_W-1:0]                     beat_seq,
 
     // Lane state
@@ -67,6 +68,20 @@ module ajr_lane #(
   logic soft_reset;
 
   assign soft_reset = lane_cfg.soft_reset;
+
+  // Settings registered at the lane boundary, so that no unit's path starts at the register
+  // block. Soft reset and the bank handshake keep their specified timing and are taken directly.
+  // verilator lint_off UNUSEDSIGNAL
+  ajr_lane_cfg_t setting;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setting <= '0;
+    end else begin
+      setting <= lane_cfg;
+    end
+  end
 
   // Adaptation and training
   ajr_bank_t [1:0] banks;
@@ -92,11 +107,11 @@ module ajr_lane #(
       .soft_reset(soft_reset),
       .adc_valid(adc_valid),
       .adc_data(adc_data),
-      .fe_offset(lane_cfg.fe_offset),
-      .fe_gain_trim(lane_cfg.fe_gain_trim),
+      .fe_offset(setting.fe_offset),
+      .fe_gain_trim(setting.fe_gain_trim),
       .agc_run(agc_run),
-      .agc_target(lane_cfg.agc_target),
-      .agc_shift(lane_cfg.agc_shift),
+      .agc_target(setting.agc_target),
+      .agc_shift(setting.agc_shift),
       .fe_valid(fe_valid),
       .fe_data(fe_data),
       .agc_gain(agc_gain),
@@ -145,13 +160,13 @@ module ajr_lane #(
       .clk(clk),
       .rst_n(rst_n),
       .soft_reset(soft_reset),
-      .lms_en(lane_cfg.lms_en),
-      .level_adapt_en(lane_cfg.level_adapt_en),
-      .lms_shift(lane_cfg.lms_shift),
-      .swap_interval(lane_cfg.swap_interval),
-      .train_en(lane_cfg.train_en),
-      .agc_en(lane_cfg.agc_en),
-      .cdr_en(lane_cfg.cdr_en),
+      .lms_en(setting.lms_en),
+      .level_adapt_en(setting.level_adapt_en),
+      .lms_shift(setting.lms_shift),
+      .swap_interval(setting.swap_interval),
+      .train_en(setting.train_en),
+      .agc_en(setting.agc_en),
+      .cdr_en(setting.cdr_en),
       .bank_sw_own(lane_cfg.bank_sw_own),
       .bank_commit(lane_cfg.bank_commit),
       .bank_wr(lane_cfg.bank_wr),
@@ -196,9 +211,9 @@ module ajr_lane #(
       .soft_reset(soft_reset),
       .cdr_run(cdr_run),
       .signal_detect(adc_valid),
-      .kp_shift(lane_cfg.cdr_kp_shift),
-      .ki_shift(lane_cfg.cdr_ki_shift),
-      .lock_thresh(lane_cfg.cdr_lock_thresh),
+      .kp_shift(setting.cdr_kp_shift),
+      .ki_shift(setting.cdr_ki_shift),
+      .lock_thresh(setting.cdr_lock_thresh),
       .pd_valid(pd_valid),
       .pd(pd),
       .freq(freq),
@@ -290,6 +305,7 @@ module ajr_lane #(
       .out_valid(beat_valid),
       .out_data(beat_data),
       .out_marker(beat_marker),
+      .out_marker_good(beat_marker_good),
       .out_seq(beat_seq),
       .locked(marker_lock),
       .marker_id(marker_id),

@@ -113,6 +113,7 @@ module ajr_top #(
   logic [NUM_PHYS-1:0] beat_valid;
   logic [NUM_PHYS-1:0][CFG.P-1:0][SYM_W-1:0] beat_data;
   logic [NUM_PHYS-1:0] beat_marker;
+  logic [NUM_PHYS-1:0] beat_marker_good;
   logic [NUM_PHYS-1:0][SEQ_W-1:0] beat_seq;
   logic [NUM_PHYS-1:0] good_now;
   logic [NUM_PHYS-1:0] marker_lock;
@@ -158,6 +159,7 @@ module ajr_top #(
         .beat_valid(beat_valid[p]),
         .beat_data(beat_data[p]),
         .beat_marker(beat_marker[p]),
+        .beat_marker_good(beat_marker_good[p]),
         .beat_seq(beat_seq[p]),
         .good_now(good_now[p]),
         .marker_lock(marker_lock[p]),
@@ -213,6 +215,7 @@ module ajr_top #(
   logic [NUM_PHYS-1:0] reserved;
   logic [NUM_PHYS-1:0] held;
   logic [NUM_PHYS-1:0] failed_or_held;
+  logic [NUM_PHYS-1:0] group_lanes;
   logic [NUM_PHYS-1:0] aligned;
   logic [NUM_PHYS-1:0] repair_event;
   logic [NUM_PHYS-1:0] soft_reset;
@@ -246,6 +249,7 @@ module ajr_top #(
       .commit(glob_cfg.commit),
       .repair_en(glob_cfg.repair_en),
       .repair_timeout(glob_cfg.repair_timeout),
+      .repair_holdoff(glob_cfg.repair_holdoff),
       .repair_release(glob_cfg.repair_release),
       .lane_status(lane_status),
       .lane_reset(soft_reset),
@@ -254,6 +258,7 @@ module ajr_top #(
       .commit_pending(glob_stat.commit_pending),
       .commit_result(glob_stat.commit_result),
       .mapped(mapped),
+      .group_lanes(group_lanes),
       .repair_outstanding(glob_stat.repair_outstanding),
       .repair_pending(glob_stat.repair_pending),
       .repair_req(glob_stat.repair_req),
@@ -305,10 +310,11 @@ module ajr_top #(
       .wr_valid(beat_valid),
       .wr_data(beat_data),
       .wr_marker(beat_marker),
+      .wr_marker_good(beat_marker_good),
       .wr_seq(beat_seq),
       .wr_good(good_now),
       .lane_reset(soft_reset),
-      .mapped(mapped),
+      .group_lanes(group_lanes),
       .rd_data(rd_data),
       .rd_marker(rd_marker),
       .rd_seq(rd_seq),

@@ -26,9 +26,14 @@ module tb_frontend #(
   logic [GAIN_W-1:0] agc_gain;
   logic agc_settled;
 
+`ifdef AJR_GATE_LEVEL
+  // The synthesized netlist is built for the default configuration and takes no parameters
+  ajr_frontend dut (
+`else
   ajr_frontend #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .soft_reset(soft_reset),
@@ -117,20 +122,21 @@ module tb_frontend #(
   task automatic model_cycle();
     int factor;
     int mean_error;
-    // Data path: gain factor from trim and AGC gain two cycles back
-    factor = saturate((past[2].trim * past[2].gain + 64) >>> 7, 0, 1023);
+    // Data path: the settings are registered on entry, the gain factor is formed from the
+    // trim setting and the AGC gain, and the scale and bias registers follow it
+    factor = saturate((past[4].trim * past[3].gain + 64) >>> 7, 0, 1023);
     if (past[0].fe_valid != (past[1].adc_valid && !past[1].soft_reset)) begin
       $display("ERROR cycle %0d: fe_valid %0b", cycle, past[0].fe_valid);
       errors++;
     end
     if (past[0].fe_valid) begin
       for (int k = 0; k < P; k++) begin
-        int expected = saturate(((past[1].adc[k] - past[1].offset) * factor + 64) >>> 7, -128, 127);
+        int expected = saturate(((past[1].adc[k] - past[3].offset) * factor + 64) >>> 7, -128, 127);
         if (int'($signed(fe_data[k])) != expected) begin
           if (errors < 20) begin
             $display(
                 "ERROR cycle %0d: sample %0d is %0d, expected %0d (adc %0d offset %0d factor %0d)",
-                cycle, k, $signed(fe_data[k]), expected, past[1].adc[k], past[1].offset, factor);
+                cycle, k, $signed(fe_data[k]), expected, past[1].adc[k], past[3].offset, factor);
           end
           errors++;
         end
@@ -140,13 +146,14 @@ module tb_frontend #(
       checked_beats++;
     end
 
-    // AGC: the beat at the output in cycle t moves the gain at the end of cycle t + 3
+    // AGC: the beat at the output in cycle t moves the gain at the end of cycle t + 3, with the
+    // target and shift settings registered on entry
     if (past[0].soft_reset) begin
       model_reset();
     end else if (past[3].fe_valid && !past[3].soft_reset && !past[2].soft_reset &&
                  !past[1].soft_reset) begin
-      int error_sum = past[2].target * int'(P) - past[3].fe_sum;
-      int delta = (error_sum <<< (10 - log2_ceil(P))) >>> past[1].shift;
+      int error_sum = past[3].target * int'(P) - past[3].fe_sum;
+      int delta = (error_sum <<< (10 - log2_ceil(P))) >>> past[2].shift;
       if (past[0].run) model_acc = saturate(model_acc + delta, 0, (1 << 18) - 1);
       // Settle detector over blocks of eight beats
       model_block_err += error_sum;
@@ -185,8 +192,11 @@ module tb_frontend #(
       past[h].adc_valid = 1'b0;
       past[h].soft_reset = 1'b0;
       past[h].fe_valid = 1'b0;
+      past[h].offset = 0;
       past[h].trim = 128;
       past[h].gain = 128;
+      past[h].target = 0;
+      past[h].shift = 0;
     end
   endtask
 
@@ -283,6 +293,8 @@ module tb_frontend #(
     real mean;
     real outer;
     int  settled_at = -1;
+    // Settings change after the edge, never in its time step
+    #1;
     pattern = 0;
     amplitude = scale;
     dc = offset;
@@ -291,7 +303,7 @@ module tb_frontend #(
     noise = 1;
     agc_target = 8'd35;
     agc_shift = 4'd4;
-    #1 soft_reset = 1'b1;
+    soft_reset = 1'b1;
     @(posedge clk);
     #1 soft_reset = 1'b0;
     agc_run = 1'b1;
@@ -330,6 +342,14 @@ module tb_frontend #(
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
 
+    // Control outputs are known once reset ends, from any start state
+    @(negedge clk);
+    if ($isunknown({fe_valid, agc_gain, agc_settled})) begin
+      $display("ERROR: control outputs unknown after reset (valid %b gain %b settled %b)", fe_valid,
+               agc_gain, agc_settled);
+      errors++;
+    end
+
     // Convergence from several input levels, offsets and trims
     convergence(10, 0, 128, 1500);
     convergence(6, 3, 128, 1500);
@@ -338,13 +358,15 @@ module tb_frontend #(
 
     // Settle detector at its limits, with the loop stopped and the gain at 1.0: a mean
     // 4 below the target is still good, 8 below keeps settled, 9 below drops it
+    #1;
     pattern = 2;
     agc_run = 1'b0;
     fe_offset = '0;
     fe_gain_trim = 8'd128;
     agc_target = 8'd35;
-    #1 soft_reset = 1'b1;
-    @(posedge clk);
+    // Hold the soft reset until the settings and the gain of 1.0 reach the input stage
+    soft_reset = 1'b1;
+    repeat (4) @(posedge clk);
     #1 soft_reset = 1'b0;
     level = 31;
     run_beats(70, 100);
