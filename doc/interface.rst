@@ -344,7 +344,70 @@ word c, whatever the lane's delay. Each check of the lane lowers the good
 state within that bound, counted from the ADC word that completes the
 check's condition:
 
-============== ===================================================== 
+============== ===================================================== =======
+Check          Condition                                             Beats
+============== ===================================================== =======
+Signal detect  ``adc_valid`` low                                     0
+Phase watch    the lane's phase against the common phase has moved   0
+               more than 32 codes (half a UI) since the lane's last
+               good marker
+Closed eye     the squared slicer errors of the last two to four     6
+               beats (at least 32 timing positions) reach
+               ``CLOSED_THRESH``/4 times the lane's own average of
+               about 256 beats (at least 8 per position)
+Burst          in four consecutive beats, at least ``BURST_THRESH``  4
+               of the K timing positions have a slicer error above
+               half a level spacing
+Dead input     in three consecutive beats, no timing position has a  4
+               decision on an outer level
+============== ===================================================== =======
+
+For the phase watch the 0 means that the good state is low in the cycle in
+which the first ADC word sampled beyond the limit arrives. The checks other
+than signal detect also restart the lane's marker hunt, so the lane stays
+erased until it has locked again on two good markers and rejoined at the
+group's marker read. ``LANE_STATUS.PHASE_ALARM`` and ``QUALITY_ALARM`` show
+which check took the lane down, from the event until the lane is
+marker-locked again.
+
+A slip or walk of one UI or more on any lane is flagged, by these rules,
+before the first shifted beat of that lane leaves the block:
+
+* A walk, in which the lane's clock recovery moves its phase by a UI against
+  the other lanes, moves the lane's symbols by one position only once the
+  phase is about half a UI from the eye centre. The lane's phase at its last
+  good marker is within a few codes of the eye centre, so the phase watch
+  has fired by then, and the 59 beats of the data path and DMIN cover the
+  rest. This holds for a walk of one UI within one marker period (4,096
+  beats). A slower walk is left to the marker lock, as the step below.
+* A slip that passes through a closed eye, such as a one-UI jump of the
+  partner's phase that the clock recovery cannot follow, closes the eye for
+  several beats around the moment the symbols move, and the closed-eye check
+  fires within 6 beats of the worst of them, well inside the 59. On the
+  reference channel at 26 dB a jump ramped over 8 beats closes the eye to
+  6.75 to 13.25 times its average (nine seeds), against the default
+  threshold of 6.5.
+* Not covered: a step of exactly one UI between two ADC words, after which
+  the partner's stream sits one symbol later with no movement of the lane's
+  phase. The timing branch shows no trace of it (every slicer error stays
+  within 7 LSB through the step at 26 dB), so it cannot be told from good
+  data until the lane's next marker, which its marker lock then finds away
+  from the locked position ("Marker lock"), or, if that marker is damaged,
+  until the group's marker read after it. Beats of that lane written before
+  then leave unflagged and shifted. This is a known issue of the block.
+
+The closed-eye check compares the lane with its own average, so its
+false-alarm behaviour does not depend on the SNR. In normal traffic on the
+reference channel, from 17.5 to 26 dB (the detector's operating point, SER
+1e-4, is at 17.7 dB for the floating-point model and about 19.5 dB for the
+P = 32 build) and with ±200 ppm and 0.2 UIpp of 2 MHz jitter, the ratio has
+stayed at or below 5.75 times the average, against the default threshold of
+6.5, and no false alarm has been seen. A false alarm would cost the lane
+one restarted hunt, up to two marker periods of erased beats, and never a
+wrong beat. The phase watch's sum has stayed within 15 codes under the same
+conditions, against its limit of 32. The lane management chapter gives the
+measurements.
+
 Active map and lane count
 -------------------------
 

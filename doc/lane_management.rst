@@ -124,8 +124,9 @@ Closed eye
 A decision-directed slicer picks the nearest level, so its error never
 exceeds half a level spacing by much, even with the eye fully closed: the
 burst check above almost never fires. What does change is the spread of the
-errors. With W = ceil(32 / K) beats (4 in the P = 32 builds, 2 in the shipped
-build), so that the window always holds 32 timing positions:
+errors. With W the number of whole beats that hold at least 32 timing
+positions, and at least two (4 beats at K = 8 in the P = 32 builds, 2 beats
+at K = 16, and 2 beats or 64 positions at K = 32 in the shipped build):
 
 * the energy E is the sum of the squared errors of the last W beats,
 * the lane's average A is the sum of the squared errors of one beat,
@@ -201,9 +202,10 @@ Total, closed eye                              6
 
 Counted from the first beat of the pattern, a burst takes 3 + 4 + 1 = 8
 beats, a dead input 7, and an eye that is closed from its first beat at most
-3 + W + 2 + 1, which is 10 beats at K = 8 and 8 at K = 16 (a deeply closed
-eye fires before the window is full: two beats at K = 8 and one at K = 16
-when every error reaches 16 LSB after an average of 16 per position). The
+3 + W + 2 + 1, which is 10 beats at K = 8 and 8 at K = 16 and 32 (a deeply
+closed eye fires before the window is full: two beats at K = 8 and one at
+K = 32 when every error reaches 16 LSB after an average of 16 per
+position). The
 interface chapter ("Bonded output") sets these against DMIN. The health
 tests measure the register and the closed-eye pipeline from the monitor's
 input: the flag is low exactly one cycle after the fourth burst beat and
@@ -632,7 +634,7 @@ health           ci    MSE against a reference sum over windows of 1 to 64
                        restarts the count, a zero timeout, recovery clearing
                        ``acq_failed``), and 400,000 random beats against the
                        model, with dark runs and changing thresholds and
-                       timeouts, in the default build (K = 16)
+                       timeouts, in the default build (K = 32)
 health_k8        ci    The same in the P = 32 builds (K = 8, a 4-beat
                        closed-eye window)
 phase_watch      ci    A steady walk alarming in the exact beat, the common
