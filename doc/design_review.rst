@@ -374,6 +374,17 @@ so.
        interface specification (``CDR_CFG``).
      - ``timing_jitter`` at the default and doubled gains (by hand),
        ``cdr_*`` at K = 8 and 16
+   * - A1
+     - At P = 32 the AGC measures the mean amplitude over 32 samples per
+       beat, and at the default shift its gain wanders by about 6% while the
+       slicer levels stay put, so single symbols leave wrong and unflagged
+       at 26 dB (``top_dark_spare``, ``top_dark_spare_minus`` and
+       ``top_skew_64_late``, after the front end's loop gained a beat).
+     - High
+     - The lane runs the AGC two shifts slower once its training reaches
+       ADAPT, when the equalizer and the levels take over the fine work.
+     - ``top_dark_spare``, ``top_dark_spare_minus`` and
+       ``top_skew_64_late`` pass with no symbol error, ``lane_*``
    * - H1
      - A one-UI jump of a lane's phase ramped over 8 beats closes the eye
        for about five beats, but the nearest-level slicer folds every error
@@ -384,8 +395,9 @@ so.
        normal traffic at 17.5 to 18 dB, and 19 at the worst beat of the
        jump at 26 dB.
      - High
-     - A closed-eye check compares the squared errors of the last 32
-       timing positions with the lane's own average of about 256 beats
+     - A closed-eye check compares the squared errors of the last two to
+       four beats (at least 32 timing positions) with the lane's own
+       average of about 256 beats
        (at least 8 per position) and fires at ``CLOSED_THRESH``/4 times
        it (6.5 by default). Normal traffic from 17.5 to 26 dB, with and
        without ±200 ppm and 0.2 UIpp, stays at or below 5.75 times; ramped
@@ -408,8 +420,10 @@ so.
        that stops tracking is disarmed.
      - ``phase_watch`` (exact alarm beat, relative jitter of 0.2 UIpp
        and ±200 ppm, lanes that do not track, soft reset, random traffic
-       against the model), ``top_skew_64_late`` passes, and the no-alarm
-       runs of ``top_jitter``, ``top_master_fail_step``,
+       against the model). Before the fix of V6, ``top_skew_64_late``
+       passed through the watch (lane 1 alarmed at beat 11,609, before its
+       first shifted beat). Since that fix no top-level test drives a walk:
+       open. No false alarm in ``top_jitter``, ``top_master_fail_step``,
        ``top_loss_of_signal`` and ``top_repair``
    * - H3
      - A step of exactly one UI between two ADC words moves the partner's

@@ -150,8 +150,16 @@ build_and_run() {
       "${includes[@]}" "${files[@]}" "${args[@]}")
   fi
 
-  timeout -k 10 "${cfg[TIMEOUT]}" "${run_cmd[@]}" >"$dir/run.log" 2>&1 </dev/null
-  status=$?
+  # A binary that another process still holds open for writing cannot be
+  # started yet (ETXTBSY), which happened once right after a large build, so
+  # such a start is tried again a few times.
+  local attempt
+  for attempt in 1 2 3 4 5; do
+    timeout -k 10 "${cfg[TIMEOUT]}" "${run_cmd[@]}" >"$dir/run.log" 2>&1 </dev/null
+    status=$?
+    ((status == 126)) && grep -q 'Text file busy' "$dir/run.log" || break
+    sleep $((2 * attempt))
+  done
   local took=$((SECONDS - start))
   verdict=FAIL
   if ((status == 124 || status == 137)); then
@@ -234,8 +242,19 @@ if ((${#selected[@]} == 0)); then
   exit 2
 fi
 
+# Longest time-outs start first, so that a long test does not start last
+# and hold up the end of the run
+start_order() {
+  local file limit
+  for file in "${selected[@]}"; do
+    limit=$(sed -n 's/^TIMEOUT=//p' "$file" | tr -d '\r' | tail -n 1)
+    [[ $limit =~ ^[0-9]+$ ]] || limit=0
+    printf '%s %s\n' "$limit" "$file"
+  done | sort -s -k1,1nr | cut -d' ' -f2-
+}
+
 echo "running ${#selected[@]} test(s) of suite $suite, $jobs at a time, seed $seed"
-printf '%s\n' "${selected[@]}" | xargs -d '\n' -P "$jobs" -n 1 "$0" --one
+start_order | xargs -d '\n' -P "$jobs" -n 1 "$0" --one
 
 passed=0
 failed=0

@@ -2,7 +2,7 @@
 module tb_health #(
     parameter int unsigned SEED = 1,
     parameter int unsigned RANDOM_BEATS = 400000,
-    // 0 runs the default build (K = 16), 1 the P = 32 builds (K = 8)
+    // 0 runs the default build (K = 32), 1 the P = 32 builds (K = 8)
     parameter bit SMALL = 0
 );
 
