@@ -399,9 +399,9 @@ so.
        four beats (at least 32 timing positions) with the lane's own
        average of about 256 beats
        (at least 8 per position) and fires at ``CLOSED_THRESH``/4 times
-       it (6.5 by default). Normal traffic from 17.5 to 26 dB, with and
-       without ±200 ppm and 0.2 UIpp, stays at or below 5.75 times; ramped
-       jumps reach 6.75 to 13.25 times on nine seeds.
+       it (5 by default). Normal traffic from 17.5 to 26 dB, with and
+       without ±200 ppm and 0.2 UIpp, stays at or below 3.75 times; ramped
+       jumps reach 7.25 to 12.75 times on nine seeds.
      - ``health`` and ``health_k8`` (closed eye: latency, threshold, floor,
        average, zero threshold, random traffic against the model),
        ``top_phase_jump`` passes

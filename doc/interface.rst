@@ -385,8 +385,8 @@ before the first shifted beat of that lane leaves the block:
   several beats around the moment the symbols move, and the closed-eye check
   fires within 6 beats of the worst of them, well inside the 59. On the
   reference channel at 26 dB a jump ramped over 8 beats closes the eye to
-  6.75 to 13.25 times its average (nine seeds), against the default
-  threshold of 6.5.
+  7.25 to 12.75 times its average (nine seeds), against the default
+  threshold of 5.
 * Not covered: a step of exactly one UI between two ADC words, after which
   the partner's stream sits one symbol later with no movement of the lane's
   phase. The timing branch shows no trace of it (every slicer error stays
@@ -401,12 +401,12 @@ false-alarm behaviour does not depend on the SNR. In normal traffic on the
 reference channel, from 17.5 to 26 dB (the detector's operating point, SER
 1e-4, is at 17.7 dB for the floating-point model and about 19.5 dB for the
 P = 32 build) and with ±200 ppm and 0.2 UIpp of 2 MHz jitter, the ratio has
-stayed at or below 5.75 times the average, against the default threshold of
-6.5, and no false alarm has been seen. A false alarm would cost the lane
-one restarted hunt, up to two marker periods of erased beats, and never a
-wrong beat. The phase watch's sum has stayed within 15 codes under the same
-conditions, against its limit of 32. The lane management chapter gives the
-measurements.
+stayed at or below 3.75 times the average over about 4·10^6 lane-beats,
+against the default threshold of 5, and no false alarm has been seen. A
+false alarm would cost the lane one restarted hunt, up to two marker periods
+of erased beats, and never a wrong beat. The phase watch's sum has stayed
+within 20 codes under the same conditions, against its limit of 32. The lane
+management chapter gives the measurements.
 
 Active map and lane count
 -------------------------
@@ -544,7 +544,8 @@ block, not by any lane. An elected master lane moves a fraction of its own
 integrator into F each beat, and the same amount is taken in the same beat
 from the integrator of every tracking lane, so no lane's total frequency
 changes. The master is elected among the healthy lanes (CDR locked, not
-failed, not in reset): it keeps the role while it stays healthy and is
+failed, not in reset, and not taken down by its fast quality detector since
+it last locked, see ``LANE_STATUS.QUALITY_ALARM``): it keeps the role while it stays healthy and is
 replaced by ``FREQ_CTRL.PREF_MASTER`` if that lane is healthy, or else by the
 lowest-numbered healthy lane. When the master's health drops the transfer
 stops in the same beat, F holds, and the transfer resumes from the new
@@ -653,13 +654,13 @@ Offset Name            Type Reset       Fields
                                         [15:12] spare
 0x03C  REPAIR_TIMEOUT  RW   0x4000      [15:0] beats
 0x040  HEALTH_MSE      RW   0x0400      [15:0] MSE threshold
-0x044  HEALTH_CFG      RW   0x1A040408  [3:0] MSE window log2 (beats),
+0x044  HEALTH_CFG      RW   0x14040408  [3:0] MSE window log2 (beats),
                                         [11:8] BURST_THRESH,
                                         [19:16] bad-marker threshold
                                         (zero turns that check off),
                                         [31:24] CLOSED_THRESH, the closed-eye
                                         limit in quarters of the lane's
-                                        average squared error (26 = 6.5
+                                        average squared error (20 = 5
                                         times; zero turns the check off)
 0x048  RSP_DROPPED     RO   0x0         [15:0] dropped remap responses,
                                         saturating
@@ -749,8 +750,10 @@ main tap and zero elsewhere.
   until the lane's marker lock rises again, and cleared by the lane's soft
   reset.
 * [17] quality alarm: the fast quality detector dropped (closed eye, burst
-  or dead input). It is set from the drop until the lane's marker lock rises
-  again, and cleared by the lane's soft reset.
+  or dead input) while the lane was marker-locked. It is set from the drop
+  until the lane's marker lock rises again, and cleared by the lane's soft
+  reset. While it is set the lane is not healthy for the master election
+  ("Frequency sharing").
 * [18] acquisition timeout: the lane was declared failed because it was
   mapped and had gone ``ACQ_TIMEOUT`` beats in a row without CDR lock since
   reset or its soft reset, without ever coming up. It is set with that

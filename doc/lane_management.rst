@@ -94,8 +94,8 @@ The lane then recovers as any failed lane does, at the end of a window of good
 health, and ``acq_failed`` falls with the failure. ``acq_failed`` also clears
 on ``rst_n`` and the soft reset. The register default, 30,000 beats, is the
 cold-lock bound of the requirements: ``top_lock_time`` measures cold lock of
-every lane at +200 ppm in 2,354 beats on the shipped build and 537 on the
-two-lane build, so a lane still unlocked after 30,000 beats is dead.
+every lane at +200 ppm in 5,133 beats on the shipped build (the run of this
+change), so a lane still unlocked after 30,000 beats is dead.
 
 Fast quality detector
 ~~~~~~~~~~~~~~~~~~~~~
@@ -114,9 +114,13 @@ Fast quality detector
 
 The lane wrapper uses the flag to restart the marker hunt and to clear the
 lane's good state, so a lane whose flag drops stays erased until it is
-marker-locked again. ``quality_alarm`` rises with the drop and holds until the
-marker lock rises again (or ``rst_n`` or the soft reset), so software sees
-why the lane went down.
+marker-locked again. ``quality_alarm`` rises with a drop that takes a
+marker-locked lane down and holds until the marker lock rises again (or
+``rst_n`` or the soft reset), so software sees why the lane went down. Drops
+during acquisition, before the lane has locked, do not set it. The lane
+wrapper also takes a lane with ``quality_alarm`` out of the healthy lanes
+that frequency sharing elects its master from, so a master whose input dies
+stops leading the common phase within a few beats (see "Phase watch").
 
 Closed eye
 ^^^^^^^^^^
@@ -142,45 +146,50 @@ presented, and the product ``closed_thresh``·W·A is registered from the
 average of the cycle before. After ``rst_n`` and the soft reset the average
 restarts from zero (the floor), and the product holds all ones until its
 first cycle, so the check cannot fire in that cycle. A ``closed_thresh`` of 0
-turns the check off. The reset value, 26, asks for 6.5 times the average.
+turns the check off. The reset value, 20, asks for 5 times the average.
 
 Comparing the lane with its own average makes the check independent of the
 SNR. A fixed count, such as the number of positions with an error above a
 quarter spacing, cannot separate a closing eye from noise at the detector's
-operating point: over 32 positions that count reaches 16 to 20 in normal
+operating point: over 32 positions that count reached 16 to 20 in normal
 traffic at 17.5 to 18 dB, and 19 at the worst beat of a ramped one-UI jump at
-26 dB. The figures below were measured on the two-lane build (K = 8)
-with the check off, so that nothing else changed the run. The ratio is
-4·E/(W·A) in units of a quarter, as the check compares it.
+26 dB. The ratio below is 4·E/(W·A) divided by four, the multiple of the
+average that the check compares with ``closed_thresh``/4. The figures were
+taken on the two-lane build (K = 8) of the current clock recovery, with the
+check on at 6.5 times, and no check fired in the normal traffic.
 
 ============================================ ================ ==============
 Condition                                    Lane-beats       Highest ratio
 ============================================ ================ ==============
-26, 20, 19.5, 19, 18.5, 18, 17.7 and 17.5 dB, about 650,000      4.6
-0 ppm and ±200 ppm with 0.2 UIpp at 2 MHz    (30,000 a step)
-(three runs of ``snr_sweep``), lanes that
-did not walk
-26 dB, 0 ppm, ``top_phase_jump`` on seed 10, 126,000          5.75
-and the same on eight more seeds, lanes 1
-and 2
-26 dB, +200 ppm and -200 ppm, 0.2 UIpp       see below        see below
-(``top_jitter`` by hand, 10^7 symbols a
-lane)
-One-UI jump ramped over 8 beats, lane 0,     nine seeds       6.75 to 13.25
-26 dB (``top_phase_jump``)
+26, 20, 19.5, 19, 18.5, 18, 17.7 and 17.5    2,160,000        3.75
+dB, 30,000 beats a step, at 0 ppm and at
+±200 ppm with 0.2 UIpp at 2 MHz (three runs
+of a local SNR sweep)
+26 dB, +200 ppm and -200 ppm with 0.2 UIpp   1,930,000        2.75
+at 2 MHz (``top_jitter`` by hand, 10^7
+symbols a lane)
+26 dB, 0 ppm, the lanes without the jump in  about 380,000    3.0
+``top_phase_jump`` (nine seeds)
+One-UI jump ramped over 8 beats on lane 0,   nine seeds       7.25 to 12.75
+26 dB (``top_phase_jump``, seed 10 and
+seeds 101 to 108)
+The same jump in the four-lane build at      one seed         10.75
+P = 64 (K = 16, ``top_phase_jump_l4``)
 ============================================ ================ ==============
 
-The highest ratio of normal traffic, 5.75, came from one event on the idle
-spare, a 10-code excursion of its own clock recovery that partly closed its
-eye. At the default of 6.5 a false alarm has not been seen, and the margin
-above the highest normal ratio is 13 %. The margin is small, and both sides
-of it are measured, not derived: a ramped jump of one UI closes the eye to
-at most about ten times its average, because the slicer folds every error
-into half a spacing, and normal tracking reaches about half of that. A false
-alarm costs the lane one restarted hunt, up to two marker periods of erased
-beats, but never lets a wrong beat through. When a lane walks at a low SNR
-(seen at 18.5 and 19 dB, a clock-recovery effect), the ratio rises to about
-5 before the phase watch takes the lane down.
+The default of 5 sits between the two: 1.33 times the highest ratio of
+normal traffic and 1.45 times below the weakest jump. Both sides are
+measured, not derived. A ramped jump of one UI closes the eye to at most
+about ten times its average, because the slicer folds every error into half
+a spacing. On the clock recovery before the fixes of cases V6 and V8, normal
+tracking at 26 dB with jitter reached 5.75 to 6.75 in episodes of a partly
+closed eye, the higher ones carrying wrong symbols, so the margin depends on
+the clock recovery holding its lane near the eye centre. A false alarm costs
+the lane one restarted hunt, up to two marker periods of erased beats, but
+never lets a wrong beat through. The shipped build (K = 32) compares two
+beats, 64 positions, whose tail is lower than that of 32 positions; it has
+no jump test, and its jitter run (``top_jitter``, 30,000 beats by hand) is
+given under "Verification".
 
 Latency
 ^^^^^^^
@@ -275,13 +284,17 @@ What the watch measures and what it does not:
   restarts its hunt: such a lane is not healthy, so it is not good, and the
   alarm costs at most one extra marker period of lock time. The top-level
   runs show no change in bring-up time.
-* When a master loses its signal, the common phase follows its steps until
-  its CDR lock drops (about 30 beats). The largest movement this caused on
-  the other lanes in ``top_loss_of_signal``, ``top_master_fail_step`` and
-  ``top_repair`` was 13 codes.
+* When a master loses its signal, its fast quality detector drops within a
+  few beats (dead input or closed eye), and its quality alarm takes it out
+  of the election until it has relocked, so the common phase follows
+  another lane from then on. Without that rule the common phase followed
+  the dead master's random steps until its CDR lock dropped, and in
+  ``top_loss_of_signal`` on the current clock recovery both other lanes'
+  watches fired about 70 beats after the loss and erased a healthy lane.
 * Jitter of 0.2 UIpp and ±200 ppm move both the lane and the master, so the
   sum moves only by the difference of their tracking errors. The largest
-  sum seen in normal tracking was 15 codes (``top_phase_jump``, lane 2, 26 dB).
+  sum seen in normal tracking was 7 codes in the jitter runs at 26 dB and 19
+  codes in the SNR sweep down to 17.5 dB (the runs of the closed-eye table).
   The phase-watch test drives a relative jitter of 0.2 UIpp (12.8 codes
   peak to peak) between lane and common phase without an alarm.
 

@@ -129,7 +129,8 @@ module ajr_health #(
     end
   end
 
-  // The alarm seen by software holds from the drop until the marker lock rises again
+  // The alarm seen by software (and by the lane's health towards frequency sharing) marks a
+  // drop that took a marker-locked lane down, and holds until the marker lock rises again
   logic marker_lock_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -141,7 +142,7 @@ module ajr_health #(
       quality_alarm <= 1'b0;
     end else begin
       marker_lock_q <= marker_lock;
-      if (!quality_next) begin
+      if (!quality_next && marker_lock) begin
         quality_alarm <= 1'b1;
       end else if (marker_lock && !marker_lock_q) begin
         quality_alarm <= 1'b0;
@@ -427,7 +428,8 @@ module ajr_health #(
   assert property (@(posedge clk) disable iff (!rst_n || hold) closed_now |=> !quality_ok);
 
   a_quality_alarm_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !quality_ok |-> quality_alarm);
+  assert property (@(posedge clk) disable iff (!rst_n || hold) $fell(quality_ok) && $past(marker_lock)
+                   |-> quality_alarm);
 
   a_acq_failed_is_failed :
   assert property (@(posedge clk) disable iff (!rst_n) acq_failed |-> failed);

@@ -327,7 +327,9 @@ module ajr_lane #(
   );
 
   // Lane good state
-  assign healthy  = cdr_lock && !failed && !soft_reset && adc_valid;
+  // A lane that the fast quality detector took down does not lead the common phase again
+  // before it has relocked, so a master whose input dies hands over at once
+  assign healthy  = cdr_lock && !failed && !soft_reset && adc_valid && !quality_alarm;
   assign good_now = healthy && marker_lock && quality_ok && !phase_alarm_held && !hold_failed;
 
   // Status and counted events

@@ -140,7 +140,7 @@ package ajr_pkg;
   localparam int unsigned PHASE_ALARM_CODES = 32;
 
   // Register reset values that the owning units tune
-  localparam logic [7:0] CLOSED_THRESH_DEFAULT = 8'd26;
+  localparam logic [7:0] CLOSED_THRESH_DEFAULT = 8'd20;
   localparam logic [15:0] REPAIR_HOLDOFF_DEFAULT = 16'd1024;
   localparam logic [15:0] ACQ_TIMEOUT_DEFAULT = 16'd30000;
 

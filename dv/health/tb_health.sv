@@ -195,7 +195,7 @@ module tb_health #(
     // Closed eye, from the energy and limit of the previous edge and the threshold now
     closed = closed_thresh != 0 && 4 * model_energy >= model_limit;
     model_quality = !(model_burst_run >= 4 || model_dead_run >= 3 || closed);
-    if (!model_quality) model_quality_alarm = 1;
+    if (!model_quality && marker_lock) model_quality_alarm = 1;
     else if (marker_lock && !model_lock_q) model_quality_alarm = 0;
     model_lock_q = marker_lock;
 
@@ -595,6 +595,17 @@ module tb_health #(
     marker_lock = 1;
     tick();
     if (quality_alarm) fail("quality_alarm not cleared by the marker lock");
+
+    // A drop while the lane is not marker-locked took no locked lane down
+    marker_lock = 0;
+    settle_flat(4, 2000);
+    for (int b = 0; b < 4; b++) begin
+      flat_beat(16);
+      tick();
+    end
+    if (quality_ok) fail("closed eye did not drop quality_ok on an unlocked lane");
+    if (quality_alarm) fail("quality_alarm set by a drop on an unlocked lane");
+    marker_lock = 1;
 
     // Noise at three times the average never fires: errors of 7 give 49 per position
     settle_flat(4, 2000);
