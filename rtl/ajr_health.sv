@@ -5,8 +5,9 @@
 // that is still acquiring is declared failed too when it is mapped and has
 // gone acq_timeout beats without CDR lock. A failed lane clears after one more
 // whole window of good health. Beside that, a fast quality detector drops
-// quality_ok one cycle after a burst of large errors, a closed eye or a run of
-// inner-only decisions, long before the slow checks could react.
+// quality_ok one cycle after a burst of large errors or a run of inner-only
+// decisions, and two cycles after the beat that closes the eye, long before
+// the slow checks could react.
 module ajr_health #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     parameter type pd_pos_t = ajr_pkg::ajr_pd_pos_t
@@ -207,10 +208,10 @@ module ajr_health #(
   // nothing fires before it is formed. A zero threshold disables the check.
 
   logic [CLOSED_BEATS-2:0][BEAT_SUM_W-1:0] energy_history;
-  logic [        ENERGY_W-1:0]             energy;
-  logic [           AVG_W-1:0]             average;
-  logic [      BEAT_SUM_W-1:0]             reference;
-  logic [         LIMIT_W-1:0]             limit;
+  logic [    ENERGY_W-1:0]                 energy;
+  logic [       AVG_W-1:0]                 average;
+  logic [  BEAT_SUM_W-1:0]                 reference;
+  logic [     LIMIT_W-1:0]                 limit;
 
   always_comb begin
     energy = ENERGY_W'(beat_sum);
@@ -428,14 +429,19 @@ module ajr_health #(
   assert property (@(posedge clk) disable iff (!rst_n || hold) closed_now |=> !quality_ok);
 
   a_quality_alarm_held :
-  assert property (@(posedge clk) disable iff (!rst_n || hold) $fell(quality_ok) && $past(marker_lock)
-                   |-> quality_alarm);
+  assert property (@(posedge clk) disable iff (!rst_n || hold) $fell(
+      quality_ok
+  ) && $past(
+      marker_lock
+  ) |-> quality_alarm);
 
   a_acq_failed_is_failed :
   assert property (@(posedge clk) disable iff (!rst_n) acq_failed |-> failed);
 
   a_acq_failed_only_from_acquire :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(acq_failed) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      acq_failed
+  ) |-> $past(
       state == HEALTH_ACQUIRE
   ));
 `endif

@@ -106,9 +106,7 @@ module ajr_phase_watch #(
   assert property (@(posedge clk) disable iff (!rst_n) alarm |-> alarm_held);
 
   a_alarm_after_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) alarm |-> !armed && $past(
-      armed
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) alarm |-> !armed && $past(armed));
 
   a_diff_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) diff <= LIMIT && diff >= -LIMIT);
