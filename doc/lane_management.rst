@@ -279,11 +279,13 @@ What the watch measures and what it does not:
   an alarm on every other tracking lane and is caught on the master itself
   only if its eye closes. While there is no master (no healthy lane, which
   only happens before the first CDR lock or when every lane is down), the
-  common step is F, which is zero before F is valid. An armed lane then
-  drifts against it at its own frequency offset and may alarm, which
-  restarts its hunt: such a lane is not healthy, so it is not good, and the
-  alarm costs at most one extra marker period of lock time. The top-level
-  runs show no change in bring-up time.
+  common step is F, or before F is valid the step of the lowest-numbered
+  tracking lane, which is still acquiring itself. An armed lane may then
+  drift against it and alarm, which restarts its hunt. Such a lane is not
+  healthy, so it is not good, and the alarm costs at most one extra marker
+  period of lock time. In the shipped build's jitter run one of nine lanes
+  alarmed this way, at beat 4,256 of its cold start, long before the group
+  formed; the two-lane runs showed no change in bring-up time.
 * When a master loses its signal, its fast quality detector drops within a
   few beats (dead input or closed eye), and its quality alarm takes it out
   of the election until it has relocked, so the common phase follows
@@ -735,3 +737,26 @@ The earlier run gave 52 of 53, 32 of 32 and 56 of 56 branches for these
 three files. The new counts are lower although code was added, and we have
 not found out why, so the branch figures of the two runs should not be
 compared.
+
+The health monitor's rules are also measured at the top level. These runs
+were made by hand through ``dv/run_tests.sh`` on commit eabf270 (main merged,
+every register at its reset value, strict mode):
+
+* ``top_phase_jump``, ``top_dead_lane``, ``top_dead_lane_no_lock``,
+  ``top_loss_of_signal``, ``top_one_lane``, ``top_repair``,
+  ``top_master_fail_step`` and ``top_skew_64`` (ci), ``top_skew_64_late``
+  and ``top_phase_jump_l4`` (long) pass. The dead lanes are declared failed
+  4,999 beats after reset with ``ACQ_TIMEOUT`` at 5,000 and repaired, and
+  every lane is clean again 12,716 beats after reset.
+* ``top_phase_jump_step`` fails as its known issue says: 2,823 shifted
+  beats leave unflagged before the marker lock finds the moved marker.
+* On the shipped build ``top_lock_time`` passes (cold lock of every lane in
+  5,133 beats, seeded lock in 639), and ``top_jitter`` cut to 30,000 beats
+  (``+beats=30000``, 4.8·10^6 symbols a lane) passes with an RMS phase
+  error of 0.0165 UI and no check failure. In a traced
+  copy of that run with the closed-eye limit at 6.5, the ratio stayed at or
+  below 2.0 on all nine lanes (K = 32, 64 positions) and no phase alarm
+  fired after the cold start.
+* The closed-eye figures of the table under "Closed eye" and the eight
+  further seeds of ``top_phase_jump`` (101 to 108, all passing) come from
+  traced copies of the same tree with the limit at 6.5.
