@@ -608,6 +608,15 @@ ajr_health     good_marker        in   Good-marker event, which ends the
 ajr_health     mapped             in   The lane is in the active map, so it
                                        needs marker lock to count as healthy
 ajr_health     hold_failed        in   Keeps a failed lane failed
+ajr_health     closed_thresh      in   Closed-eye limit in quarters of the
+                                       lane's average (0 turns it off)
+ajr_health     acq_timeout        in   Beats an acquiring mapped lane may
+                                       go without CDR lock (0 turns it off)
+ajr_health     quality_alarm      out  A fast-detector drop took the locked
+                                       lane down; held until it relocks
+ajr_health     acq_failed         out  Failed by the acquisition timeout
+ajr_lane       closed_thresh,     in   Passed to the health monitor from
+               acq_timeout             the register block
 ajr_lane_mgr   lane_reset         in   Soft reset of each lane
 ajr_lane_mgr   repair_release     in   Pulse that releases the held lanes
 ajr_lane_mgr   repair_holdoff     in   Beats from a refusal to the next
@@ -623,6 +632,13 @@ ajr_lane_mgr   rsp_dropped_count  out  Saturating count of dropped responses
 ajr_lane_mgr   irq_event          out  The manager's interrupt causes as
                                        one-cycle pulses, by ``ajr_irq_e`` bit
 ============== ================== ==== =====================================
+
+The phase watch (``ajr_phase_watch``, a unit of its own in every lane) takes
+``CFG``, ``clk``, ``rst_n`` and ``soft_reset``, the clock recovery's
+``tracking`` and ``step``, the ``common_step``, and the marker unit's
+``good_marker`` and ``locked`` (as ``marker_lock``). It gives ``alarm``, one
+cycle, which restarts the hunt, and ``alarm_held``, from the alarm until the
+marker lock rises again.
 
 Verification
 ------------
