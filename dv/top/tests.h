@@ -71,7 +71,7 @@ inline std::vector<RegSpec> global_registers(const BuildConfig& cfg) {
 // checked on their own until the register block has them
 inline std::vector<RegSpec> added_global_registers() {
   return {
-      {reg::HEALTH_CFG, 'W', 0x08040408, 0xFF0F0F0F},
+      {reg::HEALTH_CFG, 'W', 0x14040408, 0xFF0F0F0F},
       {reg::REPAIR_HOLDOFF, 'W', 0x0400, 0xFFFF},
       {reg::ACQ_TIMEOUT, 'W', 0x7530, 0xFFFF},
   };
@@ -139,7 +139,7 @@ void test_registers_added(Bench<Dut>& bench) {
   bench.write(reg::HEALTH_CFG, 0x55000000, 0x8);
   uint32_t v = bench.read(reg::HEALTH_CFG);
   if (v != 0x55040408) bench.fail("HEALTH_CFG with strobe 1000 read 0x%08X, expected 0x55040408", v);
-  bench.write(reg::HEALTH_CFG, 0x08040408);
+  bench.write(reg::HEALTH_CFG, 0x14040408);
   if (bench.apb(false, 0x064).error == false) bench.fail("read of unmapped 0x0064 completed without PSLVERR");
 }
 
