@@ -101,7 +101,10 @@ ajr_mlse        4-state 1+αD sliding-block Viterbi, Gray decoding       36
 ajr_cdr         Mueller-Muller detector, loop filter, clamp, phase      1
                 accumulator, lock detector
 ajr_marker      Marker search, lock, aligner, tags                      3
-ajr_health      MSE, fast quality detector, failure declaration         n/a
+ajr_health      MSE, fast quality detector with the closed-eye check,   n/a
+                failure declaration, acquisition timeout
+ajr_phase_watch The lane's phase against the common phase since its     n/a
+                last good marker, the phase alarm
 =============== ======================================================= =======
 
 The MLSE latency is ``ajr_mlse_latency(CFG)``: the 32 trellis steps of a
@@ -177,9 +180,16 @@ ajr_health
   in: ``pd_valid``, ``pd[K]``, ``signal_detect``, ``cdr_lock``,
   ``marker_lock``, ``good_marker``, ``bad_marker``, ``mapped``,
   ``hold_failed``, ``mse_thresh``, ``mse_window_log2``,
-  ``burst_thresh``, ``bad_marker_thresh``.
-  out: ``mse``, ``quality_ok`` (fast detector), ``failed``,
-  ``failed_event``.
+  ``burst_thresh``, ``bad_marker_thresh``, ``closed_thresh``,
+  ``acq_timeout``.
+  out: ``mse``, ``quality_ok`` (fast detector), ``quality_alarm``,
+  ``failed``, ``failed_event``, ``acq_failed``.
+
+ajr_phase_watch
+  in: ``tracking``, ``step``, ``common_step``, ``good_marker``,
+  ``marker_lock``.
+  out: ``alarm`` (one cycle, restarts the hunt), ``alarm_held`` (until the
+  lane is marker-locked again).
 
 ajr_freq_share
   in: ``enable``, ``pref_master``, ``transfer_shift``, per lane
