@@ -944,6 +944,19 @@ The floating-point receiver's loop tracks 0 and +200 ppm from a zero
 integrator, but not -200 ppm, so the model is used only at 0 ppm (the SER
 reference).
 
+Case V16: three lanes of the shipped build do not lock at 0 ppm
+  Stimulus: ``top_all_lanes_skew_short`` (seed 6, shipped build, 0 ppm,
+  every lane skewed up to 64 beats) on the merged design. Expected: every
+  lane locks within the cold-lock bound of 30,000 beats and the group
+  delivers every lane. Seen: lanes 1, 3 and 6 stay in the timing state
+  without clock lock, with an integrator of 0, a sampling phase about
+  0.35 UI from the eye centre and an MSE near 78, from beat 1,600 to beat
+  6,600 at least, while the other lanes lock by beat 3,200. The same test
+  passed on the design before the last round of changes to clock recovery
+  and the timing branch, and ``top_lock_time`` at +200 ppm locks every lane
+  of the merged design. Not narrowed. The test now stops at its cycle
+  watchdog of 20,000 beats and is a known issue.
+
 Not yet checked
 ---------------
 
