@@ -137,8 +137,11 @@ coverage:
 coverage-report:
 	@VERILATOR_COVERAGE="$(VERILATOR_COVERAGE)" dv/coverage_report.sh $(COVERAGE_TARGET)
 
+# Proofs to run, all of formal/ unless named
+FORMAL_PROOFS ?=
+
 formal:
-	@formal/run.sh
+	@formal/run.sh $(FORMAL_PROOFS)
 
 mutants:
 	@mutants/run.sh

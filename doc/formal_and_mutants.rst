@@ -68,8 +68,11 @@ induction fails the run.
      - Between two beats out of reset, ``pi_code`` moves by at most 4 codes
        (modulo 64), for any detector input, frequency, common step, transfer
        and control.
-     - Proved, k-induction (depth 6)
-     - 1 s
+     - Proved on the earlier clock recovery (k-induction, depth 6, 1 s).
+       Undecided on the present one, which steers idle lanes onto the
+       common phase: yices had not finished step 3 after 13 minutes, and
+       abc pdr and bitwuzla were stopped unfinished. CI leaves it out.
+     - not known
    * - ``freq_share_step``
      - ``ajr_freq_share``, 8 lanes and the spare
      - Between two beats out of reset, ``ref_pi_code`` moves by at most 4
@@ -211,8 +214,10 @@ to register its request. One row left earlier because its line was rewritten.
 Later draws added ``m31`` to ``m36`` in their place. ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
-A full run of ``make mutants`` on 8 cores takes about 2.5 minutes. Of the 30
-rows, 23 are killed and 7 survive. The test ``dv/csr/mutant_csr_lanes.test``
+A full run of ``make mutants`` on 8 cores took about 10 minutes on the
+final design with other jobs beside it. Of the 30 rows, 23 are killed, 3
+are proved equivalent (below), 2 are waived and 2 survive as known
+survivors. The test ``dv/csr/mutant_csr_lanes.test``
 was added for two earlier survivors that routed one lane's CSR field to the
 next lane, and the top-level register test now loads a bank through the
 shadow and reads it back from the active bank, which kills ``m20``.
