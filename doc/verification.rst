@@ -557,6 +557,36 @@ installed (CI installs it), which makes a rerun rebuild only what changed.
 Current state
 -------------
 
+Runs on the merged design
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made after the designers' changes were merged, on commit
+f8ca57c (the ci suite through ``.ci/run`` in a fresh clone) and on the
+commits after it, which change only test files and documents:
+
+* The ci suite: every test passed or failed as its listed known issue,
+  except ``top_all_lanes_skew_short``, which ran without end (case V16) and
+  was stopped. ``top_registers_added_*`` failed on the bench's old
+  ``HEALTH_CFG`` reset value, which the bench has since taken from the
+  interface chapter (0x14040408), and the three then passed. ``make lint``
+  and ``make elab`` were clean.
+* The long tests ``top_planned_switch``, ``top_partner_restart``,
+  ``top_repair_second_failure``, ``top_skew_64_late``, ``top_dark_spare``,
+  ``top_dark_spare_minus`` and the larger builds' ``top_phase_jump_l4``,
+  ``top_planned_switch_l4``, ``top_partner_restart_l4``,
+  ``top_repair_second_failure_l4``, ``top_dark_spare_l4`` and
+  ``top_repair_l8`` passed in strict mode, and their known-issue lines were
+  removed.
+* ``top_repair_200`` (0 ppm, 200 events) checked 4.3·10^7 payload symbols
+  with none wrong, and failed only on one repair of 13,110 beats.
+  ``top_repair_200_plus`` and ``_minus`` had not finished when these notes
+  were written and keep their earlier known issues.
+* The timing-loop long tests, ``make mutants`` and the proofs, with the
+  results given in their chapters.
+
+The sections below record the runs made before the merge.
+
+
 Runs on the bench of ab47dbb and 2db60e5
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
