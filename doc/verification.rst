@@ -562,7 +562,7 @@ Runs on the merged design
 
 These runs were made after the designers' changes were merged, on commit
 f8ca57c (the ci suite through ``.ci/run`` in a fresh clone) and on the
-commits after it, which change only test files and documents:
+commits after it, which change only tests, scripts and documents:
 
 * The ci suite: every test passed or failed as its listed known issue,
   except ``top_all_lanes_skew_short``, which ran without end (case V16) and
@@ -570,9 +570,12 @@ commits after it, which change only test files and documents:
   ``HEALTH_CFG`` reset value, which the bench has since taken from the
   interface chapter (0x14040408), and the three then passed. ``make lint``
   and ``make elab`` were clean.
+* ``top_dark_spare`` and ``top_dark_spare_minus`` passed with the slower
+  AGC, before the health monitor's changes were merged, and were not run
+  again after them.
 * The long tests ``top_planned_switch``, ``top_partner_restart``,
-  ``top_repair_second_failure``, ``top_skew_64_late``, ``top_dark_spare``,
-  ``top_dark_spare_minus`` and the larger builds' ``top_phase_jump_l4``,
+  ``top_repair_second_failure``, ``top_skew_64_late`` and the larger
+  builds' ``top_phase_jump_l4``,
   ``top_planned_switch_l4``, ``top_partner_restart_l4``,
   ``top_repair_second_failure_l4``, ``top_dark_spare_l4`` and
   ``top_repair_l8`` passed in strict mode, and their known-issue lines were
