@@ -580,10 +580,11 @@ commits after it, which change only tests, scripts and documents:
   ``top_repair_second_failure_l4``, ``top_dark_spare_l4`` and
   ``top_repair_l8`` passed in strict mode, and their known-issue lines were
   removed.
-* ``top_repair_200`` (0 ppm, 200 events) checked 4.3·10^7 payload symbols
-  with none wrong, and failed only on one repair of 13,110 beats.
-  ``top_repair_200_plus`` and ``_minus`` had not finished when these notes
-  were written and keep their earlier known issues.
+* ``top_repair_200`` (0 ppm, 200 events) and ``top_repair_200_minus``
+  checked 4.3·10^7 and 4.6·10^7 payload symbols with none wrong, and each
+  failed only on one repair, of 13,110 and 13,069 beats.
+  ``top_repair_200_plus`` had not finished when these notes were written
+  and keeps its earlier known issue.
 * The timing-loop long tests, ``make mutants`` and the proofs, with the
   results given in their chapters.
 
