@@ -583,8 +583,9 @@ commits after it, which change only tests, scripts and documents:
 * ``top_repair_200`` (0 ppm, 200 events) and ``top_repair_200_minus``
   checked 4.3·10^7 and 4.6·10^7 payload symbols with none wrong, and each
   failed only on one repair, of 13,110 and 13,069 beats.
-  ``top_repair_200_plus`` had not finished when these notes were written
-  and keeps its earlier known issue.
+  ``top_repair_200_plus`` checked 5.7·10^7 with none wrong, and failed on
+  one repair of 13,015 beats and on a master handoff at event 36 that did
+  not move the master. No lane walked (case V6 on the earlier design).
 * The timing-loop long tests, ``make mutants`` and the proofs, with the
   results given in their chapters.
 
