@@ -394,11 +394,22 @@ module ajr_cdr #(
     end
   end
 
+  // Acquisition state, declared here because it gates the gain error below
+  typedef enum logic {
+    ACQ_SEARCH,
+    ACQ_TRACK
+  } acq_e;
+
+  acq_e acq;
+
   // Gain error. With the 1+αD target a signal that is g times the slicer levels gives the
   // detector a mean of (g - 1)·α·L·E[a²] per position, which pulls the phase whenever the AGC
   // wanders, while Σ v(d)·err has the mean (g - 1)·L·E[a²]. We subtract α times the latter, a
   // beat late and at the default α, from the detector. The gain error moves over tens of beats,
   // so the delay costs nothing, and the correction stays off the loop stage.
+  // The correction is held at zero until the integrator is released. Far from the eye centre
+  // the decisions are wrong, so Σ v(d)·err no longer measures the gain, and near -0.35 UI it
+  // cancels the detector's pull and holds a lane that has no offset or jitter to move it.
   localparam int unsigned GAIN_PARTS = 3 * K;
   localparam int unsigned COMP_W = PD_W + 9;
 
@@ -447,7 +458,7 @@ module ajr_cdr #(
       kp_comp <= '0;
     end else begin
       gain_hold <= pd_valid ? gain_sum : '0;
-      comp <= PD_W'(comp_product >>> 8);
+      comp <= (acq == ACQ_TRACK) ? PD_W'(comp_product >>> 8) : '0;
       if (kp_comp_wide > COMP_LIMIT) begin
         kp_comp <= (STEP_W + 2)'(COMP_LIMIT);
       end else if (kp_comp_wide < -COMP_LIMIT) begin
@@ -481,12 +492,6 @@ module ajr_cdr #(
   // QUIET_BEATS quiet beats in a row release the integrator. Without F a trial that stays noisy
   // for TRIAL_BEATS is replaced by the next one, and so is a released loop that is noisy and
   // unlocked at the end of its own TRIAL_BEATS.
-  typedef enum logic {
-    ACQ_SEARCH,
-    ACQ_TRACK
-  } acq_e;
-
-  acq_e acq;
   acq_e acq_next;
   logic [TRIAL_W-1:0] trial;
   logic [TRIAL_W-1:0] trial_next;

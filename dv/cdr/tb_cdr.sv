@@ -198,6 +198,8 @@ module tb_cdr
     bit recentre_next;
     bit quiet;
     bit leave_search;
+    bit released;
+    released = !m_search;
     track_now = cdr_run && signal_detect && !soft_reset && !m_recentre;
     pd_now = detector();
     if (m_tracking) begin
@@ -257,7 +259,8 @@ module tb_cdr
     m_pd_prev_valid = pd_valid && m_tracking && track_now;
     m_pd_prev = pd_now - m_comp;
     m_kp_comp = clamp(scale(m_comp, KP_LEFT - (m_kp > 7 ? 7 : m_kp), 0), 8 * STEP_ONE);
-    m_comp = (m_gain_hold * 154) >>> 8;
+    // The correction counts only on a released loop
+    m_comp = released ? (m_gain_hold * 154) >>> 8 : 0;
     m_gain_hold = gain_error();
     m_integ = integ_next;
     m_base = base_next;

@@ -38,6 +38,10 @@ struct Options {
   int lock_thresh = 16;
   int lms_shift = 11;
   double start_phase = 0.11;
+  // Start phases spread evenly over [phase_from, phase_to) in UI, when either is given
+  bool phase_range = false;
+  double phase_from = 0.0;
+  double phase_to = 1.0;
   bool seeded = false;
   std::string sweep;
   bool check_rms = false;
@@ -74,6 +78,14 @@ Options parse(VerilatedContext* ctx) {
   if (!(v = plusarg(ctx, "lock_thresh")).empty()) o.lock_thresh = std::stoi(v);
   if (!(v = plusarg(ctx, "lms_shift")).empty()) o.lms_shift = std::stoi(v);
   if (!(v = plusarg(ctx, "start_phase")).empty()) o.start_phase = std::stod(v);
+  if (!(v = plusarg(ctx, "phase_from")).empty()) {
+    o.phase_from = std::stod(v);
+    o.phase_range = true;
+  }
+  if (!(v = plusarg(ctx, "phase_to")).empty()) {
+    o.phase_to = std::stod(v);
+    o.phase_range = true;
+  }
   if (!(v = plusarg(ctx, "seeded")).empty()) o.seeded = std::stoi(v) != 0;
   return o;
 }
@@ -348,6 +360,10 @@ void check(bool ok, const char* what) {
   }
 }
 
+double range_phase(const Options& o, int run) {
+  return o.phase_from + (o.phase_to - o.phase_from) * run / o.runs;
+}
+
 // Runs until cdr_lock, with a beat watchdog; returns the beat of lock or -1
 int64_t wait_lock(Lane& lane, int64_t limit) {
   for (int64_t i = 0; i < limit; i++) {
@@ -485,7 +501,8 @@ int run_cold(VerilatedContext* ctx, const Options& o) {
     uint64_t seed = o.seed + run;
     Options local = o;
     local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
-    Setup s = make_setup(local, 160, 12, 3, seed, 0.29 * run + 0.11);
+    double start_phase = o.phase_range ? range_phase(o, run) : 0.29 * run + 0.11;
+    Setup s = make_setup(local, 160, 12, 3, seed, start_phase);
     Lane lane(ctx, "lane", s.params);
     configure(lane, local, s);
     lane.start();
@@ -507,9 +524,10 @@ int run_cold(VerilatedContext* ctx, const Options& o) {
     double integ = o.beats > 0 ? integ_sum / o.beats : 0.0;
     double needed = static_cast<double>(s.freq) / (1 << kStepFrac);
     std::printf(
-        "RESULT cold run=%d channel=%s snr_db=%.2f ppm=%+.0f lock_beats=%lld slips_after=%lld "
-        "lock_drops=%lld rms_ui=%.4f integrator=%.4f needed=%.4f\n",
-        run, o.channel.c_str(), snr_of(o), local.ppm, static_cast<long long>(lock_beats), static_cast<long long>(stats.slips),
+        "RESULT cold run=%d channel=%s snr_db=%.2f ppm=%+.0f start_phase=%.3f lock_beats=%lld "
+        "slips_after=%lld lock_drops=%lld rms_ui=%.4f integrator=%.4f needed=%.4f\n",
+        run, o.channel.c_str(), snr_of(o), local.ppm, start_phase,
+        static_cast<long long>(lock_beats), static_cast<long long>(stats.slips),
         static_cast<long long>(lock_drops), stats.rms(), integ, needed);
     check(lock >= 0, "no cold lock");
     check(lock_beats >= 0 && lock_beats <= kMaxLockBeats, "cold lock slower than 30,000 beats");
@@ -564,7 +582,7 @@ int run_seeded(VerilatedContext* ctx, const Options& o) {
     uint64_t seed = o.seed + run;
     Options local = o;
     local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
-    Setup s = make_setup(local, 160, 12, 3, seed, static_cast<double>(run) / o.runs);
+    Setup s = make_setup(local, 160, 12, 3, seed, range_phase(o, run));
     Lane lane(ctx, "lane", s.params);
     configure(lane, local, s);
     auto& d = lane.dut();
