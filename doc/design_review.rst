@@ -458,3 +458,17 @@ so.
        recovers.
      - ``health`` and ``phase_watch`` (held flags against the model); the
        register bits are wired by the register block
+   * - V16
+     - A lane still acquiring at a sampling phase far from the eye centre
+       takes mostly wrong decisions, so the gain term of the gain-error
+       correction (V6) no longer measures the gain. Near -0.35 UI the
+       correction cancels the detector's pull, and a lane that starts with
+       F valid at 0 ppm and without jitter stays there, unlocked. Three
+       lanes of the shipped build did so for the whole of
+       ``top_all_lanes_skew_short``.
+     - High
+     - The correction is held at zero until the integrator is released,
+       which needs 128 quiet beats and so a phase near the eye centre.
+     - ``timing_zero_ppm_seeded`` (fails without the fix),
+       ``timing_zero_ppm_cold``, ``cdr_*`` (the hold against the model),
+       ``top_all_lanes_skew_short`` passes

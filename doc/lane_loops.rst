@@ -157,6 +157,14 @@ gain 8% low at P = 32 gives PD a mean of about -30 per beat, which without the
 correction moved the phase by 0.1 UI and, with the decision errors that
 followed, slipped a lane (case V6 of the verification chapter).
 
+The correction is held at zero until the integrator is released (see
+Acquisition below), so C and Cp are zero while the lane searches. Far from
+the eye centre most decisions are wrong and G no longer measures the gain.
+Near -0.35 UI the correction then cancels the detector, and a lane that
+started there with F exact and no jitter to move it stayed there with a
+large MSE (case V16 of the verification chapter). Once the loop is released
+the lane samples near the eye centre and the decisions are right.
+
 The gains count per 16 positions, so the loop gain is the same for every K
 (a power of two up to 512, folded into the shifts). The total step of a tracking lane
 in beat n, in units of 2^-16 code, is
@@ -164,7 +172,7 @@ in beat n, in units of 2^-16 code, is
   step(n) = clamp(F(n-1) + Ip(n-1) - Cp(n) + (16/K)·PD(n)·2^(12-KP), ±4 codes)
 
 where Cp is the correction scaled like the proportional term and held within
-8 codes. KP above 7 acts as 7. Every other lane takes the common step plus its steering term
+8 codes (zero before release). KP above 7 acts as 7. Every other lane takes the common step plus its steering term
 (below), through the same clamp. F + Ip - Cp is registered a beat ahead from
 registers only, so the one stage from the slicer's register to the code sums
 the detector, adds, clamps and accumulates. The round trip from a code
@@ -238,6 +246,12 @@ let the proportional path pull the phase in:
 Trials one code apart captured in every cold-lock run of the testbench. A
 lane that starts while F is valid only acquires phase, which is the seeded
 start. F + Ip follows a trial change one beat later.
+
+At 0 ppm only the first trial is right, and near -0.35 UI the detector
+pulls weakly. A seeded lane that starts there took up to 1,981 beats to lock
+in hand runs at 26 to 35 dB without jitter, and a cold lane whose first
+trial ends before it has pulled in waits 7,168 beats for that trial to come
+round again (7,743 beats in ``timing_zero_ppm_cold``).
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -413,14 +427,18 @@ timing_jitter_low_snr)
 RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0159 to 0.0163
 (make test-long,                                                     no slip      UI, no slip
 timing_jitter_long)
-RMS phase error and slips        25 dB, 2 runs of 3.2·10^6 symbols   < 0.02 UI,   0.0140 to 0.0142
+RMS phase error and slips        25 dB, 2 runs of 3.2·10^6 symbols   < 0.02 UI,   0.0159 to 0.0160
 (make test, timing_jitter)                                           no slip      UI, no slip
 Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,651 to 4,929
 timing_cold_lock_long)                                                            beats
-Cold lock (make test,            as above, 2 runs                    30,000 beats 3,642 to 4,752
+Cold lock (make test,            as above, 2 runs                    30,000 beats 3,776 to 4,698
 timing_cold_lock)                                                                 beats
-Seeded lock (make test,          F exact, start phases 0 to 7/8 UI,  3,000 beats  469 to 617 beats
+Seeded lock (make test,          F exact, start phases 0 to 7/8 UI,  3,000 beats  468 to 654 beats
 timing_seeded_lock)              19.45 dB
+Seeded lock at 0 ppm (make test, F exact, start phases -0.5 to -0.15  3,000 beats  451 to 1,179 beats
+timing_zero_ppm_seeded)          UI, no jitter, 26 dB, 8 runs
+Cold lock at 0 ppm (make test,   start phases -0.45 to -0.3 UI, no   30,000 beats 783 to 7,743 beats
+timing_zero_ppm_cold)            jitter, 26 dB, 4 runs
 Round trip (make test,           phase step of ±4 codes after lock,  5 beats      5 beats
 timing_round_trip)               25 dB
 ================================ =================================== ============ ==================
@@ -513,12 +531,12 @@ Unit tests
 
 dv/cdr checks ``ajr_cdr`` beat by beat against a model of the equations
 above, for K = 8, 16, 32 and 64 (``cdr_p32``, ``cdr_p160``, ``cdr_k32`` and
-``cdr_k64``): the clamp on random inputs (common steps far
-outside the limit included), the accumulator through soft resets and a
-``rst_n`` in mid-traffic, the common step of lanes that do not track, the
-transfer subtraction, the gain-error correction, the registered settings,
-the cleared integrator of a seeded start, the hold at F during the quiet
-wait, the trial sequence of a cold start that never captures, and the lock
+``cdr_k64``): the clamp on random inputs (common steps far outside the
+limit included), the accumulator through soft resets and a ``rst_n`` in
+mid-traffic, the common step of lanes that do not track, the transfer
+subtraction, the gain-error correction and its hold before release, the
+registered settings, the cleared integrator of a seeded start, the hold at F
+during the quiet wait, the trial sequence of a cold start that never captures, and the lock
 and loss times. With F valid it checks that an idle lane returns to the
 common phase at one code per beat and then moves by exactly the common step,
 and that a tracking lane pushed away stops at the 1,536-code guard (at most

@@ -985,12 +985,37 @@ Case V16: three lanes of the shipped build do not lock at 0 ppm
   lane locks within the cold-lock bound of 30,000 beats and the group
   delivers every lane. Seen: lanes 1, 3 and 6 stay in the timing state
   without clock lock, with an integrator of 0, a sampling phase about
-  0.35 UI from the eye centre and an MSE near 78, from beat 1,600 to beat
+  -0.35 UI from the eye centre and an MSE near 78, from beat 1,600 to beat
   6,600 at least, while the other lanes lock by beat 3,200. The same test
   passed on the design before the last round of changes to clock recovery
   and the timing branch, and ``top_lock_time`` at +200 ppm locks every lane
-  of the merged design. Not narrowed. The test now stops at its cycle
-  watchdog of 20,000 beats and is a known issue.
+  of the merged design.
+
+  Cause: the gain-error correction of clock recovery also ran while a lane
+  was still acquiring. At a sampling phase far from the eye centre most
+  decisions are wrong, so the gain term no longer measures the gain, and
+  near -0.35 UI the correction cancelled the detector's pull. A lane that
+  starts while F is valid holds its integrator at F, so at 0 ppm and
+  without jitter nothing moved it off that point. The timing-loop
+  testbench shows it with F valid at 0 ppm, 26 dB and no jitter: from
+  start phases of -0.4 to -0.3 UI three of eight runs did not lock within
+  120,000 beats, and from -0.25 UI a fourth took 107,684. With 0.2 UIpp of
+  jitter the same starts escaped (hand runs at 19.45 dB), which is why the
+  timing-loop tests passed. Why every lane of ``top_lock_time`` locks at
+  +200 ppm was not examined.
+
+  Fix: the correction is held at zero until the integrator is released,
+  when the lane samples near the eye centre. ``timing_zero_ppm_seeded``
+  (the runs above, which fail on the design before the fix) now locks in
+  451 to 1,179 beats. ``top_all_lanes_skew_short`` passes, with the group
+  up at cycle 8,429 and no wrong symbol in 2,560,000, and a hand run of the
+  same build with ``+trace=800`` showed all nine lanes clock-locked at its
+  first status read (cycle 1,339). Near
+  -0.35 UI the detector alone still pulls weakly. ``timing_zero_ppm_cold``
+  (cold start at 0 ppm without jitter from -0.45 to -0.3 UI) locks in
+  783 to 7,743 beats, because a lane whose first trial ends before it has
+  pulled in waits for that trial to come round again. That is within the
+  bound and is listed as a known weakness.
 
 Not yet checked
 ---------------
