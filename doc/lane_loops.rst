@@ -478,13 +478,13 @@ factors of two, so that is the resolution of the sweep.
 KP      KI      Proportional Integral     Stable               Worst RMS phase
                 gain         gain                              error (UI)
 ======= ======= ============ ============ ==================== =================
-4       10      1 (reset)    1 (reset)    yes                  0.0181
-3       10      2            1            yes                  0.0215
+4       10      1 (reset)    1 (reset)    yes                  0.0185
+3       10      2            1            yes                  0.0216
 2       10      4            1            no lock
-4       9       1            2            no                   0.2864
-3       9       2            2            yes                  0.0239
-5       10      0.5          1            yes                  0.0418
-4       11      1            0.5          yes                  0.0249
+4       9       1            2            no                   0.3078
+3       9       2            2            yes                  0.0241
+5       10      0.5          1            yes                  0.0346
+4       11      1            0.5          yes                  0.0251
 ======= ======= ============ ============ ==================== =================
 
 The reset values stay stable with both gains doubled, which is the factor of
@@ -492,7 +492,8 @@ two of margin the test requires, and with either gain halved. Doubling the
 integral gain alone is unstable, because it takes away the damping that the
 proportional path gives, so software must keep KI at least KP + 6 (the rule
 of ``CDR_CFG`` in the interface specification). The figures are from one run
-of ``make test-long`` on the merged design.
+of ``timing_gain_sweep`` after the gain-error correction was held off
+during acquisition.
 
 Adaptation and phase together
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,20 +512,20 @@ jitter above, at 19.45 dB, the lane must keep these bounds:
 * every other tap within ±8 LSB of its value at the start of TRACK.
 
 ``timing_lms_long`` (make test-long, 2 runs) measured block averages
-between -0.0277 and 0 UI of the first one, no slip, no lock loss, the held
-tap unmoved and at most 3 LSB of movement of any other tap. The first post-cursor tap has moved from the loaded
--5 to -11 by the start of TRACK, where sign-sign LMS settles away from the
+between -0.0290 and 0 UI of the first one, no slip, no lock loss, the held
+tap unmoved and at most 3 LSB of movement of any other tap. The first
+post-cursor tap has moved from the loaded -5 to -10 by the start of TRACK, where sign-sign LMS settles away from the
 least-squares taps. The RMS phase error over these runs is 0.0197 and
 0.0199 UI, against 0.0180 to 0.0183 UI with the bank held, so it meets the
 jitter target with little to spare. The block averages of the phase vary
-by 0.0054 UI RMS, which gives about 40% of the added variance. Where the
-rest comes from (a different detector gain or noise with the adapted taps,
-for example) has not been analysed. Because the gradients are summed over
+by 0.0058 to 0.0061 UI RMS, which gives a little over half of the added
+variance. Where the rest comes from (a different detector gain or noise
+with the adapted taps, for example) has not been analysed. Because the gradients are summed over
 the K positions, K = 32 doubles the LMS step per beat. A hand run of the
 same test at ``+lms_shift=12``, which restores the step per beat of K = 16,
 gave 0.0203 and 0.0205 UI on an earlier loop, so a slower LMS does not help.
 ``timing_jitter_lms_long`` repeats the runs and also requires the jitter
-target, and it is listed as a known issue.
+target, which they meet.
 
 Unit tests
 ----------
