@@ -1015,7 +1015,13 @@ Case V16: three lanes of the shipped build do not lock at 0 ppm
   (cold start at 0 ppm without jitter from -0.45 to -0.3 UI) locks in
   783 to 7,743 beats, because a lane whose first trial ends before it has
   pulled in waits for that trial to come round again. That is within the
-  bound and is listed as a known weakness.
+  bound and is listed as a known weakness. Hand runs of the same test with
+  seeds 7 and 8 also passed with every lane clock-locked at the first
+  status read. With seed 8 lane 5 took a false phase alarm about
+  170 beats before F became valid, while the common phase still followed
+  lane 0 as it pulled in, and every lane ran clean only 13,054 beats after
+  bring-up. The same seed on the design before the fix left lanes 0, 2
+  and 4 unlocked near -0.35 UI and failed at the watchdog.
 
 Not yet checked
 ---------------
