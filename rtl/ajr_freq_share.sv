@@ -178,6 +178,34 @@ module ajr_freq_share #(
     end
   end
 
+  // Next F. The lanes' health reaches F through the gate, so the sum is formed from delta
+  // rather than the gated transfer, and carry-select: delta stays within the transfer limit, so
+  // the upper bits of F only move by one, and their neighbours are formed from F alone.
+  localparam int unsigned LOW_W = $clog2(TRANSFER_LIMIT) + 2;
+  localparam int unsigned HIGH_W = STEP_W - LOW_W;
+
+  logic [LOW_W:0] low_sum;
+  logic [HIGH_W-1:0] high_up;
+  logic [HIGH_W-1:0] high_down;
+  logic [HIGH_W-1:0] high_next;
+  logic signed [STEP_W-1:0] freq_sum;
+
+  assign low_sum   = {1'b0, freq[LOW_W-1:0]} + {1'b0, delta[LOW_W-1:0]};
+  assign high_up   = freq[STEP_W-1:LOW_W] + HIGH_W'(1);
+  assign high_down = freq[STEP_W-1:LOW_W] - HIGH_W'(1);
+
+  always_comb begin
+    if (low_sum[LOW_W] && !delta[STEP_W-1]) begin
+      high_next = high_up;
+    end else if (!low_sum[LOW_W] && delta[STEP_W-1]) begin
+      high_next = high_down;
+    end else begin
+      high_next = freq[STEP_W-1:LOW_W];
+    end
+  end
+
+  assign freq_sum = {high_next, low_sum[LOW_W-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq       <= '0;
@@ -186,7 +214,7 @@ module ajr_freq_share #(
       freq       <= '0;
       freq_valid <= 1'b0;
     end else if (gate) begin
-      freq       <= freq + transfer;
+      freq       <= freq_sum;
       freq_valid <= 1'b1;
     end
   end
@@ -254,6 +282,13 @@ module ajr_freq_share #(
   )) <= TRANSFER_LIMIT && (freq - $past(
       freq
   )) >= -TRANSFER_LIMIT);
+
+  a_delta_within_low_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delta <= TRANSFER_LIMIT && delta >= -TRANSFER_LIMIT);
+
+  a_freq_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_sum == freq + delta);
 
   a_no_transfer_without_master :
   assert property (@(posedge clk) disable iff (!rst_n)
