@@ -744,6 +744,10 @@ SHADOW_TAP and ACTIVE_TAP registers at or above NUM_TAPS are unmapped. Writes to
 tap are ignored and it reads 64. The reset values of the taps are 1.0 on the
 main tap and zero elsewhere.
 
+``LANE_STATUS`` bit 6 (good) is read from a register, so it shows the lane's
+good state one cycle late. The beats written to the deskew buffer and the
+lane manager see the good state of their own cycle ("Bonded output").
+
 ``LANE_STATUS`` bits 16 to 18 say why a lane went down ("Bonded output"):
 
 * [16] phase alarm: the lane's phase watch fired. It is set from the alarm

@@ -87,8 +87,16 @@ module ajr_csr #(
   localparam logic [31:0] CTRL_RESET = 32'h0;
   localparam logic [31:0] FREQ_CTRL_RESET = 32'h0000_080F;
   localparam logic [31:0] REPAIR_TIMEOUT_RESET = 32'h0000_4000;
-  localparam logic [31:0] HEALTH_MSE_RESET = 32'h0000_0400;
-  localparam logic [31:0] HEALTH_CFG_RESET = {CLOSED_THRESH_DEFAULT, 24'h04_0408};
+  localparam logic [31:0] HEALTH_MSE_RESET = 32'(MSE_THRESH_DEFAULT);
+  localparam logic [31:0] HEALTH_CFG_RESET = {
+    CLOSED_THRESH_DEFAULT,
+    4'h0,
+    BAD_MARKER_THRESH_DEFAULT,
+    4'h0,
+    BURST_THRESH_DEFAULT,
+    4'h0,
+    MSE_WINDOW_LOG2_DEFAULT
+  };
   localparam logic [31:0] EYE_WINDOW_RESET = 32'h0000_0100;
   localparam logic [31:0] REPAIR_HOLDOFF_RESET = 32'(REPAIR_HOLDOFF_DEFAULT);
   localparam logic [31:0] ACQ_TIMEOUT_RESET = 32'(ACQ_TIMEOUT_DEFAULT);

@@ -83,6 +83,33 @@ module ajr_lane #(
     end
   end
 
+  // Health thresholds, registered in the same way. They reset to the register block's reset
+  // values, so the monitor's first window after reset is the same as without the register.
+  logic [MSE_W-1:0] mse_thresh_q;
+  logic [3:0] mse_window_log2_q;
+  logic [7:0] burst_thresh_q;
+  logic [3:0] bad_marker_thresh_q;
+  logic [7:0] closed_thresh_q;
+  logic [15:0] acq_timeout_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mse_thresh_q        <= MSE_THRESH_DEFAULT;
+      mse_window_log2_q   <= MSE_WINDOW_LOG2_DEFAULT;
+      burst_thresh_q      <= 8'(BURST_THRESH_DEFAULT);
+      bad_marker_thresh_q <= BAD_MARKER_THRESH_DEFAULT;
+      closed_thresh_q     <= CLOSED_THRESH_DEFAULT;
+      acq_timeout_q       <= ACQ_TIMEOUT_DEFAULT;
+    end else begin
+      mse_thresh_q        <= mse_thresh;
+      mse_window_log2_q   <= mse_window_log2;
+      burst_thresh_q      <= burst_thresh;
+      bad_marker_thresh_q <= bad_marker_thresh;
+      closed_thresh_q     <= closed_thresh;
+      acq_timeout_q       <= acq_timeout;
+    end
+  end
+
   // Adaptation and training
   ajr_bank_t [1:0] banks;
   ajr_bank_t shadow;
@@ -262,12 +289,12 @@ module ajr_lane #(
       .bad_marker(bad_marker),
       .mapped(mapped),
       .hold_failed(hold_failed),
-      .mse_thresh(mse_thresh),
-      .mse_window_log2(mse_window_log2),
-      .burst_thresh(burst_thresh),
-      .bad_marker_thresh(bad_marker_thresh),
-      .closed_thresh(closed_thresh),
-      .acq_timeout(acq_timeout),
+      .mse_thresh(mse_thresh_q),
+      .mse_window_log2(mse_window_log2_q),
+      .burst_thresh(burst_thresh_q),
+      .bad_marker_thresh(bad_marker_thresh_q),
+      .closed_thresh(closed_thresh_q),
+      .acq_timeout(acq_timeout_q),
       .mse(mse),
       .quality_ok(quality_ok),
       .quality_alarm(quality_alarm),
@@ -332,6 +359,18 @@ module ajr_lane #(
   assign healthy  = cdr_lock && !failed && !soft_reset && adc_valid && !quality_alarm;
   assign good_now = healthy && marker_lock && quality_ok && !phase_alarm_held && !hold_failed;
 
+  // The good flag of the status is taken from a register. Its path from the lane manager's hold
+  // through the lane into the register block's read data did not fit in one beat.
+  logic good_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      good_q <= 1'b0;
+    end else begin
+      good_q <= good_now;
+    end
+  end
+
   // Status and counted events
   always_comb begin
     lane_stat = '0;
@@ -340,7 +379,7 @@ module ajr_lane #(
     lane_stat.marker_lock = marker_lock;
     lane_stat.marker_id = marker_id;
     lane_stat.failed = failed;
-    lane_stat.good = good_now;
+    lane_stat.good = good_q;
     lane_stat.train_state = train_state;
     lane_stat.agc_gain = agc_gain;
     lane_stat.pi_code = pi_code;

@@ -140,6 +140,10 @@ package ajr_pkg;
   localparam int unsigned PHASE_ALARM_CODES = 32;
 
   // Register reset values that the owning units tune
+  localparam logic [MSE_W-1:0] MSE_THRESH_DEFAULT = 16'h0400;
+  localparam logic [3:0] MSE_WINDOW_LOG2_DEFAULT = 4'd8;
+  localparam logic [3:0] BURST_THRESH_DEFAULT = 4'd4;
+  localparam logic [3:0] BAD_MARKER_THRESH_DEFAULT = 4'd4;
   localparam logic [7:0] CLOSED_THRESH_DEFAULT = 8'd20;
   localparam logic [15:0] REPAIR_HOLDOFF_DEFAULT = 16'd1024;
   localparam logic [15:0] ACQ_TIMEOUT_DEFAULT = 16'd30000;
