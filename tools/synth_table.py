@@ -53,13 +53,17 @@ def main():
         if key not in figures:
             fail(f"results.txt: no {key} line")
 
-    # Layout estimate, from the run's closing note
+    # Layout estimate, from the run's closing note. Every such note must parse, so that a
+    # changed wording cannot hide a miss behind an earlier note.
     estimate = None
     for line in read(f"{folder}/synth.log"):
+        if "[FLOW-040]" not in line:
+            continue
         match = re.search(r"\[FLOW-040\] .*the clock of \d+ ps is (met|missed) (?:with|by) "
                           r"(-?\d+) ps", line)
-        if match:
-            estimate = int(match.group(2)) * (1 if match.group(1) == "met" else -1)
+        if not match:
+            fail(f"synth.log: unparsed layout estimate: {line}")
+        estimate = int(match.group(2)) * (1 if match.group(1) == "met" else -1)
     if estimate is None:
         fail("synth.log: no layout estimate (FLOW-040)")
 
@@ -76,6 +80,12 @@ def main():
     missing = [unit for unit in expected if unit not in units]
     if missing:
         fail(f"units.txt: no figure for {' '.join(missing)}")
+
+    # The units must hold the worst endpoint of the design
+    worst = float(figures["worst"])
+    worst_unit = min(slack for slack, _ in units.values())
+    if abs(worst_unit - worst) > 0.5:
+        fail(f"units.txt: worst unit slack {worst_unit:+.1f} ps, but results.txt gives {worst:+.1f} ps")
 
     # Table
     rows = [(unit, f"{units[unit][0]:+.0f}", f"``{units[unit][1]}``") for unit in sorted(units)]
