@@ -7,7 +7,8 @@ resets in mid-operation, and the budgets recomputed. A second reading of the
 plan against the requirements added the cases marked S1 to S5, and case R14
 is a design change made once the timing loop had been measured at the
 operating SNR. The strict top-level runs, in which no shifted beat may leave
-unflagged, added H1 to H5 (lane events and the health monitor). Each row
+unflagged, added H1 to H5 (lane events and the health monitor), and the
+timing closure of the shipped build added T1 to T4. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -472,3 +473,56 @@ so.
      - ``timing_zero_ppm_seeded`` (fails without the fix),
        ``timing_zero_ppm_cold``, ``cdr_*`` (the hold against the model),
        ``top_all_lanes_skew_short`` passes
+   * - T1
+     - The frequency-sharing unit missed the clock before repair (-112 ps
+       at ``freq``). The lanes' health reaches the transfer gate late in
+       the beat, and F was summed from the gated transfer through a 22-bit
+       ripple adder.
+     - Medium
+     - F is summed from the registered share instead, carry-select: the
+       share stays within the transfer limit, so the low 10 bits are added
+       and the upper 12 bits only take F, F + 1 or F - 1. The gate only
+       enables the register. F is the same every beat.
+     - ``freq_share`` and ``freq_share_l1`` against their cycle model, an
+       assertion that the sum equals F plus the share,
+       ``top_master_fail_step``, ``make synth`` (+767 ps)
+   * - T2
+     - The marker search missed the clock before repair (-84 ps at
+       ``hit_seq``). Its second stage found the earliest of all P offsets
+       with a P-bit increment and then selected the ID and count.
+     - Medium
+     - The first stage, which had more than 1.2 ns to spare, keeps the
+       earliest candidate of each group of 16 offsets and whether the
+       group has one, and the second stage picks the earliest group. The
+       hit and its fields come out in the same cycle as before.
+     - ``marker_p32``, ``marker_p32_last_offset``,
+       ``marker_p160_offset0`` and ``marker_p160_full_period``,
+       ``top_damaged_marker``, ``make synth`` (+583 ps for the marker unit)
+   * - T3
+     - The path from the lane manager's ``hold_failed`` through the lane's
+       good state into the register block's read data missed the layout
+       estimate by 60 ps. It crosses the kept lane's border twice.
+     - Medium
+     - The good bit of ``LANE_STATUS`` is read from a register and shows
+       the good state one cycle late, as the interface specification now
+       states. The beats' good tags and the lane manager still see the
+       good state of their own cycle.
+     - ``top_registers_l1``, ``_l2`` and ``_l4``, the ``_added`` variants,
+       ``make synth`` (the path ends at ``good_q``, +1,146 ps). No test
+       checks the one-cycle lag of the bit: open
+   * - T4
+     - The health thresholds (``HEALTH_MSE``, ``HEALTH_CFG``,
+       ``ACQ_TIMEOUT``) entered the lane without a register, and the
+       closed-eye limit multiplied ``CLOSED_THRESH`` straight from the
+       lane's port. That path was not timed in the shipped build, and the
+       health monitor alone misses the clock on it by 155 ps with the full
+       input delay.
+     - Medium
+     - The lane registers the thresholds where they enter, as it does the
+       front end's and the adaptation unit's settings, with the register
+       block's reset values. A write takes effect one cycle later, and the
+       limit is then multiplied from two registers.
+     - ``health``, ``health_k8``, ``lane_p32`` with its ±200 ppm runs, the
+       top-level ci tests of the small builds (``top_registers_*``,
+       ``top_repair*``, ``top_dead_lane*``, ``top_loss_of_signal`` and the
+       rest), ``make synth`` (+407 ps at the limit)

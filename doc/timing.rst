@@ -4,7 +4,8 @@ Synthesis, timing and layout
 The design is synthesized at the ASAP7 slow corner for the 3.0117 ns period
 and laid out unit by unit with the stock OpenROAD flow. This chapter gives
 the constraints, the synthesis figures of the shipped build and of one lane,
-the changes that closed the front end and the adaptation unit, and the
+the changes that closed the front end, the adaptation unit, frequency
+sharing and the marker search, and the
 layout, equivalence and gate-level results. The tools behind each step and
 their versions are listed in tools/.
 
@@ -34,7 +35,10 @@ The lane's configuration inputs come from registers of the register block,
 but they reach the lane as ports with the full 1.0 ns input delay. The front
 end and the adaptation unit therefore register their settings where they
 enter the lane (``offset_setting``, ``trim_setting``, ``train_setting`` and
-so on), so no path starts at a setting with less than a full beat.
+so on), and the lane registers the health thresholds in the same way
+(``mse_thresh_q`` to ``acq_timeout_q``), so no path starts at a setting with
+less than a full beat. The soft reset and the bank handshake have specified
+timing and are taken directly.
 
 Reading the figures
 -------------------
@@ -60,43 +64,65 @@ writes the table below to ``build/synth/units.rst`` from the synthesis
 reports and fails on a missing report, an unparsed line, a unit without a
 figure or a negative slack.
 
-The run took about 40 minutes and 5.4 GB on two threads of the shared
-machine. It still searched the worst path of every unit, which took minutes
-a unit, so it was stopped after the reports were written, and the table
-step was then run by hand on those reports with the target's own command.
-The target now leaves those paths out on the shipped build.
-It came to 12,439,817 cells, 1,496,113 of them registers, and missed the
-layout estimate by 60 ps. Slack before repair, in ps:
+The last run was made on commit a8833cd, which has the changes to the
+frequency-sharing unit, the marker search, the lane's good flag and the
+health thresholds described below, and the timing branch and clock recovery
+as merged. It ran unattended on two threads of the shared machine in
+1,100 s from start to table, with a peak of 5.8 GB, and the table step
+failed on the negative slacks below, as it must. It came to 13,998,610
+cells, 1,506,742 of them registers, and missed the layout estimate by 33 ps.
+The table gives the slack before repair beside that of the run before
+(12,439,817 cells, 1,496,113 registers, 60 ps short by the estimate), which
+predates the final timing-branch and clock-recovery changes and whose table
+step was run by hand after the run had been stopped in its search of the
+worst path of every unit. The target now leaves those paths out on the
+shipped build.
 
-================= ========== =================================================================================
-Unit              Slack (ps) End point
-================= ========== =================================================================================
-(top)             +1552      ``lm_status[3]``
-u_csr             +39        ``u_csr.bank_wr[234]$_DFF_PN0_/D``
-u_deskew          +261       ``u_deskew.g_lane[4].u_lane.state[1]$_DFFE_PN0P_/D``
-u_eye_hist        +1580      ``u_eye_hist.hits[163]$_DFF_P_/D``
-u_freq_share      -112       ``u_freq_share.freq[20]$_DFFE_PN0P_/D``
-u_lane/u_adapt    +570       ``g_lane[0].u_lane/u_adapt.tap_acc[7][16]$_DFFE_PN0P_/D``
-u_lane/u_cdr      -264       ``g_lane[0].u_lane/u_cdr.base[22]$_DFF_PN0_/D``
-u_lane/u_ffe      +745       ``g_lane[0].u_lane/u_ffe.products[9870]$_DFF_P_/D``
-u_lane/u_frontend +486       ``g_lane[0].u_lane/u_frontend.fe_data[916]$_DFF_P_/D``
-u_lane/u_health   +753       ``g_lane[0].u_lane/u_health.mse[12]$_DFFE_PN0P_/D``
-u_lane/u_marker   -84        ``g_lane[0].u_lane/u_marker.u_search.hit_seq[3]$_DFF_P_/D``
-u_lane/u_mlse     +621       ``g_lane[0].u_lane/u_mlse.g_block[0].u_block.g_step[19].branch_q[142]$_DFF_P_/D``
-u_lane/u_slicer   -203       ``g_lane[0].u_lane/u_slicer.pd[380]$_DFF_P_/D``
-u_lane_mgr        +561       ``u_lane_mgr.map[0]$_DFF_PN0_/D``
-u_reset_sync      +2869      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
-u_xbar            +508       ``u_xbar.m_axis_tdata[1870]$_DFF_PN0_/D``
-================= ========== =================================================================================
+==================== ========== =========== ================================================================================
+Unit                 Slack (ps) Before (ps) End point
+==================== ========== =========== ================================================================================
+(top)                +1560      +1552       ``lm_status[4]``
+u_csr                +454       +39         ``u_csr.prdata_q[29]$_DFF_PN0_/D``
+u_deskew             +19        +261        ``u_deskew.g_lane[6].u_lane.state[0]$_DFFE_PN0P_/D``
+u_eye_hist           +930       +1580       ``u_eye_hist.hits[94]$_DFF_P_/D``
+u_freq_share         +767       -112        ``u_freq_share.common_step[0]$_DFF_PN0_/D``
+u_lane               +1146      not listed  ``g_lane[8].u_lane/good_q$_DFF_PN0_/D``
+u_lane/u_adapt       +551       +570        ``g_lane[0].u_lane/u_adapt.u_lms.tap_grad[47]$_DFF_P_/D``
+u_lane/u_cdr         -156       -264        ``g_lane[1].u_lane/u_cdr.phase[21]$_DFF_PN0_/D``
+u_lane/u_ffe         +611       +745        ``g_lane[0].u_lane/u_ffe.products[28014]$_DFF_P_/D``
+u_lane/u_frontend    +522       +486        ``g_lane[0].u_lane/u_frontend.fe_data[106]$_DFF_P_/D``
+u_lane/u_health      +407       +753        ``g_lane[6].u_lane/u_health.limit[27]$_DFF_PN1_/D``
+u_lane/u_marker      +583       -84         ``g_lane[0].u_lane/u_marker.out_marker$_DFF_PN0_/D``
+u_lane/u_mlse        +605       +621        ``g_lane[0].u_lane/u_mlse.g_block[7].u_block.g_step[9].branch_q[154]$_DFF_P_/D``
+u_lane/u_phase_watch +607       not listed  ``g_lane[5].u_lane/u_phase_watch.armed$_DFFE_PN0P_/D``
+u_lane/u_slicer      -153       -203        ``g_lane[0].u_lane/u_slicer.values[806]$_DFF_P_/D``
+u_lane_mgr           +62        +561        ``u_lane_mgr.u_repair.keep[0]$_DFF_PN0_/D``
+u_reset_sync         +2869      +2869       ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
+u_xbar               +396       +508        ``u_xbar.m_axis_tdata[866]$_DFF_PN0_/D``
+==================== ========== =========== ================================================================================
 
-The front end and the adaptation unit meet the clock before repair. The
-timing branch, clock recovery, the marker search and the frequency-sharing
-unit do not, so ``make synth`` fails. The latest path by the layout
-estimate runs from ``hold_failed`` of the lane manager through the lane's
-good flag (``lane_stat``) into the register block. It crosses the kept
-lane's border, where synthesis can only guess how the period is shared,
-and taking the good flag of the lane status from a register would remove
-it.
+The frequency-sharing unit and the marker unit now meet the clock before
+repair, and the health monitor's closed-eye limit, which is now timed from
+registers, has +407 ps. The timing branch (at ``values``) and clock
+recovery (at ``phase``) still miss it, so ``make synth`` fails. The path
+from ``hold_failed`` into the register block is gone, because the good flag
+of the status ends at ``good_q`` in the lane (the ``u_lane`` row). The
+deskew buffer (+19 ps) and the lane manager (+62 ps) stay positive, but
+with less than the 100 to 200 ps by which a figure moves between runs, and
+both fell by about 240 and 500 ps from the run before. Their worst paths
+were not reported, because the target leaves them out on the shipped
+build.
+
+By the layout estimate the build misses the clock by 33 ps, on the path
+from the marker unit's ``out_marker`` register to the lane's
+``beat_marker`` port. Synthesis gives that path 123 ps inside the lane and
+leaves the rest of the beat to the deskew buffer's use of the flag, and it
+can only guess how the period is shared across the lane's border. The next
+paths by the estimate are the lane's ``adc_valid`` into ``healthy``
+(-24 ps), the marker unit's lane ID into the status (-25 ps), the soft
+reset from the register block into the lane (-9 ps) and ``hold_failed``
+into ``good_now`` (-9 ps), which still feeds the deskew buffer and the lane
+manager in its own cycle.
 
 One lane
 --------
@@ -108,33 +134,44 @@ units' borders is timed as it is:
 
    make synth SYNTH_TOP=ajr_lane SYNTH_KEEP= SYNTH_UNITS=u_frontend
 
-The run takes 7 to 10 minutes and 5 GB on three threads. The table gives the
-slack before repair of each unit of the lane before this work, after the
-settings were registered and the offset folded into a bias, after the front
-end's gain was recoded (the committed design), and with two
-add-compare-select steps per stage in the detector.
+The run takes 7 to 13 minutes and 4.5 to 5 GB on two or three threads. The
+table gives the slack before repair of each unit of the lane before this
+work, after the settings were registered and the offset folded into a bias,
+after the front end's gain was recoded, on the current design, and with two
+add-compare-select steps per stage in the detector. The current design's
+run (commit a8833cd, two threads, 13 minutes) has the new timing branch and
+clock recovery, the grouped marker search and the registered health
+thresholds and good flag.
 
-============== ========== ============ ========== ===========
-Unit           Before     Settings     Recoded    Two steps
-                          and bias     front end  per stage
-============== ========== ============ ========== ===========
-ajr_frontend   -88        +15          +514       -118
-ajr_ffe        +715       +733         +888       +823
-ajr_slicer     -361       -225         -302       -352
-ajr_adapt      -318       +705         +609       +316
-ajr_mlse       +602       +624         +569       -150
-ajr_cdr        -179       -239         -146       -198
-ajr_marker     +262       +145         +138       -179
-ajr_health     +744       +585         +596       +650
-Registers      163,737    163,822      163,828    129,469
-Estimate       +48        +59          +102       +29
-============== ========== ============ ========== ===========
+=============== ========== ============ ========== ========== ===========
+Unit            Before     Settings     Recoded    Current    Two steps
+                           and bias     front end  design     per stage
+=============== ========== ============ ========== ========== ===========
+ajr_frontend    -88        +15          +514       +488       -118
+ajr_ffe         +715       +733         +888       +923       +823
+ajr_slicer      -361       -225         -302       -113       -352
+ajr_adapt       -318       +705         +609       +452       +316
+ajr_mlse        +602       +624         +569       +534       -150
+ajr_cdr         -179       -239         -146       -401       -198
+ajr_marker      +262       +145         +138       -32        -179
+ajr_health      +744       +585         +596       +282       +650
+ajr_phase_watch                                    +579
+Registers       163,737    163,822      163,828    165,638    129,469
+Estimate        +48        +59          +102       +32        +29
+=============== ========== ============ ========== ========== ===========
 
 The estimate row is the lane's slack by the layout estimate. The two-step
 run was made with the settings registered and the bias, before the
 front end was recoded. Its front end at -118 ps, against +15 ps in the run
 beside it, shows how far a figure before repair can move between runs of
 nearly the same text, which is why the recoding was added.
+
+In the current design's run, the marker unit's worst path starts at the
+lane's soft reset, which enters with the full 1.0 ns input delay, and runs
+through the search's first stage and the check for markers away from the
+locked position into ``out_marker_good`` (-32 ps). Its search registers
+have at least +800 ps. Clock recovery misses at ``integrator`` (-401 ps)
+and the timing branch at ``values`` (-113 ps).
 
 Front end
 ~~~~~~~~~
@@ -168,6 +205,64 @@ are now registered on entry, and the step size is registered from the
 shift setting and the training state, so it follows the state by one beat.
 Synthesized alone, the unit went from -133 ps to -20 ps with the settings
 registered, and to +210 ps with the step size registered.
+
+Frequency sharing
+~~~~~~~~~~~~~~~~~
+
+The lanes' health decides in the same beat whether the master's share
+moves F, so it arrives at the transfer gate late. F used to be summed from
+the gated transfer, which put the health of every lane in front of a
+22-bit adder that synthesis builds as a ripple chain. F is now summed from
+the registered share, and the gate only enables the register. Summing from
+the share alone was not enough, because synthesis shares the adder with the
+gated transfer, which is equal to the share whenever the register is
+enabled. The sum is therefore carry-select: the share stays within the
+transfer limit (1/256 code), so only the low 10 bits are added, and the
+upper 12 bits take F, F + 1 or F - 1, both formed from F alone. F is the
+same in every beat.
+
+Synthesized alone (``make synth SYNTH_TOP=ajr_freq_share SYNTH_KEEP=
+SYNTH_SCRIPT=tools/synth_groups.tcl``), with every input at the full 1.0 ns
+delay, ``freq`` went from +417 ps to +382 ps with the sum from the share and
+to +811 ps with the carry-select sum. The rest of the unit has at least
++1,084 ps.
+
+Marker search
+~~~~~~~~~~~~~
+
+The search's second stage found the earliest of all P candidate offsets with
+a P-bit increment, then selected the ID and count of that offset, while
+its first stage (header checks at every offset) had time to spare. The
+first stage now also finds the earliest candidate within each group of 16
+offsets and registers it with a flag for each group, and the second stage
+picks the earliest group and selects its fields. The hit, its offset and its
+fields come out in the same cycle as before.
+
+Synthesized alone (``make synth SYNTH_TOP=ajr_marker_search SYNTH_KEEP=
+SYNTH_SCRIPT=tools/synth_groups.tcl``), with the window at the full input
+delay, ``hit_seq`` went from +70 ps to +1,900 ps and the first stage from
++1,205 ps to +818 ps. Moving the whole search for the earliest offset into
+the first stage left that stage at -93 ps, which is why the groups are used.
+In the lane, the window comes from registers of the detector and the marker
+unit, so the first stage has about 1.0 ns more than alone.
+
+Lane status and health thresholds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The good bit of ``LANE_STATUS`` is now read from a register (``good_q``),
+which removes the path from the lane manager's ``hold_failed`` through the
+lane's good state into the register block's read data. The bit shows the
+good state one cycle late, which the interface specification states. The
+good tags of the beats and the good state seen by the lane manager are not
+delayed.
+
+The health thresholds are registered where they enter the lane, reset to
+the register block's reset values, so the monitor behaves as before from
+reset and a write takes effect one cycle later. The health monitor
+synthesized alone still shows -155 ps at the closed-eye limit, because its
+thresholds are then ports with the full 1.0 ns input delay. In the lane the
+limit starts at the threshold register and the average, and the lane run
+below gives the health monitor +282 ps, at the limit from the average.
 
 Detector steps per stage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -229,9 +324,15 @@ Known limits
 
 * The timing branch and clock recovery miss the clock before repair, so
   ``make synth`` fails until they are closed.
-* The shipped build misses the layout estimate on a path across the kept
-  lane's border (``hold_failed`` to the good flag of the lane status), whose
-  slack synthesis can only guess.
+* The shipped build misses the layout estimate by 33 ps on a path across
+  the kept lane's border (``out_marker`` of the marker unit to the deskew
+  buffer), whose slack synthesis can only guess.
+* The deskew buffer and the lane manager have +19 ps and +62 ps before
+  repair in the last run, less than the spread between runs, and their
+  worst paths were not reported.
+* The health monitor synthesized alone misses the clock by 155 ps at the
+  closed-eye limit, because its thresholds are then ports with the full
+  input delay. In the lane they come from registers.
 * Only three units are laid out. The timing branch, the FFE, the detector,
   clock recovery, the marker unit, the health monitor and the shared units
   have no layout, and no layout covers a path between units.
