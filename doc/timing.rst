@@ -244,7 +244,9 @@ delay, ``hit_seq`` went from +70 ps to +1,900 ps and the first stage from
 +1,205 ps to +818 ps. Moving the whole search for the earliest offset into
 the first stage left that stage at -93 ps, which is why the groups are used.
 In the lane, the window comes from registers of the detector and the marker
-unit, so the first stage has about 1.0 ns more than alone.
+unit, so the first stage has about 1.0 ns more than alone. The whole marker
+unit alone (``SYNTH_TOP=ajr_marker``) has +202 ps, at ``out_marker``
+outside the search, and +851 ps in the search's registers.
 
 Lane status and health thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
