@@ -62,14 +62,16 @@ it are grouped as ``u_lane/u_x`` over all lanes, and a path that crosses the
 lane's border is timed only by synthesis's estimate of the border. The target
 writes the table below to ``build/synth/units.rst`` from the synthesis
 reports and fails on a missing report, an unparsed line, a unit without a
-figure or a negative slack.
+figure, a design's worst slack that no unit holds, or a negative slack.
 
 The last run was made on commit a8833cd, which has the changes to the
 frequency-sharing unit, the marker search, the lane's good flag and the
 health thresholds described below, and the timing branch and clock recovery
 as merged. It ran unattended on two threads of the shared machine in
 1,100 s from start to table, with a peak of 5.8 GB, and the table step
-failed on the negative slacks below, as it must. It came to 13,998,610
+failed on the negative slacks below, as it must. A second run on commit
+7d6c8c9 (the same RTL, with the table step's checks tightened) gave the
+same figures in 821 s. It came to 13,998,610
 cells, 1,506,742 of them registers, and missed the layout estimate by 33 ps.
 The table gives the slack before repair beside that of the run before
 (12,439,817 cells, 1,496,113 registers, 60 ps short by the estimate), which
