@@ -71,7 +71,7 @@ as merged. It ran unattended on two threads of the shared machine in
 1,100 s from start to table, with a peak of 5.8 GB, and the table step
 failed on the negative slacks below, as it must. A second run on commit
 7d6c8c9 (the same RTL, with the table step's checks tightened) gave the
-same figures in 821 s. It came to 13,998,610
+same figures in 821 s and 6.1 GB. It came to 13,998,610
 cells, 1,506,742 of them registers, and missed the layout estimate by 33 ps.
 The table gives the slack before repair beside that of the run before
 (12,439,817 cells, 1,496,113 registers, 60 ps short by the estimate), which
