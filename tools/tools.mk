@@ -29,3 +29,6 @@ SIM_GATES ?= poppy sim -nospecify
 
 # Per-unit slack table from the synthesis reports
 SYNTH_TABLE ?= tools/synth_table.py
+
+# Top-level tests of the C++ bench on a synthesized netlist
+GATES_TOP ?= tools/gates_top.sh
