@@ -55,7 +55,7 @@ SYNTH_UNITS ?= '(top)' $(addprefix u_lane/u_,$(LANE_UNITS)) u_csr u_freq_share u
 COVERAGE_TARGET := 90
 
 .PHONY: help lint test test-long elab synth coverage coverage-report formal mutants model pnr \
-  pnr-unit gates clean check-tools format-check
+  pnr-unit gates gates-unit gates-top clean check-tools format-check
 
 help:
 	@echo "targets: lint test test-long elab synth coverage coverage-report formal mutants model pnr gates clean"
@@ -155,12 +155,15 @@ model:
 # proved equal to the RTL. The check reads every report at the end. The
 # nested flow gets no MAKEFLAGS, so that settings of this Makefile given on the
 # command line (SYNTH_SCRIPT, for one) do not reach it.
-PNR_UNITS ?= ajr_adapt ajr_frontend ajr_deskew_lane
+PNR_UNITS ?= ajr_lane_mgr ajr_freq_share ajr_health ajr_marker ajr_cdr ajr_xbar ajr_csr \
+  ajr_adapt ajr_frontend ajr_deskew_lane ajr_eye_hist
 PNR_MACRO_UNITS := ajr_deskew_lane
 PNR_DIR = $(abspath $(BUILD))/pnr
-PNR_CORES ?= 4
 
-pnr: $(BUILD)/design.f
+# Threads of each unit's synthesis and layout. Units run one at a time.
+PNR_CORES ?= 3
+
+pnr: $(BUILD)/pnr/design.f
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
@@ -169,12 +172,21 @@ pnr: $(BUILD)/design.f
 	python3 syn/check_layout.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt || status=1; \
 	exit $$status
 
-pnr-unit: $(BUILD)/design.f
+# A unit laid out at a reduced size is a wrapper in syn/ that sets its
+# configuration.
+PNR_WRAPPERS := $(wildcard syn/*.sv)
+
+$(BUILD)/pnr/design.f: $(BUILD)/design.f $(PNR_WRAPPERS)
+	@mkdir -p $(@D)
+	cat $< > $@
+	printf '%s\n' $(PNR_WRAPPERS) >> $@
+
+pnr-unit: $(BUILD)/pnr/design.f
 	@echo "== layout of $(PNR_UNIT)"
 	@rm -rf $(PNR_DIR)/$(PNR_UNIT)
 	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)
-	$(SYNTH) $(SYNTH_SCRIPT) top=$(PNR_UNIT) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
-	  out=$(PNR_DIR)/$(PNR_UNIT)/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	$(SYNTH) $(SYNTH_SCRIPT) top=$(PNR_UNIT) files=$(BUILD)/pnr/design.f sdc=$(SYNTH_SDC) \
+	  out=$(PNR_DIR)/$(PNR_UNIT)/synth threads=$(PNR_CORES) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" keep= stages=$(PNR_DIR)/$(PNR_UNIT)/stages \
 	  > $(PNR_DIR)/$(PNR_UNIT)/synth.log 2>&1
 	cd $(PNR_DIR)/$(PNR_UNIT) && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -183,28 +195,56 @@ pnr-unit: $(BUILD)/design.f
 	  PNR_MACROS=$(if $(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),1,0) \
 	  WORK_HOME=$(PNR_DIR)/$(PNR_UNIT)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
-	$(EQUIV) $(PNR_UNIT) $(BUILD)/design.f \
+	$(EQUIV) $(PNR_UNIT) $(BUILD)/pnr/design.f \
 	  $(PNR_DIR)/$(PNR_UNIT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v \
 	  $(PNR_DIR)/$(PNR_UNIT)/stages $(PNR_DIR)/$(PNR_UNIT)/equiv $(SLOW_LIBS) $(MACRO_LIBS)
 
-# Gate-level simulation: the front end's netlist runs its unit test in four
+# Gate-level simulation. The front end's netlist runs its unit test in four
 # states from unknown registers, and the test checks that the control outputs
-# are known once reset ends.
+# are known once reset ends. The one-lane top at P = 32 is synthesized whole:
+# its netlist is reset from unknown registers in four states and every control
+# output and register read is checked, and then the C++ bench runs one
+# top-level test on it in two states from random registers.
 GATE_UNIT := ajr_frontend
+GATE_TOP := ajr_top_p32_l1
+GATE_TOP_FILES := dv/top/builds/ajr_top_p32_l1.sv
+GATE_TOP_HARNESS := dv/top/main_p32_l1.cpp dv/model/partner.cpp dv/model/channel.cpp \
+  dv/model/receiver.cpp dv/model/link_manager.cpp dv/model/checks.cpp
+GATE_TOP_ARGS := +test=traffic +seed=4 +beats=5000
+GATE_THREADS ?= 3
 GATE_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
-gates: $(BUILD)/design.f
+gates: gates-unit gates-top
+
+gates-unit: $(BUILD)/design.f
 	@test -n "$(FLOW_HOME)" || { echo "gates: FLOW_HOME is not set"; exit 1; }
-	@rm -rf $(BUILD)/gates
-	@mkdir -p $(BUILD)/gates
+	@rm -rf $(BUILD)/gates/unit
+	@mkdir -p $(BUILD)/gates/unit
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(GATE_UNIT) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
-	  out=$(BUILD)/gates/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
-	  dont_use="$(DONT_USE)" keep= > $(BUILD)/gates/synth.log 2>&1
-	$(SIM_GATES) -DAJR_GATE_LEVEL rtl/ajr_pkg.sv $(BUILD)/gates/synth/$(GATE_UNIT).v $(GATE_CELLS) \
-	  dv/frontend/tb_frontend.sv --top tb_frontend --seed 13 +seed=13 2>&1 | tee $(BUILD)/gates/sim.log
-	@grep -q "^TEST PASSED" $(BUILD)/gates/sim.log || { echo "gates: FAILED"; exit 1; }
+	  out=$(BUILD)/gates/unit/synth threads=$(GATE_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  dont_use="$(DONT_USE)" keep= > $(BUILD)/gates/unit/synth.log 2>&1
+	$(SIM_GATES) -DAJR_GATE_LEVEL rtl/ajr_pkg.sv $(BUILD)/gates/unit/synth/$(GATE_UNIT).v $(GATE_CELLS) \
+	  dv/frontend/tb_frontend.sv --top tb_frontend --seed 13 +seed=13 2>&1 | tee $(BUILD)/gates/unit/sim.log
+	@grep -q "^TEST PASSED" $(BUILD)/gates/unit/sim.log || { echo "gates: FAILED"; exit 1; }
 	@echo "gates: the netlist of $(GATE_UNIT) passes its unit test"
+
+gates-top: $(BUILD)/design.f
+	@test -n "$(FLOW_HOME)" || { echo "gates: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(BUILD)/gates/top
+	@mkdir -p $(BUILD)/gates/top
+	cat $(BUILD)/design.f > $(BUILD)/gates/top/design.f
+	echo $(GATE_TOP_FILES) >> $(BUILD)/gates/top/design.f
+	$(SYNTH) $(SYNTH_SCRIPT) top=$(GATE_TOP) files=$(BUILD)/gates/top/design.f sdc=$(SYNTH_SDC) \
+	  out=$(BUILD)/gates/top/synth threads=$(GATE_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  dont_use="$(DONT_USE)" keep= paths=0 > $(BUILD)/gates/top/synth.log 2>&1
+	$(SIM_GATES) rtl/ajr_pkg.sv $(MACRO_MODELS) $(BUILD)/gates/top/synth/$(GATE_TOP).v $(GATE_CELLS) \
+	  dv/gates/tb_top_reset.sv --top tb_top_reset --seed 13 > $(BUILD)/gates/top/reset.log 2>&1
+	@tail -n 3 $(BUILD)/gates/top/reset.log
+	@grep -qx "TEST PASSED" $(BUILD)/gates/top/reset.log || { echo "gates: reset from x FAILED"; exit 1; }
+	$(GATES_TOP) $(GATE_TOP) $(BUILD)/gates/top/synth/$(GATE_TOP).v $(BUILD)/gates/top/bench \
+	  $(MACRO_MODELS) $(GATE_CELLS) -- $(GATE_TOP_HARNESS) -- $(GATE_TOP_ARGS)
+	@echo "gates: the netlist of $(GATE_TOP) leaves reset known and passes the bench's traffic test"
 
 format-check:
 	@status=0; \

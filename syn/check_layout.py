@@ -1,17 +1,80 @@
 #!/usr/bin/env python3
-"""Layout check: syn/check_layout.py PNR-DIR UNIT...
+"""Layout check: syn/check_layout.py PNR-DIR [UNIT...]
 
-Reads, for every unit laid out by make pnr, the per-corner slack and routing
-figures of the finished layout, the router's DRC count and the equivalence
-verdict, prints one table and fails on a missing report or section, an
-unparsed line, a negative setup or hold slack at any corner, an unrouted net,
-a DRC violation or an equivalence that was not proved."""
+Reads, for every unit laid out by make pnr (all of UNITS unless named), the
+per-corner slack and routing figures of the finished layout, the router's DRC
+count, the port delays of the final constraints and the equivalence verdict,
+prints one table and fails on a missing report or section, an unparsed line,
+a negative setup or hold slack at any corner, an unrouted net, a DRC
+violation, a port without both a minimum and a maximum delay or an
+equivalence that was not proved."""
 import json
 import os
 import re
 import sys
 
 CORNERS = ("WC", "BC")
+
+# Every unit that is laid out, with the size it is laid out at
+UNITS = {
+    "ajr_lane_mgr": "shipped",
+    "ajr_freq_share": "shipped",
+    "ajr_health": "shipped",
+    "ajr_marker": "shipped",
+    "ajr_cdr": "shipped",
+    "ajr_xbar": "shipped",
+    "ajr_csr": "shipped",
+    "ajr_adapt": "shipped",
+    "ajr_frontend": "shipped",
+    "ajr_deskew_lane": "shipped",
+    "ajr_eye_hist": "shipped",
+}
+
+
+def port_bits(netlist, problems):
+    """Input and output bits of the routed netlist's top module, clock aside"""
+    bits = {"input": set(), "output": set()}
+    lines = read_lines(netlist, problems)
+    for line in lines or []:
+        match = re.fullmatch(r"\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);", line)
+        if not match:
+            continue
+        direction, high, low, name = match.groups()
+        if high is None:
+            bits[direction].add(name)
+        else:
+            for index in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                bits[direction].add(f"{name}[{index}]")
+    bits["input"].discard("clk")
+    return bits
+
+
+def check_port_delays(base, unit, problems):
+    """Every port bit must have a minimum and a maximum delay in 6_final.sdc"""
+    results = f"{base}/results/asap7/{unit}/base"
+    bits = port_bits(f"{results}/6_final.v", problems)
+    if not bits["input"] and not bits["output"]:
+        problems.append("no ports found in 6_final.v")
+        return None
+    seen = {(kind, bound): set() for kind in ("input", "output") for bound in ("min", "max")}
+    for line in read_lines(f"{results}/6_final.sdc", problems) or []:
+        match = re.match(r"set_(input|output)_delay\s+(.*)", line)
+        if not match:
+            continue
+        ports = re.search(r"\[get_ports \{([^}]*)\}\]", match.group(2))
+        bound = re.search(r" -(min|max) ", match.group(2))
+        if not ports or not bound:
+            problems.append(f"unparsed delay in 6_final.sdc: {line}")
+            continue
+        seen[(match.group(1), bound.group(1))].update(ports.group(1).split())
+    incomplete = set()
+    for kind in ("input", "output"):
+        for bound in ("min", "max"):
+            incomplete |= bits[kind] - seen[(kind, bound)]
+    if incomplete:
+        problems.append(f"ports without both a minimum and a maximum delay: {len(incomplete)}, "
+                        f"first {sorted(incomplete)[0]}")
+    return len(bits["input"]) + len(bits["output"]), len(incomplete)
 
 
 def read_lines(path, problems):
@@ -84,6 +147,10 @@ def check_unit(folder, unit):
     if row["cells"] is None or row["macros"] is None:
         problems.append("no cell or macro count in the final metrics")
 
+    # Minimum and maximum delay on every port
+    counts = check_port_delays(base, unit, problems)
+    row["ports"] = "missing" if counts is None else f"{counts[0] - counts[1]}/{counts[0]}"
+
     # Equivalence of the routed netlist
     lines = read_lines(f"{folder}/{unit}/equiv/verdict.txt", problems)
     row["equiv"] = "missing"
@@ -99,28 +166,37 @@ def check_unit(folder, unit):
 
 
 def main():
-    if len(sys.argv) < 3:
-        print("usage: check_layout.py PNR-DIR UNIT...")
+    if len(sys.argv) < 2:
+        print("usage: check_layout.py PNR-DIR [UNIT...]")
         return 1
-    folder, units = sys.argv[1], sys.argv[2:]
+    folder, units = sys.argv[1], sys.argv[2:] or list(UNITS)
     failed = False
-    header = ("Unit", "Cells", "Macros", "WC setup", "WC hold", "BC setup", "BC hold", "Unrouted", "DRC",
-              "Equivalence")
+    unknown = [unit for unit in units if unit not in UNITS]
+    if unknown:
+        print("not in the layout check's list of units: " + " ".join(unknown))
+        failed = True
+    header = ("Unit", "Size", "Cells", "Macros", "WC setup", "WC hold", "BC setup", "BC hold", "Unrouted",
+              "DRC", "Port delays", "Equivalence")
     print(" | ".join(header))
     for unit in units:
+        if unit not in UNITS:
+            continue
         row, problems = check_unit(folder, unit)
         slack = row["slack"]
-        cells = [unit, str(row.get("cells")), str(row.get("macros"))]
+        cells = [unit, UNITS[unit], str(row.get("cells")), str(row.get("macros"))]
         for name in CORNERS:
             for kind in ("max", "min"):
                 value = slack.get((name, kind))
                 cells.append("missing" if value is None else f"{value:+.1f}")
-        cells += [str(row.get("unrouted", "missing")), str(row.get("drc", "missing")), row["equiv"]]
+        cells += [str(row.get("unrouted", "missing")), str(row.get("drc", "missing")), row["ports"], row["equiv"]]
         print(" | ".join(cells))
         for problem in problems:
             print(f"  {unit}: {problem}")
         failed = failed or bool(problems)
-    print("layout check: " + ("FAILED" if failed else "every unit passes"))
+    left = [unit for unit in UNITS if unit not in units]
+    if left:
+        print("not laid out in this run: " + " ".join(left))
+    print("layout check: " + ("FAILED" if failed else f"every unit passes ({len(units)} of {len(UNITS)})"))
     return 1 if failed else 0
 
 

@@ -24,10 +24,19 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan. A unit with macros gets a lower utilization, since the macros
 # and their halos take part of the core.
 ifeq ($(PNR_MACROS),1)
-export CORE_UTILIZATION = 30
+CORE_UTILIZATION_DEFAULT = 30
 else
-export CORE_UTILIZATION = 45
+CORE_UTILIZATION_DEFAULT = 45
 endif
+
+# The crossbar, the register block and the eye histogram have far more port
+# bits than cells (5,570, 8,901 and 13,730), so their cores are sized for the
+# pins instead. At two M4 or M5 tracks a pin, a core of side L um holds about
+# 40 L pins.
+CORE_UTILIZATION_ajr_xbar = 10
+CORE_UTILIZATION_ajr_csr = 3
+CORE_UTILIZATION_ajr_eye_hist = 1.2
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATION_DEFAULT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55

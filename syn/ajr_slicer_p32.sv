@@ -1,0 +1,36 @@
+// Timing branch at the beat width of the small builds (P = 32, 8 taps), laid
+// out alone because the shipped timing branch is far past the size of a whole
+// layout
+module ajr_slicer_p32 #(
+    localparam ajr_pkg::ajr_cfg_t CFG = ajr_pkg::ajr_cfg_small(1, 32, 8)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_reset,
+
+    input logic                                              in_valid,
+    input logic               [CFG.P-1:0][ajr_pkg::FE_W-1:0] in_data,
+    input logic                                              active_sel,
+    input ajr_pkg::ajr_bank_t [      1:0]                    banks,
+
+    output logic                             pd_valid,
+    output logic                             pd_tag,
+    output ajr_pkg::ajr_pd_pos_t [CFG.K-1:0] pd
+);
+
+  ajr_slicer #(
+      .CFG(CFG)
+  ) u_slicer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .soft_reset(soft_reset),
+      .in_valid  (in_valid),
+      .in_data   (in_data),
+      .active_sel(active_sel),
+      .banks     (banks),
+      .pd_valid  (pd_valid),
+      .pd_tag    (pd_tag),
+      .pd        (pd)
+  );
+
+endmodule
