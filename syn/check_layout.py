@@ -28,6 +28,8 @@ UNITS = {
     "ajr_frontend": "shipped",
     "ajr_deskew_lane": "shipped",
     "ajr_eye_hist": "shipped",
+    "ajr_ffe_p32": "P = 32, 8 taps",
+    "ajr_slicer_p16": "P = 16, 8 taps",
 }
 
 

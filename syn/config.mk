@@ -37,6 +37,12 @@ CORE_UTILIZATION_ajr_xbar = 10
 CORE_UTILIZATION_ajr_csr = 3
 CORE_UTILIZATION_ajr_eye_hist = 1.2
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATION_DEFAULT))
+
+# The crossbar and the eye histogram get a second hold repair after the
+# clock tree
+ifneq ($(filter $(PNR_UNIT),ajr_xbar ajr_eye_hist),)
+export POST_CTS_TCL = $(PNR_SYN_DIR)/layout_hold.tcl
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55

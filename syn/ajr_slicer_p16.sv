@@ -1,8 +1,8 @@
-// Timing branch at the beat width of the small builds (P = 32, 8 taps), laid
-// out alone because the shipped timing branch is far past the size of a whole
-// layout
-module ajr_slicer_p32 #(
-    localparam ajr_pkg::ajr_cfg_t CFG = ajr_pkg::ajr_cfg_small(1, 32, 8)
+// Timing branch at P = 16 with 8 taps, laid out alone because the shipped
+// timing branch, and even the one of the small builds at P = 32, is past the
+// size of a whole layout
+module ajr_slicer_p16 #(
+    localparam ajr_pkg::ajr_cfg_t CFG = ajr_pkg::ajr_cfg_small(1, 16, 8)
 ) (
     input logic clk,
     input logic rst_n,
