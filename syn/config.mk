@@ -32,15 +32,17 @@ endif
 # The crossbar, the register block and the eye histogram have far more port
 # bits than cells (5,570, 8,901 and 13,730), so their cores are sized for the
 # pins instead. At two M4 or M5 tracks a pin, a core of side L um holds about
-# 40 L pins.
+# 40 L pins. The adaptation unit's 2,424 pins just miss the edge of a core at
+# the usual utilization.
 CORE_UTILIZATION_ajr_xbar = 10
+CORE_UTILIZATION_ajr_adapt = 35
 CORE_UTILIZATION_ajr_csr = 3
 CORE_UTILIZATION_ajr_eye_hist = 1.2
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATION_DEFAULT))
 
-# The crossbar and the eye histogram get a second hold repair after the
-# clock tree
-ifneq ($(filter $(PNR_UNIT),ajr_xbar ajr_eye_hist),)
+# Units whose inputs reach registers or macros through little logic get a
+# second hold repair after the clock tree
+ifneq ($(filter $(PNR_UNIT),ajr_xbar ajr_eye_hist ajr_deskew_lane),)
 export POST_CTS_TCL = $(PNR_SYN_DIR)/layout_hold.tcl
 endif
 export CORE_ASPECT_RATIO = 1
