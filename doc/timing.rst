@@ -281,47 +281,150 @@ the clock. The two-step run used a copy of the package with only
 Layout
 ------
 
-``make pnr`` lays out the units one at a time, because the shipped build
-(12.4 million cells) and a single lane (1.4 million) are far past the
-40,000 cells up to which a block is laid out whole. Each unit is synthesized alone at its shipped size and laid out by the
-stock OpenROAD flow from ``syn/config.mk`` and ``syn/ajr_top.sdc``, with
-the slow corner (WC) and the fast corner (BC) both timed after extraction.
+``make pnr`` lays the design out unit by unit. A block is laid out whole
+only up to 40,000 cells, and the shipped build (12.4 million cells), one
+lane (1.4 million) and even the one-lane top at P = 32 (621,779 cells in
+synthesis) are far past that. Each unit is synthesized alone and laid out
+by the stock OpenROAD flow from ``syn/config.mk`` and ``syn/ajr_top.sdc``,
+with the slow corner (WC) and the fast corner (BC) both timed after
+extraction. A unit that fits at its shipped size is laid out at that size.
+The FFE and the timing branch do not, so they are laid out at a reduced
+size through wrappers in ``syn/`` that set their configuration
+(``ajr_ffe_p32``, ``ajr_slicer_p16``). The units that have no layout, and
+their size in synthesis, are listed below.
+
+================ ======================== ==================
+Unit             Configuration            Cells in synthesis
+================ ======================== ==================
+ajr_mlse         shipped                  987,490
+ajr_slicer       shipped                  292,417
+ajr_slicer       P = 32, 8 taps           64,267
+ajr_ffe          shipped                  267,051
+ajr_top_p32_l1   one lane, P = 32, 8 taps 621,779
+================ ======================== ==================
+
 The deskew lane carries the SRAM macros of the deskew buffer (eleven
 fakeram7 128 x 64 macros at P = 160), which the flow places with a halo of
-2 um. The check ``syn/check_layout.py`` reads the per-corner slack and
-routing report that the flow's final hook writes, the router's DRC count
-and the equivalence verdict, and fails on a missing report, an unparsed
-line, a negative slack, an unrouted net, a DRC violation or an unproved
-equivalence.
+2 um. The crossbar, the register block and the eye histogram have far more
+port bits than cells (5,570, 8,901 and 13,730), so their core utilization
+is set for the pins (10%, 3% and 1.2%) rather than for the cells. In the
+crossbar most inputs feed a register through two gates, and the clock
+reaches those registers about 250 ps after the edge while an input may
+change 100 ps after it. The deskew lane's inputs reach the write data of
+its macros, which need 50 ps of hold, through one buffer. The flow's hold
+repair stops once it has added 20% more instances, so these two units and
+the eye histogram get a second hold repair with the whole budget after the
+clock tree (``syn/layout_hold.tcl``).
 
-The figures below are from ``make pnr`` (slack in ps, after extraction, with
-recovery and removal from ``rst_n`` counted with setup and hold).
+The check ``syn/check_layout.py`` holds the list of units and the size each
+is laid out at. For each unit it reads the per-corner slack and routing
+report that the flow's final hook writes, the router's DRC count and report,
+the port delays of the final constraints (``6_final.sdc``) and the
+equivalence verdict. It fails on a missing report or section, an unparsed
+line, a negative setup or hold slack, an unrouted net, a DRC violation, a
+port without both a minimum and a maximum delay, or an equivalence that
+was not proved.
 
-================ ======== ====== ========= ======= ========= ======= ======== ===== ============
-Unit             Cells    Macros WC setup  WC hold BC setup  BC hold Unrouted DRC   Equivalence
-================ ======== ====== ========= ======= ========= ======= ======== ===== ============
-ajr_adapt        9,510    0      +1,098.6  +22.0   +1,587.4  +12.9   0        0     proved
-ajr_frontend     41,175   0      +898.0    +71.5   +1,491.4  +33.0   0        0     proved
-ajr_deskew_lane  11,049   11     +749.2    +31.3   +885.5    +20.6   0        0     proved
-================ ======== ====== ========= ======= ========= ======= ======== ===== ============
+The figures below were measured on the RTL of commit ``d4eb7c5`` by ``make
+pnr`` (slack in ps, after extraction, with recovery and removal from
+``rst_n`` counted with setup and hold). Every port of every unit has both
+its minimum and its maximum delay.
+
+=============== ============== ====== ====== ======== ======= ======== ======= ======== === ===========
+Unit            Size           Cells  Macros WC setup WC hold BC setup BC hold Unrouted DRC Equivalence
+=============== ============== ====== ====== ======== ======= ======== ======= ======== === ===========
+ajr_lane_mgr    shipped        3,916  0      +262.4   +11.6   +644.9   +7.9    0        0   proved
+ajr_freq_share  shipped        1,486  0      +662.3   +32.9   +843.9   +9.8    0        0   proved
+ajr_health      shipped        5,578  0      +413.4   +25.5   +1,267.4 +37.3   0        0   proved
+ajr_marker      shipped        14,411 0      +938.9   +19.8   +1,513.1 +10.8   0        0   proved
+ajr_cdr         shipped        17,337 0      +100.9   +46.6   +1,100.2 +40.8   0        0   proved
+ajr_xbar        shipped        42,163 0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   proved
+ajr_csr         shipped        30,254 0      +1,136.0 +80.8   +1,614.0 +47.6   0        0   proved
+ajr_adapt       shipped        11,613 0      +943.3   +25.2   +1,519.1 +19.2   0        0   proved
+ajr_frontend    shipped        41,175 0      +898.0   +71.5   +1,491.4 +33.0   0        0   proved
+ajr_deskew_lane shipped        8,775  11     +769.0   +32.6   +896.2   +15.5   0        0   proved
+ajr_eye_hist    shipped        32,143 0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
+ajr_ffe_p32     P = 32, 8 taps 40,731 0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
+ajr_slicer_p16  P = 16, 8 taps 37,128 0      +360.3   +29.8   +1,223.4 +28.1   0        0   proved
+=============== ============== ====== ====== ======== ======= ======== ======= ======== === ===========
 
 Cells are counted after layout, with tap cells and the buffers of the
-layout but without fill. The front end comes to 34,821 cells in synthesis,
-under the 40,000 of a whole layout. Each unit took 3 to 9 minutes on four
-cores of the shared machine.
+layout but without fill. Every unit is under 40,000 cells in synthesis
+(the front end 34,821, the FFE 34,931, the timing branch 32,127 and the
+crossbar 16,133), and the crossbar grows to 42,163 with its 14,918 hold
+buffers. Each routed netlist is proved equal to the RTL of its unit with
+registers free (mode replace), so a register that layout copies or merges
+still passes. A net counts as routed when it carries a wire.
 
-Each routed netlist is proved equal to the RTL of its unit with registers
-free (mode replace), so a register that layout copies or merges still
-passes. A net counts as routed when it carries a wire.
+The table was gathered in one ``make pnr`` over all thirteen units and then
+a second run over the four units that had failed in it, after their
+settings were changed (the settings of the other nine did not change). In
+the first run the adaptation unit's 2,424 pins did not fit on the edge of
+its core at 45% utilization, and with the flow's hold repair alone the
+crossbar missed hold by 72.7 ps at the slow corner and 15.6 ps at the fast
+one, and the deskew lane by 17.0 ps at the slow corner (on the write data
+of a macro). The eye histogram's first try stopped on a wrong option of
+the second hold repair. The check was then run over every unit with the
+target's own command. On three threads, a unit took one to six minutes to
+lay out after synthesis, and its equivalence proof 20 seconds to three
+minutes, except clock recovery, which took 15 minutes.
 
 Gate-level simulation
 ---------------------
 
-``make gates`` synthesizes the front end and runs its unit test on the
-netlist with the cell models of the kit, in four states. Every register
-starts unknown, and the test checks that ``fe_valid``, ``agc_gain`` and
-``agc_settled`` are known once reset ends, then checks every output sample
-against its model over 8,811 beats.
+``make gates`` runs two netlists, both synthesized at the slow corner without
+layout and simulated with the cell models of the kit and no delays.
+
+The front end (``gates-unit``) runs its own unit test in four states. Every
+register starts unknown, and the test checks that ``fe_valid``,
+``agc_gain`` and ``agc_settled`` are known once reset ends, then checks
+every output sample against its model over 8,811 beats.
+
+The one-lane top at P = 32 (``gates-top``, ``ajr_top_p32_l1``) is
+synthesized whole, to 621,779 cells with 72,726 registers and six SRAM
+macros, and runs twice:
+
+1. From unknown state, in four states (``dv/gates/tb_top_reset.sv``). Every
+   register and every macro word starts at x. The testbench clocks four
+   cycles without reset and fails unless some control output is then
+   unknown, so a run that does not start from x cannot pass. It then holds
+   reset for 16 cycles, sends 2,000 beats of random ADC words to both
+   lanes and reads every word of the global register window and of both
+   lanes' windows (384 reads). In every cycle after reset, every output but
+   the payload ``m_axis_tdata`` must be known (``pi_code``,
+   ``ref_pi_code``, ``m_axis_tvalid``, ``m_axis_tuser``, ``pready``,
+   ``pslverr``, ``irq``, ``lm_status``, ``lm_req_valid``, ``lm_req`` and
+   ``lm_rsp_ready``), and so must ``prdata`` on every read.
+2. Through the C++ bench, with the arguments of ``top_one_lane`` (the
+   ``traffic`` test, seed 4, 5,000 beats after bring-up). The simulator
+   builds a C++ harness in two states only, so this run starts from
+   registers drawn at random and cannot show x.
+
+========================================= ===================================
+Run                                       Result
+========================================= ===================================
+Unknown before reset                      ``pi_code``, ``ref_pi_code``,
+                                          ``m_axis_tvalid``, ``m_axis_tuser``,
+                                          ``irq``, ``lm_status``,
+                                          ``lm_req_valid``, ``lm_req``
+Cycles checked after reset                3,536, none with an unknown control
+                                          output
+Register reads                            384, none with unknown data
+Bench, ``traffic``                        passes: group up at cycle 8,426,
+                                          14,426 beats, 191,968 payload
+                                          symbols checked, no error
+========================================= ===================================
+
+The bench's log on the netlist is the same, line for line, as its log on
+the RTL in ``top_one_lane``. The target took 15 minutes on three threads beside a layout
+run: 9 for synthesis, 1 for the four-state run, 4 to build the bench and 1
+to run it.
+
+The four-state run covers reset and free-running traffic without markers,
+so the lanes never lock and no lane event, remap or register write happens
+in it. Those are run only by the bench, in two states, where an unknown
+value would show as an arbitrary 0 or 1. Neither run has delays, and the
+top's netlist is not laid out.
 
 Known limits
 ------------
@@ -337,10 +440,12 @@ Known limits
 * The health monitor synthesized alone misses the clock by 155 ps at the
   closed-eye limit, because its thresholds are then ports with the full
   input delay. In the lane they come from registers.
-* Only three units are laid out. The timing branch, the FFE, the detector,
-  clock recovery, the marker unit, the health monitor and the shared units
-  have no layout, and no layout covers a path between units.
-* Only the front end's netlist has been simulated, and only with its unit
-  test. No top-level test has run on a netlist.
+* No whole block is laid out, since the smallest top (one lane at P = 32)
+  is 621,779 cells. The detector has no layout, the FFE and the timing
+  branch are laid out only at a reduced size, and no layout covers a path
+  between units.
+* The top-level netlist runs from x in four states only through reset,
+  random ADC words and register reads. The bench's test on it runs in two
+  states.
 * The two-step detector was measured with the front end before its
   recoding, and the lane figures move by 100 to 200 ps between runs.
