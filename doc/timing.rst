@@ -420,6 +420,13 @@ the RTL in ``top_one_lane``. The target took 15 minutes on three threads beside 
 run: 9 for synthesis, 1 for the four-state run, 4 to build the bench and 1
 to run it.
 
+To see that the four-state check can fail, it was run once by hand on a
+copy of the netlist in which the reset pin of one register (bit 0 of
+``IRQ_STATUS`` in the register block) was tied high. This is a deliberate
+test bug and is not part of the target. The copy failed at the read of
+``IRQ_STATUS``, whose bit 0 read as x. The interrupt output itself stayed
+known, because the enable register is reset to zero.
+
 The four-state run covers reset and free-running traffic without markers,
 so the lanes never lock and no lane event, remap or register write happens
 in it. Those are run only by the bench, in two states, where an unknown
