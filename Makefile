@@ -238,10 +238,13 @@ gates-top: $(BUILD)/design.f
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(GATE_TOP) files=$(BUILD)/gates/top/design.f sdc=$(SYNTH_SDC) \
 	  out=$(BUILD)/gates/top/synth threads=$(GATE_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" keep= paths=0 > $(BUILD)/gates/top/synth.log 2>&1
+	@status=0; \
 	$(SIM_GATES) rtl/ajr_pkg.sv $(MACRO_MODELS) $(BUILD)/gates/top/synth/$(GATE_TOP).v $(GATE_CELLS) \
-	  dv/gates/tb_top_reset.sv --top tb_top_reset --seed 13 > $(BUILD)/gates/top/reset.log 2>&1
-	@tail -n 3 $(BUILD)/gates/top/reset.log
-	@grep -qx "TEST PASSED" $(BUILD)/gates/top/reset.log || { echo "gates: reset from x FAILED"; exit 1; }
+	  dv/gates/tb_top_reset.sv --top tb_top_reset --seed 13 > $(BUILD)/gates/top/reset.log 2>&1 || status=$$?; \
+	tail -n 24 $(BUILD)/gates/top/reset.log; \
+	if ((status)) || ! grep -qx "TEST PASSED" $(BUILD)/gates/top/reset.log; then \
+	  echo "gates: reset from x FAILED"; exit 1; \
+	fi
 	$(GATES_TOP) $(GATE_TOP) $(BUILD)/gates/top/synth/$(GATE_TOP).v $(BUILD)/gates/top/bench \
 	  $(MACRO_MODELS) $(GATE_CELLS) -- $(GATE_TOP_HARNESS) -- $(GATE_TOP_ARGS)
 	@echo "gates: the netlist of $(GATE_TOP) leaves reset known and passes the bench's traffic test"
