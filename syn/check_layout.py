@@ -30,6 +30,7 @@ UNITS = {
     "ajr_eye_hist": "shipped",
     "ajr_ffe_p32": "P = 32, 8 taps",
     "ajr_slicer_p16": "P = 16, 8 taps",
+    "ajr_deskew_p32_l2": "2 + 1 lanes, P = 32",
 }
 
 
