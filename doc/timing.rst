@@ -290,7 +290,10 @@ with the slow corner (WC) and the fast corner (BC) both timed after
 extraction. A unit that fits at its shipped size is laid out at that size.
 The FFE and the timing branch do not, so they are laid out at a reduced
 size through wrappers in ``syn/`` that set their configuration
-(``ajr_ffe_p32``, ``ajr_slicer_p16``). The units that have no layout, and
+(``ajr_ffe_p32``, ``ajr_slicer_p16``). The whole deskew buffer, with its
+shared aligner, is laid out at the size of the two-lane build
+(``ajr_deskew_p32_l2``, nine macros), since the shipped one holds nine
+deskew lanes of about 8,800 cells and 11 macros each. The units that have no layout, and
 their size in synthesis, are listed below.
 
 ================ ======================== ==================
@@ -330,23 +333,24 @@ pnr`` (slack in ps, after extraction, with recovery and removal from
 ``rst_n`` counted with setup and hold). Every port of every unit has both
 its minimum and its maximum delay.
 
-=============== ============== ====== ====== ======== ======= ======== ======= ======== === ===========
-Unit            Size           Cells  Macros WC setup WC hold BC setup BC hold Unrouted DRC Equivalence
-=============== ============== ====== ====== ======== ======= ======== ======= ======== === ===========
-ajr_lane_mgr    shipped        3,916  0      +262.4   +11.6   +644.9   +7.9    0        0   proved
-ajr_freq_share  shipped        1,486  0      +662.3   +32.9   +843.9   +9.8    0        0   proved
-ajr_health      shipped        5,578  0      +413.4   +25.5   +1,267.4 +37.3   0        0   proved
-ajr_marker      shipped        14,411 0      +938.9   +19.8   +1,513.1 +10.8   0        0   proved
-ajr_cdr         shipped        17,337 0      +100.9   +46.6   +1,100.2 +40.8   0        0   proved
-ajr_xbar        shipped        42,163 0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   proved
-ajr_csr         shipped        30,254 0      +1,136.0 +80.8   +1,614.0 +47.6   0        0   proved
-ajr_adapt       shipped        11,613 0      +943.3   +25.2   +1,519.1 +19.2   0        0   proved
-ajr_frontend    shipped        41,175 0      +898.0   +71.5   +1,491.4 +33.0   0        0   proved
-ajr_deskew_lane shipped        8,775  11     +769.0   +32.6   +896.2   +15.5   0        0   proved
-ajr_eye_hist    shipped        32,143 0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
-ajr_ffe_p32     P = 32, 8 taps 40,731 0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
-ajr_slicer_p16  P = 16, 8 taps 37,128 0      +360.3   +29.8   +1,223.4 +28.1   0        0   proved
-=============== ============== ====== ====== ======== ======= ======== ======= ======== === ===========
+================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
+Unit              Size                Cells  Macros WC setup WC hold BC setup BC hold Unrouted DRC Equivalence
+================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
+ajr_lane_mgr      shipped             3,916  0      +262.4   +11.6   +644.9   +7.9    0        0   proved
+ajr_freq_share    shipped             1,486  0      +662.3   +32.9   +843.9   +9.8    0        0   proved
+ajr_health        shipped             5,578  0      +413.4   +25.5   +1,267.4 +37.3   0        0   proved
+ajr_marker        shipped             14,411 0      +938.9   +19.8   +1,513.1 +10.8   0        0   proved
+ajr_cdr           shipped             17,337 0      +100.9   +46.6   +1,100.2 +40.8   0        0   proved
+ajr_xbar          shipped             42,163 0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   proved
+ajr_csr           shipped             30,254 0      +1,136.0 +80.8   +1,614.0 +47.6   0        0   proved
+ajr_adapt         shipped             11,613 0      +943.3   +25.2   +1,519.1 +19.2   0        0   proved
+ajr_frontend      shipped             41,175 0      +898.0   +71.5   +1,491.4 +33.0   0        0   proved
+ajr_deskew_lane   shipped             8,775  11     +769.0   +32.6   +896.2   +15.5   0        0   proved
+ajr_eye_hist      shipped             32,143 0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
+ajr_ffe_p32       P = 32, 8 taps      40,731 0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
+ajr_slicer_p16    P = 16, 8 taps      37,128 0      +360.3   +29.8   +1,223.4 +28.1   0        0   proved
+ajr_deskew_p32_l2 2 + 1 lanes, P = 32 6,694  9      +1,529.2 +23.1   +1,783.9 +21.3   0        0   proved
+================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
 
 Cells are counted after layout, with tap cells and the buffers of the
 layout but without fill. Every unit is under 40,000 cells in synthesis
@@ -356,9 +360,10 @@ buffers. Each routed netlist is proved equal to the RTL of its unit with
 registers free (mode replace), so a register that layout copies or merges
 still passes. A net counts as routed when it carries a wire.
 
-The table was gathered in one ``make pnr`` over all thirteen units and then
+The table was gathered in one ``make pnr`` over the first thirteen units,
 a second run over the four units that had failed in it, after their
-settings were changed (the settings of the other nine did not change). In
+settings were changed (the settings of the other nine did not change), and
+a third run over the two-lane deskew buffer, which was added last. In
 the first run the adaptation unit's 2,424 pins did not fit on the edge of
 its core at 45% utilization, and with the flow's hold repair alone the
 crossbar missed hold by 72.7 ps at the slow corner and 15.6 ps at the fast
