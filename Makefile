@@ -80,8 +80,40 @@ VERILATOR_LINT_FLAGS ?= -O0
 BUILD_TOPS := $(foreach build,$(BUILDS),$(firstword $(subst :, ,$(build))))
 list_of = $(word 2,$(subst :, ,$(filter $(1):%,$(BUILDS))))
 
-lint: $(addprefix lint-verilator-,$(BUILD_TOPS)) $(addprefix lint-slang-,$(BUILD_TOPS))
+# Verilator runs its whole conversion even with --lint-only, once for each
+# instance, so the shipped top cost nine times a lane (367 s of CPU time and
+# 7.9 GB). We lint the lane once as its own top at the shipped
+# configuration, and the shipped top with the lane replaced by a shell of
+# its ports. Every RTL line is still linted at the shipped parameters, and
+# the small build is linted whole with its lanes.
+VERILATOR_LINT_TOPS := $(filter-out $(DESIGN_TOP),$(BUILD_TOPS)) ajr_lane $(DESIGN_TOP)
+LANE_SHELL := $(BUILD)/lint/shell/ajr_lane.sv
+
+lint: $(addprefix lint-verilator-,$(VERILATOR_LINT_TOPS)) $(addprefix lint-slang-,$(BUILD_TOPS))
 	@echo "lint: clean"
+
+lint-verilator-ajr_lane:
+	@echo "== lint ajr_lane at the shipped configuration (Verilator)"
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_LINT_FLAGS) --top-module ajr_lane $(VERILATOR_WAIVERS) \
+	  -f $(DESIGN_LIST)
+
+# The shell is the lane's module header up to the end of its port list
+$(LANE_SHELL): rtl/ajr_lane.sv
+	@mkdir -p $(@D)
+	@{ echo "// Port shell of ajr_lane for the Verilator lint of the shipped top, made by make"; \
+	  sed -n '/^module ajr_lane #(/,/^);$$/p' $<; echo; echo "endmodule"; } > $@.tmp
+	@grep -q '^);$$' $@.tmp || { echo "lint: no port list found in $<"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+$(BUILD)/lint/$(DESIGN_TOP).f: $(DESIGN_LIST) $(LANE_SHELL)
+	@mkdir -p $(@D)
+	grep -vx 'rtl/ajr_lane.sv' $(DESIGN_LIST) > $@
+	echo $(LANE_SHELL) >> $@
+
+lint-verilator-$(DESIGN_TOP): $(BUILD)/lint/$(DESIGN_TOP).f
+	@echo "== lint $(DESIGN_TOP) with the lane's port shell (Verilator)"
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_LINT_FLAGS) --top-module $(DESIGN_TOP) \
+	  $(VERILATOR_WAIVERS) rtl/lint/lane_shell.vlt -f $<
 
 lint-verilator-%:
 	@echo "== lint $* (Verilator)"
