@@ -7,6 +7,11 @@
 # one build shared by the tests that differ only in ARGS),
 # BUILD_TIMEOUT (seconds for one build, default 1800, or 3600 when covered).
 #
+# Each test leaves resources in its folder (build and run: wall seconds, user
+# and system CPU seconds, peak memory in kB), and the run ends with their sum,
+# the longest test and the largest memory, so that the time of a run on
+# another machine can be estimated from a run on a busy one.
+#
 # In coverage runs a C++ harness must write its own data before it returns,
 # with contextp->coveragep()->write() under #if VM_COVERAGE. The runner names
 # the file by plusarg, and a test that writes none fails.
@@ -23,6 +28,20 @@ tool_var() {
   else
     make -s --no-print-directory -f tools/tools.mk \
       --eval "print-tool-var: ; @printf '%s\n' '\$($name)'" print-tool-var
+  fi
+}
+
+# Command with its CPU time and peak memory: timed FILE COMMAND...
+# FILE gets one line, wall user system kB. Without /usr/bin/time the command
+# runs as it is and FILE says so.
+timed() {
+  local file=$1
+  shift
+  if [[ -x /usr/bin/time ]]; then
+    /usr/bin/time -o "$file" -f '%e %U %S %M' "$@"
+  else
+    echo "unmeasured" >"$file"
+    "$@"
   fi
 }
 
@@ -147,14 +166,14 @@ build_and_run() {
         flock 9
         [[ -e $obj.status ]] && exit "$(cat "$obj.status")"
         rm -rf "$obj"
-        timeout -k 10 "$build_timeout" "${build_cmd[@]}" -Mdir "$obj" >"$build_log" 2>&1
+        timed "$obj.time" timeout -k 10 "$build_timeout" "${build_cmd[@]}" -Mdir "$obj" >"$build_log" 2>&1
         echo $? >"$obj.status"
         exit "$(cat "$obj.status")"
       ) 9>"$obj.lock"
       status=$?
       printf '%s\n' "$build_log" >"$dir/build.log"
     else
-      timeout -k 10 "$build_timeout" "${build_cmd[@]}" -Mdir "$obj" >"$build_log" 2>&1
+      timed "$dir/build.time" timeout -k 10 "$build_timeout" "${build_cmd[@]}" -Mdir "$obj" >"$build_log" 2>&1
       status=$?
     fi
     if ((status != 0)); then
@@ -183,7 +202,7 @@ build_and_run() {
   # such a start is tried again a few times.
   local attempt
   for attempt in 1 2 3 4 5; do
-    timeout -k 10 "${cfg[TIMEOUT]}" "${run_cmd[@]}" >"$dir/run.log" 2>&1 </dev/null
+    timed "$dir/run.time" timeout -k 10 "${cfg[TIMEOUT]}" "${run_cmd[@]}" >"$dir/run.log" 2>&1 </dev/null
     status=$?
     ((status == 126)) && grep -q 'Text file busy' "$dir/run.log" || break
     sleep $((2 * attempt))
@@ -356,16 +375,43 @@ for file in "${selected[@]}"; do
 done
 
 echo "$known known issue(s) failed, not counted as failures"
+# Resources of each test, as NAME BUILD-WALL BUILD-CPU BUILD-KB RUN-WALL
+# RUN-CPU RUN-KB. A shared covered build is counted with the first test that
+# names it.
 if ((coverage)); then
-  # Children's CPU time, as XmY.ZZZs user and system. times runs in this
-  # shell, since in a pipeline it would see only the subshell's children.
-  times_file=$(mktemp)
-  times >"$times_file"
-  read -r cpu_user cpu_system < <(tail -n 1 "$times_file")
-  rm -f "$times_file"
-  cpu=$(awk -v u="$cpu_user" -v s="$cpu_system" 'function sec(t, p) { split(t, p, /[ms]/); return p[1] * 60 + p[2] }
-    BEGIN { printf "%d", sec(u) + sec(s) }')
-  echo "covered run: $SECONDS s, $cpu s of CPU time in its builds and tests"
+  results=build/cov
+else
+  results=build/tests
 fi
+declare -A build_counted=()
+for file in "${selected[@]}"; do
+  name=$(basename "$file" .test)
+  dir=$results/$name
+  build_time=$dir/build.time
+  if ((coverage)) && [[ -s $dir/build.log ]]; then
+    build_time=$(head -n 1 "$dir/build.log")
+    build_time=${build_time%.log}.time
+    [[ -n ${build_counted[$build_time]:-} ]] && build_time=/dev/null
+    build_counted[$build_time]=1
+  fi
+  build_line=$(tail -n 1 "$build_time" 2>/dev/null)
+  run_line=$(tail -n 1 "$dir/run.time" 2>/dev/null)
+  awk -v name="$name" -v build="$build_line" -v run="$run_line" 'BEGIN {
+    nb = split(build, b, " "); nr = split(run, r, " ")
+    if (nb != 4) { b[1] = 0; b[2] = 0; b[3] = 0; b[4] = 0 }
+    if (nr != 4) { r[1] = 0; r[2] = 0; r[3] = 0; r[4] = 0 }
+    printf "%s %.1f %.1f %d %.1f %.1f %d\n", name, b[1], b[2] + b[3], b[4], r[1], r[2] + r[3], r[4]
+  }'
+done >"$results/resources.txt"
+awk -v wall="$SECONDS" '
+  { build_cpu += $3; run_cpu += $6; test = $2 + $5
+    if (test > longest) { longest = test; longest_name = $1 }
+    if ($4 > memory) { memory = $4; memory_name = $1 " build" }
+    if ($7 > memory) { memory = $7; memory_name = $1 " run" } }
+  END {
+    printf "resources: %d s wall, %d s CPU (builds %d s, runs %d s), longest test %s %d s,", \
+      wall, build_cpu + run_cpu, build_cpu, run_cpu, longest_name, longest
+    printf " largest memory %.1f GB (%s)\n", memory / 1048576, memory_name
+  }' "$results/resources.txt"
 echo "$passed passed, $failed failed"
 ((failed == 0))
