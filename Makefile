@@ -175,8 +175,10 @@ FORMAL_PROOFS ?=
 formal:
 	@formal/run.sh $(FORMAL_PROOFS)
 
+# One failing test decides that a mutant is killed, so the runner starts no
+# further test of that mutant after it
 mutants:
-	@mutants/run.sh
+	@FIRST_FAILURE=1 mutants/run.sh
 
 model:
 	@if [ -x model/run.sh ]; then model/run.sh; \

@@ -5,7 +5,11 @@
 # of each build), SEED (random start state and $urandom, default 1),
 # COVERAGE=1 (build with Verilator's line and branch coverage into build/cov,
 # one build shared by the tests that differ only in ARGS),
-# BUILD_TIMEOUT (seconds for one build, default 1800, or 3600 when covered).
+# BUILD_TIMEOUT (seconds for one build, default 1800, or 3600 when covered),
+# FIRST_FAILURE=1 (start no further test once one has failed a check, for
+# the mutant runs, where one failing test decides the outcome; a build
+# failure or a time-out does not stop the run, and the tests left out are
+# marked SKIP).
 #
 # Each test leaves resources in its folder (build and run: wall seconds, user
 # and system CPU seconds, peak memory in kB), and the run ends with their sum,
@@ -89,6 +93,9 @@ run_one() {
   if [[ -n $problem ]]; then
     verdict=FAIL
     reason="$file: $problem"
+  elif [[ -n $stop_flag && -e $stop_flag ]]; then
+    verdict=SKIP
+    reason="not run, $(cat "$stop_flag") failed before it (FIRST_FAILURE=1)"
   else
     build_and_run "$name" "$dir"
   fi
@@ -100,6 +107,9 @@ run_one() {
     reason="$reason; known issue: ${cfg[KNOWN_ISSUE]}"
   elif [[ $verdict == PASS && -n ${cfg[KNOWN_ISSUE]:-} ]]; then
     reason="$reason; passes despite its known issue"
+  fi
+  if [[ $verdict == FAIL && -n $stop_flag ]] && [[ ! $reason =~ ^(build|timed\ out) ]]; then
+    echo "$name" >"$stop_flag"
   fi
   printf '%s %s\n' "$verdict" "$reason" >"$dir/result"
   printf '%-5s %-40s %s\n' "$verdict" "$name" "$reason"
@@ -248,6 +258,7 @@ if [[ ${1:-} == --one || ${1:-} == --build ]]; then
   sim_verilate=$SIM_VERILATE_RESOLVED
   cov_verilate=$COV_VERILATE_RESOLVED
   build_jobs=$BUILD_JOBS_RESOLVED
+  stop_flag=${STOP_FLAG_RESOLVED:-}
   run_one "$2"
   exit 0
 fi
@@ -265,6 +276,17 @@ default_build_jobs=$((cores / jobs))
 ((default_build_jobs < 1)) && default_build_jobs=1
 
 export COVERAGE=$coverage SEED=$seed BUILD_TIMEOUT=$build_timeout
+if ((coverage)); then
+  results=build/cov
+else
+  results=build/tests
+fi
+mkdir -p "$results"
+export STOP_FLAG_RESOLVED=""
+if [[ ${FIRST_FAILURE:-0} == 1 ]]; then
+  STOP_FLAG_RESOLVED=$results/first_failure
+  rm -f "$STOP_FLAG_RESOLVED"
+fi
 export BUILD_JOBS_RESOLVED=${BUILD_JOBS:-$default_build_jobs}
 export SIM_SV_RESOLVED SIM_SV_SEED_RESOLVED SIM_VERILATE_RESOLVED COV_VERILATE_RESOLVED
 SIM_SV_RESOLVED=$(tool_var SIM_SV) || exit 2
@@ -356,6 +378,7 @@ start_order | xargs -d '\n' -P "$jobs" -n 1 "$0" --one
 passed=0
 failed=0
 known=0
+skipped=0
 for file in "${selected[@]}"; do
   name=$(basename "$file" .test)
   if ((coverage)); then
@@ -367,6 +390,7 @@ for file in "${selected[@]}"; do
   case $verdict in
     PASS) passed=$((passed + 1)) ;;
     KNOWN) known=$((known + 1)) ;;
+    SKIP) skipped=$((skipped + 1)) ;;
     *)
       failed=$((failed + 1))
       [[ -z $verdict ]] && echo "FAIL  $name: the runner left no result"
@@ -375,14 +399,10 @@ for file in "${selected[@]}"; do
 done
 
 echo "$known known issue(s) failed, not counted as failures"
+((skipped)) && echo "$skipped test(s) not run after the first failure"
 # Resources of each test, as NAME BUILD-WALL BUILD-CPU BUILD-KB RUN-WALL
 # RUN-CPU RUN-KB. A shared covered build is counted with the first test that
 # names it.
-if ((coverage)); then
-  results=build/cov
-else
-  results=build/tests
-fi
 declare -A build_counted=()
 for file in "${selected[@]}"; do
   name=$(basename "$file" .test)
