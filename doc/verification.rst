@@ -554,6 +554,83 @@ On a shared machine ``make coverage`` can be slowed down with
 ``JOBS=4 BUILD_JOBS=1``. The covered builds go through ccache where it is
 installed (CI installs it), which makes a rerun rebuild only what changed.
 
+Continuous integration
+----------------------
+
+``.ci/run`` is the CI job. After installing its packages and checking that
+every tool is on the path, it starts the steps below together, with two
+side cores for the short checks and the rest shared by the tests, the
+covered run and the mutants. Both ``make test`` and ``make coverage`` take
+``cores - 2`` jobs (6 on 8 cores), so the main cores are shared by about
+twice as many jobs as they have, which keeps them busy while one step waits
+on a long build and the other has its longest tests left.
+
+======================== ========= ==================================
+Step                     Jobs      Starts
+======================== ========= ==================================
+``make lint`` (``-j 2``) 2, side   At once, then ``make elab``
+``make formal``          2, side   At once, four proofs
+``make coverage``        6         At once, two compile jobs a build
+``make test``            6         At once
+``make mutants``         6         When ``make test`` ends
+======================== ========= ==================================
+
+The test verdict is the summary line of ``make test`` alone. The job fails
+when any step fails, and it prints each step's wall time, CPU time and
+peak memory (``build/ci-STEP.time``). The runner also writes the CPU time
+and memory of every test's build and run to ``resources.txt`` in its
+results folder, and ends with their sum and the longest test.
+
+``make mutants`` sets ``FIRST_FAILURE=1`` for the test runner, so the tests
+of a mutant stop at the first test that fails a check. One failing test
+decides the outcome, and a build failure or a time-out does not stop the
+run, so every outcome is the same as with all tests run.
+
+Lint of the shipped build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator's ``--lint-only`` runs the whole conversion of the flattened
+design down to the emitted C++, which it then drops. Its ``--stats`` output
+of the shipped top lists every stage through ``emit`` and 1.15 GB of C++,
+and each lane instance is converted on its own. The shipped top took
+367 s of CPU time and 7.9 GB. One lane as its own top takes 38 s and
+0.9 GB, so the nine lanes are nearly all of it. In the lane the MLSE takes
+about half (its ten trellis blocks hold 320 branch-metric units and 1,280
+four-way minimums, each converted separately) and the slicer about a
+quarter. We tried a branch-metric unit with narrow signals per metric in
+place of the loop over packed arrays. It cut the MLSE's C++ by 28% and its
+memory by 15% but not its CPU time, so the RTL stays as it was.
+
+``make lint`` therefore runs Verilator three times:
+
+* the lane as its own top at the shipped configuration,
+* the shipped top with the lane replaced by a shell of the lane's ports,
+  which make cuts from ``rtl/ajr_lane.sv`` whenever that file changes,
+* the 2 + 1 lane build (``ajr_top_p32_l2``) whole.
+
+Every RTL line is linted at the shipped parameters this way. What
+Verilator no longer sees at the shipped parameters is the flattened design
+across the lane boundary, such as a combinational path that leaves a lane
+and comes back to it (``UNOPTFLAT``). It sees that in the small build, and
+slang and ``make elab`` check the shipped top whole. The three runs take
+68 s of CPU time together, with 0.9 GB at most.
+
+Cost of each step
+~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the shared 8-core machine with a load
+average between 17 and 25, with at most two jobs of our own at a time. CPU
+time (user and system) is given because the wall time there mostly
+measures the other users.
+
+@STEP_TABLE@
+
+The CI machine's time can only be estimated from these. For each step we
+take the larger of its CPU time over its cores and its longest job, and for
+steps that share cores, their summed CPU time over those cores.
+
+@ESTIMATE@
+
 Current state
 -------------
 
