@@ -156,11 +156,21 @@ build_and_run() {
     else
       kind=(--binary --timing)
     fi
+    # A covered build compiles the code that runs only once (Verilator's
+    # Slow files, which hold the coverage points' declarations) without
+    # optimization. That half of the covered ajr_top_p32_l2 build took 263 s
+    # of CPU time at -O1 and 87 s at -O0. The -O1 of CFLAGS would override
+    # it, so covered builds leave it out.
     local make_flags="OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
-    ((coverage)) && [[ -n $objcache ]] && make_flags+=" OBJCACHE=$objcache"
+    local -a cflags=(-CFLAGS -O1)
+    if ((coverage)); then
+      make_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+      cflags=()
+      [[ -n $objcache ]] && make_flags+=" OBJCACHE=$objcache"
+    fi
     local -a build_cmd=("${verilate[@]}" "${kind[@]}" --assert
       --x-assign unique --x-initial unique -Wno-fatal -j "$build_jobs"
-      -CFLAGS -O1 -MAKEFLAGS "$make_flags"
+      "${cflags[@]}" -MAKEFLAGS "$make_flags"
       --top-module "$top"
       "${defines[@]}" "${params[@]}" "${includes[@]}" "${cxx_includes[@]}"
       "${files[@]}" "${harness[@]}")
