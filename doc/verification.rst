@@ -560,20 +560,22 @@ Continuous integration
 ``.ci/run`` is the CI job. After installing its packages and checking that
 every tool is on the path, it starts the steps below together, with two
 side cores for the short checks and the rest shared by the tests, the
-covered run and the mutants. Both ``make test`` and ``make coverage`` take
-``cores - 2`` jobs (6 on 8 cores), so the main cores are shared by about
-twice as many jobs as they have, which keeps them busy while one step waits
-on a long build and the other has its longest tests left.
+covered run and the mutants. On 8 cores ``make test`` takes 6 jobs and
+``make coverage`` 3 builds at a time with two compile jobs each, so the
+main cores hold more jobs than they have. That keeps them busy while one
+step waits on a long build and the other has its longest tests left. The
+covered run is held to 3 builds because one compile of a top-level build
+took 1.5 GB to 3.8 GB.
 
-======================== ========= ==================================
-Step                     Jobs      Starts
-======================== ========= ==================================
-``make lint`` (``-j 2``) 2, side   At once, then ``make elab``
-``make formal``          2, side   At once, four proofs
-``make coverage``        6         At once, two compile jobs a build
-``make test``            6         At once
-``make mutants``         6         When ``make test`` ends
-======================== ========= ==================================
+======================== ============== ==================================
+Step                     Jobs (8 cores) Starts
+======================== ============== ==================================
+``make lint`` (``-j 2``) 2, side        At once, then ``make elab``
+``make formal``          2, side        At once, four proofs
+``make coverage``        3 x 2          At once
+``make test``            6              At once
+``make mutants``         6              When ``make test`` ends
+======================== ============== ==================================
 
 The test verdict is the summary line of ``make test`` alone. The job fails
 when any step fails, and it prints each step's wall time, CPU time and
@@ -623,13 +625,52 @@ average between 17 and 25, with at most two jobs of our own at a time. CPU
 time (user and system) is given because the wall time there mostly
 measures the other users.
 
-@STEP_TABLE@
+================================= ============ ====== ===================================
+Step                              CPU time     Peak   Longest job (CPU time)
+================================= ============ ====== ===================================
+``make lint``, before             395 s        7.9 GB Shipped top, Verilator, 367 s
+``make lint``                     68 s         0.9 GB Lane, Verilator, 38 s
+``make elab``                     7 s          0.5 GB Both builds in one job
+``make formal``, 4 proofs         293 s        0.1 GB ``deskew_order``, 247 s
+``make test``, 6 of 107 tests     771 s        1.5 GB ``top_all_lanes_skew_short``, 517 s
+``make coverage``, 3 of 58 builds 3,283 s      4.2 GB ``ajr_top_p64_l4`` build, 1,876 s
+``make mutants``                  not measured
+================================= ============ ====== ===================================
+
+The test run was stopped after six tests, and ``make mutants`` was not run,
+because at two jobs on the loaded machine neither would have ended beside
+the covered run. The ci suite was measured before in a fresh clone at
+427 s on 6 cores, so it used at most 2,562 s of CPU time, and the last
+full ``make mutants`` took about 10 minutes on 8 cores with other jobs
+beside it ("Formal proofs and mutants", section Results).
 
 The CI machine's time can only be estimated from these. For each step we
 take the larger of its CPU time over its cores and its longest job, and for
 steps that share cores, their summed CPU time over those cores.
 
-@ESTIMATE@
+On an idle 8-core machine the side cores end after about 300 s, behind
+the proofs' longest job, so they never hold up the job. The main cores
+carry the tests (at most 2,562 s of CPU time, 6 cores for 427 s), the
+mutants (at most about 4,800 s, 8 cores for 10 minutes, before the
+first-failure stop) and the covered run, which is the largest and the
+least known. Three of its four top-level builds took 663 s, 744 s and
+1,876 s of CPU time (``ajr_top_p32_l2``, ``_p32_l1`` and ``_p64_l4``, with
+one compile job, 1.9 GB to 4.2 GB), and compiling the half that runs once
+at ``-O0`` takes 27% off such a build. Of the 54 unit builds, three took
+41 s, 141 s and 528 s (``ffe_p32_t8``, ``mlse_p32_a1`` and the lane at
+P = 160). From these we put the covered run at 9,500 s to 11,500 s of CPU
+time, close to the 8 cores for about 1,600 s that it took in the last
+full CI run. The whole job then needs about 16,000 s to 19,000 s of CPU
+time, or 2,000 s to 2,400 s on 8 cores with every core busy, plus the
+package install. That is about 35 to 40 minutes against the 30-minute
+target, where the last full run took 2,972 s (about 50 minutes). The
+estimate has not been checked by a full run, and its spread comes mostly
+from the unit builds of the covered run and from the mutants.
+
+A covered run of the final design was started with two jobs and stopped
+after 45 minutes with 3 of its 58 builds done, because on the loaded
+machine it could not end in the time left. The coverage figures above are
+therefore still those of the earlier RTL.
 
 Current state
 -------------
