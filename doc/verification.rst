@@ -564,8 +564,8 @@ covered run and the mutants. On 8 cores ``make test`` takes 6 jobs and
 ``make coverage`` 3 builds at a time with two compile jobs each, so the
 main cores hold more jobs than they have. That keeps them busy while one
 step waits on a long build and the other has its longest tests left. The
-covered run is held to 3 builds because one compile of a top-level build
-took 1.5 GB to 3.8 GB.
+covered run is held to 3 builds because one top-level covered build
+took 1.5 GB to 4.2 GB.
 
 ======================== ============== ==================================
 Step                     Jobs (8 cores) Starts
@@ -614,8 +614,8 @@ Every RTL line is linted at the shipped parameters this way. What
 Verilator no longer sees at the shipped parameters is the flattened design
 across the lane boundary, such as a combinational path that leaves a lane
 and comes back to it (``UNOPTFLAT``). It sees that in the small build, and
-slang and ``make elab`` check the shipped top whole. The three runs take
-68 s of CPU time together, with 0.9 GB at most.
+slang and ``make elab`` check the shipped top whole. ``make lint`` takes
+68 s of CPU time in all, with 0.9 GB at most.
 
 Cost of each step
 ~~~~~~~~~~~~~~~~~
@@ -655,7 +655,7 @@ mutants (at most about 4,800 s, 8 cores for 10 minutes, before the
 first-failure stop) and the covered run, which is the largest and the
 least known. Three of its four top-level builds took 663 s, 744 s and
 1,876 s of CPU time (``ajr_top_p32_l2``, ``_p32_l1`` and ``_p64_l4``, with
-one compile job, 1.9 GB to 4.2 GB), and compiling the half that runs once
+one compile job, 1.5 GB to 4.2 GB), and compiling the half that runs once
 at ``-O0`` takes 27% off such a build. Of the 54 unit builds, three took
 41 s, 141 s and 528 s (``ffe_p32_t8``, ``mlse_p32_a1`` and the lane at
 P = 160). From these we put the covered run at 9,500 s to 11,500 s of CPU
