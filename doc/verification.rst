@@ -656,9 +656,9 @@ first-failure stop) and the covered run, which is the largest and the
 least known. Three of its four top-level builds took 663 s, 744 s and
 1,876 s of CPU time (``ajr_top_p32_l2``, ``_p32_l1`` and ``_p64_l4``, with
 one compile job, 1.5 GB to 4.2 GB), and compiling the half that runs once
-at ``-O0`` takes 27% off such a build. Eight of the 54 unit builds, made
-that way, took 6 s to 141 s (69 s on average) and the lane at P = 160
-528 s. From these we put the covered run at 8,500 s to 11,500 s of CPU
+at ``-O0`` takes 27% off such a build. Of the 54 unit builds we made
+eight that way. Seven took 6 s to 141 s (69 s on average), and the lane
+at P = 160 took 528 s. From these we put the covered run at 8,500 s to 11,500 s of CPU
 time, close to the 8 cores for about 1,600 s that it took in the last
 full CI run. The whole job then needs about 16,000 s to 19,000 s of CPU
 time, or 2,000 s to 2,400 s on 8 cores with every core busy, plus the
