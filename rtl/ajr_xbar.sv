@@ -129,6 +129,37 @@ module ajr_xbar #(
         !m_axis_tuser[l] |-> source_id_ok[l] && m_axis_tdata[l*BEAT_W+:BEAT_W] == source_data[l]);
   end
 
+  // Unflagged lanes are counted and take distinct physical lanes
+  logic [L-1:0][PHYS_W-1:0] source_phys;
+  logic [L-1:0] source_counted;
+  logic source_shared;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < L; l++) begin
+      source_phys[l] <= map_active[l];
+      source_counted[l] <= l < int'(lanes_active);
+    end
+  end
+
+  always_comb begin
+    source_shared = 1'b0;
+    for (int a = 0; a < L; a++) begin
+      for (int b = a + 1; b < L; b++) begin
+        if (!m_axis_tuser[a] && !m_axis_tuser[b] && source_phys[a] == source_phys[b]) begin
+          source_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < L; l++) begin : g_source_count_checks
+    unflagged_lane_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tuser[l] |-> source_counted[l]);
+  end
+
+  unflagged_sources_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) !source_shared);
+
   logic map_one_to_one;
 
   always_comb begin
