@@ -114,6 +114,11 @@ module tb_cdr
   int m_quiet_beats;
   int m_big_average;
   int m_big_prev;
+  longint m_pd_average;
+  int m_lock_thresh;
+  int m_dwell;
+  int m_unlock_dwell;
+  bit m_lock;
   int errors = 0;
   longint checks = 0;
 
@@ -175,6 +180,11 @@ module tb_cdr
     m_quiet_beats = 0;
     m_big_average = 0;
     m_big_prev = 0;
+    m_pd_average = 0;
+    m_lock_thresh = 0;
+    m_dwell = 0;
+    m_unlock_dwell = 0;
+    m_lock = 0;
   endtask
 
   function automatic int big_errors();
@@ -199,6 +209,9 @@ module tb_cdr
     bit quiet;
     bit leave_search;
     bit released;
+    longint magnitude;
+    bit below;
+    bit above;
     released = !m_search;
     track_now = cdr_run && signal_detect && !soft_reset && !m_recentre;
     pd_now = detector();
@@ -241,6 +254,36 @@ module tb_cdr
     if (soft_reset || (track_now && !m_tracking)) base_next = longint'(freq);
     else base_next = longint'(freq) + m_integ - m_kp_comp;
 
+    // Lock filter: LOCK_DWELL beats in a row below the threshold lock, UNLOCK_DWELL beats in a
+    // row above twice the threshold unlock
+    magnitude = (m_pd_average < 0 ? -m_pd_average : m_pd_average) >>> 6;
+    below = magnitude < ((longint'(m_lock_thresh) << (1 + LOG2K)) >> 4) && quiet && !m_search;
+    above = magnitude > ((longint'(m_lock_thresh) << (2 + LOG2K)) >> 4) ||
+        (m_big_average >> 5) >= 2 * ((K + 7) / 8);
+    if (!track_now || !m_tracking) begin
+      m_pd_average = 0;
+      m_dwell = 0;
+      m_unlock_dwell = 0;
+      m_lock = 0;
+    end else if (m_pd_prev_valid) begin
+      m_pd_average = m_pd_average + (((m_pd_prev <<< 6) - m_pd_average) >>> 6);
+      if (!m_lock) begin
+        m_unlock_dwell = 0;
+        if (!below) m_dwell = 0;
+        else if (m_dwell == 255) begin
+          m_lock  = 1;
+          m_dwell = 0;
+        end else m_dwell++;
+      end else begin
+        m_dwell = 0;
+        if (!above) m_unlock_dwell = 0;
+        else if (m_unlock_dwell == 15) begin
+          m_lock = 0;
+          m_unlock_dwell = 0;
+        end else m_unlock_dwell++;
+      end
+    end
+
     if (!track_now || !m_tracking) begin
       m_search = 1;
       m_quiet_beats = 0;
@@ -270,18 +313,19 @@ module tb_cdr
     m_common_hold = longint'(common_step);
     m_kp = int'(kp_shift);
     m_ki = int'(ki_shift);
+    m_lock_thresh = int'(lock_thresh);
     m_tracking = track_now;
   endtask
 
   task automatic compare(string where);
     checks++;
     if (longint'(step) != m_step || longint'(integrator) != m_integ || tracking != m_tracking ||
-        pi_code != PI_W'(m_phase >> STEP_FRAC)) begin
+        pi_code != PI_W'(m_phase >> STEP_FRAC) || cdr_lock != m_lock) begin
       errors++;
       if (errors < 10) begin
-        $display("ERROR %s t=%0t: step %0d/%0d integ %0d/%0d tracking %0d/%0d code %0d/%0d", where,
-                 $time, step, m_step, integrator, m_integ, tracking, m_tracking, pi_code,
-                 PI_W'(m_phase >> STEP_FRAC));
+        $display({"ERROR %s t=%0t: step %0d/%0d integ %0d/%0d tracking %0d/%0d code %0d/%0d",
+                  " lock %0d/%0d"}, where, $time, step, m_step, integrator, m_integ, tracking,
+                   m_tracking, pi_code, PI_W'(m_phase >> STEP_FRAC), cdr_lock, m_lock);
       end
     end
   endtask
