@@ -80,7 +80,9 @@ EOF
     return
   fi
 
-  # Apply at the drawn line, or where the same text has moved to
+  # Apply at the recorded line, or where the same text has moved to if it is the only line with
+  # that text. A moved line whose text occurs more than once cannot be told apart from its twins,
+  # so the row's line number must be brought up to date by hand.
   local applied
   applied=$(python3 - "$dest/$file" "$line" "$old" "$new" <<'EOF'
 import sys
@@ -90,7 +92,13 @@ matches = [i for i, text in enumerate(lines) if text.strip() == old]
 if not matches:
     print("line gone")
     sys.exit()
-index = min(matches, key=lambda i: abs(i + 1 - number))
+if number - 1 in matches:
+    index = number - 1
+elif len(matches) == 1:
+    index = matches[0]
+else:
+    print("line ambiguous")
+    sys.exit()
 indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + new
 open(path, "w").write("\n".join(lines))
@@ -99,6 +107,11 @@ EOF
   )
   if [[ $applied == "line gone" ]]; then
     echo "$id|line gone|$file no longer has the line" >"$work/$id.outcome"
+    return
+  fi
+  if [[ $applied == "line ambiguous" ]]; then
+    echo "$id|line ambiguous|$file has the text on several lines, none at line $line" >"$work/$id.outcome"
+    printf '%-4s %-9s %s\n' "$id" "ambiguous" "the text is on several lines of $file, none at line $line"
     return
   fi
 
