@@ -508,7 +508,7 @@ class Bench {
     if (!write && offset == reg::LANES_ACTIVE && commit_outstanding_ && !(data & 0x100)) {
       commit_outstanding_ = false;
       uint32_t result = (data >> 16) & 7;
-      cover(result ? "commit rejected, RESULT " + std::to_string(result) : std::string("commit accepted"));
+      cover("commit result " + std::to_string(result));
     }
     if (!write && offset == reg::IRQ_STATUS) {
       bool timeout = (data >> 4) & 1;
@@ -672,12 +672,13 @@ class Bench {
   static constexpr int64_t kHoldSettle = 16;
   static constexpr const char* kCoverPoints[] = {
       "pi step of +4 codes",         "pi step of -4 codes",
-      "commit accepted",             "commit rejected, RESULT 1",
-      "commit rejected, RESULT 2",   "commit rejected, RESULT 3",
-      "commit rejected, RESULT 4",   "commit rejected, RESULT 5",
+      "commit result 0",             "commit result 1",
+      "commit result 2",             "commit result 3",
+      "commit result 4",             "commit result 5",
       "remap response accepted",     "remap response refused",
       "remap response stale",        "remap request timed out",
       "master handoff",              "bank swap at a marker word",
+      "bank swap on a marker beat",
       "lane at deskew delay DMIN",   "lane at deskew delay DESKEW_DEPTH - 1",
   };
   int64_t cycle_ = 0;

@@ -613,6 +613,14 @@ void test_master_fail_step(Bench<Dut>& bench, const TestArgs&) {
     bench.fail("lane %d lost clean output through the step and the handoff", survivor);
 }
 
+// Beat of the edge at which the lane's active bank flips, counted from the beat after a
+// BANK_CTRL.COMMIT write returns, when the shadow is fresh and the swap guard has run out. The
+// flip comes at the write's own last edge. The ADC word driven in the beat of that edge is the
+// first one equalized with the new bank. We measured this once on the present RTL with a print
+// of the swap in a copy. If the latency changes, the swaps below miss the marker beat and the
+// test does not notice.
+constexpr int64_t kCommitToSwap = -1;
+
 // Bank swaps committed around the marker so that one lands on its beat
 template <class Dut>
 void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
@@ -632,6 +640,50 @@ void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
     if (near_marker_word(bench, 0)) bench.cover("bank swap at a marker word");
     ++swaps;
   }
+  bench.run(2 * cfg.marker_period);
+
+  // Three more swaps, one per marker period, placed so that the first ADC word equalized with
+  // the new bank holds the marker's first symbol, or is the word just before or after it
+  const uint16_t bank_ctrl = reg::lane(0, reg::BANK_CTRL);
+  for (int offset = -1; offset <= 1; ++offset) {
+    uint32_t alpha = (swaps & 1) ? 0x9A : 0x99;
+    int64_t next_marker = bench.partner().marker_at_or_before(bench.cycle()) + cfg.marker_period;
+    while (bench.cycle() < next_marker - 300) bench.step();
+    int64_t written = bench.cycle();
+    bench.write(reg::lane(0, reg::SHADOW_ALPHA), alpha);
+    int64_t write_beats = bench.cycle() - written;
+    bench.run(100);
+    int64_t first_symbol = next_marker * cfg.p;
+    int64_t word = bench.cycle() + write_beats + kCommitToSwap;
+    auto word_start = [&](int64_t w) {
+      return int64_t(std::floor(bench.channel().sampling_position(0, w, double(bench.pi_phase(0)), 0)));
+    };
+    while (word_start(word + 1) <= first_symbol) ++word;
+    if (word_start(word) > first_symbol) {
+      bench.fail("no ADC word of lane 0 holds the first symbol of marker beat %lld", (long long)next_marker);
+      break;
+    }
+    int64_t swap_word = word + offset;
+    while (bench.cycle() < swap_word - kCommitToSwap - write_beats) bench.step();
+    bench.write(bank_ctrl, 3);
+    if (bench.cycle() + kCommitToSwap != swap_word) {
+      bench.fail("bank commit written at beat %lld, %lld beats late", (long long)bench.cycle(),
+                 (long long)(bench.cycle() + kCommitToSwap - swap_word));
+      break;
+    }
+    bool done = bench.wait_until([&] { return !(bench.read(bank_ctrl) & (1u << 9)); }, 200);
+    if (!done || (bench.read(reg::lane(0, reg::ACTIVE_ALPHA)) & 0x1FF) != alpha) {
+      bench.fail("bank swap next to marker beat %lld did not take alpha 0x%X", (long long)next_marker, alpha);
+      break;
+    }
+    bench.note("bank swap with ADC word %lld first on the new bank, %+d from the marker's first word",
+               (long long)swap_word, offset);
+    if (offset == 0) bench.cover("bank swap on a marker beat");
+    ++swaps;
+    bench.run(cfg.marker_period / 2);
+    if (bench.clean_streak(0) < cfg.marker_period / 2) bench.fail("lane 0 erased after the swap at offset %+d", offset);
+  }
+
   for (int p = 0; p < cfg.phys(); ++p) bench.write(reg::lane(p, reg::BANK_CTRL), 0);
   bench.run(2 * cfg.marker_period);
   bench.note("%d bank swaps across the marker", swaps);
