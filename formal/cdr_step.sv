@@ -1,6 +1,7 @@
 // Phase step of the lane clock recovery, for any detector input
 module cdr_step #(
-    parameter int unsigned P = 16
+    parameter int unsigned P = 16,
+    parameter int unsigned SHIFT_CASE = 0
 ) (
     input logic clk,
     input logic rst_in,
@@ -73,8 +74,22 @@ module cdr_step #(
 
   assign move = PI_W'(pi_code - previous);
 
+  // The proportional shift of the last step, as the unit takes it from kp_shift a beat after it
+  // changes (values from 7 up act as 7, and so does reset). Each task checks the steps of one
+  // shift, which keeps the solver off a variable shift. Together the eight tasks check every
+  // step, whatever the unit does with kp_shift.
+  localparam int unsigned KP_MAX = 7;
+
+  logic [2:0] shift_seen;
+  logic [2:0] shift_used;
+
+  always_ff @(posedge clk) begin
+    shift_seen <= (!rst_n || 32'(kp_shift) >= KP_MAX) ? 3'(KP_MAX) : kp_shift[2:0];
+    shift_used <= shift_seen;
+  end
+
   always_comb begin
-    if (rst_n && previous_valid) begin
+    if (rst_n && previous_valid && 32'(shift_used) == SHIFT_CASE) begin
       phase_step : assert (move >= -4 && move <= 4);
     end
   end

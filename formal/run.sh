@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Formal proofs: formal/run.sh [NAME...]
 #
-# Runs every formal/*.sby (or the named ones) with SymbiYosys and prints one
-# line per proof. Only a full proof, or a bounded check that reached its
-# stated depth, passes. Environment: FORMAL_JOBS (proofs at once, default
-# nproc / 2), FORMAL_TIMEOUT (seconds per proof, default 1800).
+# Runs every formal/*.sby (or the named ones, NAME or NAME:TASK) with
+# SymbiYosys and prints one line per proof, or per task of a file that has
+# tasks. Only a full proof, or a bounded check that reached its stated depth,
+# passes. Environment: FORMAL_JOBS (proofs at once, default nproc / 2),
+# FORMAL_TIMEOUT (seconds per proof, default 1800).
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
@@ -14,11 +15,15 @@ timeout_s=${FORMAL_TIMEOUT:-1800}
 # ABC hangs on a long TMPDIR when TERM is unset, as it is in CI
 export TMPDIR=/tmp
 
+# One proof: NAME, or NAME:TASK for one task of NAME.sby
 run_proof() {
-  local name=$1 sby=formal/$1.sby
+  local name=${1%%:*} task=""
+  [[ $1 == *:* ]] && task=${1#*:}
+  local sby=formal/$name.sby
+  name=$name${task:+_$task}
   local dir=$work/$name start=$SECONDS status
   rm -rf "$dir"
-  timeout -k 10 "$timeout_s" sby -f -d "$dir" "$sby" >"$work/$name.log" 2>&1
+  timeout -k 10 "$timeout_s" sby -f -d "$dir" "$sby" $task >"$work/$name.log" 2>&1
   status=$?
   local took=$((SECONDS - start))
   local mode depth engine result
@@ -56,13 +61,37 @@ if ! command -v sby >/dev/null || ! command -v yosys >/dev/null; then
 fi
 
 if (($# > 0)); then
-  names=("$@")
+  files=("$@")
 else
-  names=()
+  files=()
   for file in formal/*.sby; do
-    names+=("$(basename "$file" .sby)")
+    files+=("$(basename "$file" .sby)")
   done
 fi
+
+# A file with tasks gives one proof per task, and NAME:TASK names one of them
+names=()
+for file in "${files[@]}"; do
+  if [[ ! -f formal/${file%%:*}.sby ]]; then
+    echo "formal: no formal/${file%%:*}.sby"
+    exit 1
+  fi
+  if [[ $file == *:* ]]; then
+    names+=("$file")
+    continue
+  fi
+  tasks=$(sby --dumptasks "formal/$file.sby") || {
+    echo "formal: cannot list the tasks of formal/$file.sby"
+    exit 1
+  }
+  if [[ -z $tasks ]]; then
+    names+=("$file")
+  else
+    for task in $tasks; do
+      names+=("$file:$task")
+    done
+  fi
+done
 if ((${#names[@]} == 0)); then
   echo "formal: no proofs found"
   exit 1
@@ -76,7 +105,8 @@ jobs=${FORMAL_JOBS:-$(($(nproc) / 2))}
 printf '%s\n' "${names[@]}" | xargs -P "$jobs" -n 1 "$PWD/formal/run.sh" --one >/dev/null
 
 status=0
-for name in "${names[@]}"; do
+for entry in "${names[@]}"; do
+  name=${entry/:/_}
   if [[ -f $work/$name.result ]]; then
     cat "$work/$name.result"
     grep -q '^[^ ]* *PASS ' "$work/$name.result" || status=1
