@@ -23,9 +23,11 @@ unit has been out of reset long enough for the property to make sense (for a
 step property, the cycle before too).
 
 ``formal/run.sh``, the script for ``make formal``, runs every
-``formal/*.sby`` and prints one line per proof. A proof passes only when
-SymbiYosys reports a full proof. A failure, a time-out or an undecided
-induction fails the run.
+``formal/*.sby`` and prints one line per proof, or one per task where a file
+has tasks. A single task is named as ``cdr_step:shift0``. A proof passes only
+when SymbiYosys reports a full proof. A failure, a time-out or an undecided
+induction fails the run. ``FORMAL_JOBS`` sets the proofs that run at once and
+``FORMAL_TIMEOUT`` the seconds each may take (1,800 by default).
 
 .. list-table::
    :header-rows: 1
@@ -67,12 +69,11 @@ induction fails the run.
      - ``ajr_cdr``, P = 16 (K = 4)
      - Between two beats out of reset, ``pi_code`` moves by at most 4 codes
        (modulo 64), for any detector input, frequency, common step, transfer
-       and control.
-     - Proved on the earlier clock recovery (k-induction, depth 6, 1 s).
-       Undecided on the present one, which steers idle lanes onto the
-       common phase: yices had not finished step 3 after 13 minutes, and
-       abc pdr and bitwuzla were stopped unfinished. CI leaves it out.
-     - not known
+       and control. One task per proportional shift (below).
+     - Proved for ``kp_shift`` 0, 1, 2, 6 and from 7 up (k-induction,
+       depth 3, yices). Undecided for 3, 4 and 5.
+     - 19 s, 45 s, 88 s, 100 s and 219 s. Tasks 3 to 5 stopped after
+       5 minutes.
    * - ``freq_share_step``
      - ``ajr_freq_share``, 8 lanes and the spare
      - Between two beats out of reset, ``ref_pi_code`` moves by at most 4
@@ -81,6 +82,44 @@ induction fails the run.
      - 1 s
 
 Run times are from one run of ``formal/run.sh`` with one proof at a time.
+
+Phase step
+~~~~~~~~~~
+
+The clamp of the clock recovery is not a saturation of the computed step. It
+compares the unshifted detector sum with the room that F + Ip leaves, scaled
+down by the proportional shift, and the phase itself comes from a second
+adder tree in which every detector term is shifted before it is added. The
+phase step therefore stays within 4 codes only because the second tree equals
+the first one shifted, for whatever shift ``kp_shift`` selected. With the
+shift free, no solver closed that equality: yices had not finished after 13
+minutes at K = 4 in an earlier attempt, and bitwuzla was stopped after 8
+minutes even at K = 1.
+
+The harness therefore splits the proof by the shift. It registers the shift
+that the unit used for each step from ``kp_shift`` two beats earlier (values
+from 7 up act as 7, and so does reset), and task ``shiftN`` checks only the
+steps made with shift N. The split is taken from the inputs alone, so the
+eight tasks together check every step whatever the unit does with
+``kp_shift``. If the unit took the shift at another time, the tasks would
+still cover every step but would lose their speed. The harness binds only to
+the unit's ports, so internal changes to the clock recovery need no change
+here.
+
+With the shift fixed, the tasks for ``kp_shift`` 0, 1, 2, 6 and from 7 up
+close in under 4 minutes each. The tasks for 3, 4 and 5 (a proportional shift of
+11, 10 and 9 at K = 4) do not: yices had not finished tasks 3 and 4 after
+16 minutes and task 5 after 7 minutes, and bitwuzla and abc pdr were stopped
+on task 4 after 8 and 7 minutes. We also tried to prove for task 4 alone
+that the second tree equals the first one shifted, as a lemma for the main
+proof, and neither yices (5 minutes) nor ABC's ``iprove`` on the
+combinational miter (10 minutes) finished. At P = 8 (K = 2) the tasks for
+0 to 3 close in 5 s to 2 minutes and task 4 was still open after 12
+minutes, so a smaller size does not close the proof either. The default
+setting (``kp_shift`` 4) is among the undecided ones. ``make formal`` runs
+all eight tasks with a 15-minute limit each (``timeout`` in
+``formal/cdr_step.sby``), and CI runs the five decided ones.
+The same property runs as ``a_code_move`` in every simulation of the unit.
 
 Deskew ordering
 ~~~~~~~~~~~~~~~
@@ -121,15 +160,16 @@ first group check, so the proof does not cover smaller minimum delays.
 Assertions in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every proved property should also run as a concurrent assertion in the unit,
-so that the simulator checks it in every test.
+Every proved property also runs as a concurrent assertion in the unit, so
+that the simulator checks it in every test that instantiates the unit.
 
 ========================== ==================================================
 Proof                      Concurrent assertion in the unit
 ========================== ==================================================
-``xbar_map``               ``erased_lane_is_zero`` and ``idle_beat_is_blank``
-                           in ``ajr_xbar``. The source of an unflagged lane
-                           has no concurrent assertion yet.
+``xbar_map``               ``erased_lane_is_zero``, ``idle_beat_is_blank``,
+                           ``unflagged_from_mapped_lane`` (data and ID of the
+                           mapped lane), ``unflagged_lane_counted`` and
+                           ``unflagged_sources_distinct`` in ``ajr_xbar``
 ``lane_mgr_map``           ``a_map_one_to_one`` and ``a_lanes_in_range`` in
                            ``ajr_lane_mgr``
 ``deskew_order``           ``aligned_read_in_order`` and
@@ -137,6 +177,20 @@ Proof                      Concurrent assertion in the unit
 ``cdr_step``               ``a_code_move`` in ``ajr_cdr``
 ``freq_share_step``        ``a_ref_code_step`` in ``ajr_freq_share``
 ========================== ==================================================
+
+Both kinds of simulator build evaluate these assertions. The test runner
+adds ``--assert`` to every C++-harness build (the top-level tests and
+the coverage builds), and the simulator's one-step compile and run of the
+SystemVerilog testbenches checks concurrent assertions without an option. We
+showed this once on a copy of the repository in ``build/``, in which
+``unflagged_lane_counted`` was broken so that it fails on every unflagged
+beat (the counted flag of each lane was tied low). In that copy
+``top_commit_reject`` stopped at beat 16,853 on the first failure of the
+assertion and failed with a non-zero exit code, and ``bond_map_changes``
+reported failures of the assertion from its first unflagged beat on, ran to
+its end and failed with exit code 1, although its testbench had printed
+``TEST PASSED``. The same two tests pass
+on the design. The simulator's make include needed no change.
 
 Mutants
 -------
@@ -196,11 +250,24 @@ Running
 listed in ``mutants/units.txt`` (or the units given on its command line).
 A unit is listed once its own ci tests pass. The runner first runs each
 unit's tests on an unmutated copy and stops if any fails. It then runs the
-mutants in parallel, as many as ``nproc`` gives, each on its own copy with
-the line found by its text (so a line that has moved still counts), and
-writes the outcome column. It fails on any survivor that is neither waived
-nor listed as a known survivor, any mutant that does not build, any time-out
-and any line that is gone.
+mutants in parallel, as many as ``nproc`` gives (or ``JOBS``), each on its
+own copy, and writes the outcome column. A mutant is applied at its recorded
+line when that line still has the row's text. Otherwise the runner looks for
+the text elsewhere in the file and takes it only if exactly one line has it,
+so a line that has moved still counts. A text that now stands on several
+lines, none of them the recorded one, is reported as ambiguous, and the
+row's line must be updated by hand. The runner fails on any survivor that is
+neither waived nor listed as a known survivor, any mutant that does not
+build, any time-out, any line that is gone and any ambiguous line.
+
+The runner used to take the nearest of several identical lines. As the
+files grew, that sent two rows to another line than the one drawn. ``m09``
+was drawn as the lock filter's clear of ``dwell`` on a beat that is not
+below the threshold and ran as the reset value of ``dwell``, and ``m35`` was
+drawn in the hold branch of the health monitor and ran in its reset branch.
+We found this by reading each row's line at the revision it was drawn from.
+Both rows, and ``m34``, whose text now stands on two lines, carry their
+lines in the present files.
 
 Results
 ~~~~~~~
@@ -214,13 +281,18 @@ to register its request. One row left earlier because its line was rewritten.
 Later draws added ``m31`` to ``m36`` in their place. ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
-A full run of ``make mutants`` on 8 cores took about 10 minutes on the
-final design with other jobs beside it. Of the 30 rows, 23 are killed, 3
-are proved equivalent (below), 2 are waived and 2 survive as known
-survivors. The test ``dv/csr/mutant_csr_lanes.test``
-was added for two earlier survivors that routed one lane's CSR field to the
-next lane, and the top-level register test now loads a bank through the
-shadow and reads it back from the active bank, which kills ``m20``.
+A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
+16 minutes on the final design with other jobs beside it. Of the 30 rows,
+24 are killed, 3 are proved equivalent (below), 2 are waived and 1 survives
+as a known survivor. The test ``dv/csr/mutant_csr_lanes.test`` was added for
+two earlier survivors that routed one lane's CSR field to the next lane, the
+top-level register test loads a bank through the shadow and reads it back
+from the active bank, which kills ``m20``, and the clock-recovery unit test
+now models the lock filter beat by beat and compares ``cdr_lock`` with the
+model, which kills ``m09``. That mutant leaves the lock filter's count at
+all ones after a beat above the threshold, so the count wraps to zero on
+the next beat and lock comes one beat late, which the old test's window of
+430 to 520 beats did not notice.
 
 ======= =========================== ==================================================
 Row     Change                      Why no test kills it
@@ -231,9 +303,6 @@ Row     Change                      Why no test kills it
 ``m07`` ``in_reset`` resets to      The lane status resets too, so ``healthy`` and
         zero                        ``relocked_own`` are low in the first cycle
                                     whatever ``in_reset`` holds.
-``m09`` ``dwell`` resets to all     ``tracking`` resets low, so the not-tracking
-        ones in ``ajr_cdr``         branch clears ``dwell`` before the lock filter
-                                    reads it.
 ``m19`` The MLSE's starting path    Every state starts from the same metric whatever
         metric is all ones          the constant, and the wrapping compares see only
                                     differences.
@@ -245,8 +314,8 @@ Row     Change                      Why no test kills it
         ones in ``ajr_freq_share``  set, and the search loop has then overwritten it.
 ======= =========================== ==================================================
 
-All seven look equivalent to the design by the reasoning in the table, so no
-test can kill them. Three of them are now proved equivalent by eqy.
+All six look equivalent to the design by the reasoning in the table, so no
+test can kill them. Three of them are proved equivalent by eqy.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -270,31 +339,43 @@ Row     Proof                                         Result
         unmatched
 ``m07`` ``ajr_lane_mgr``, ``in_reset`` unmatched      proved
 ``m36`` ``ajr_freq_share``, ``lowest`` unmatched      proved
-``m09`` none                                          not proved
 ``m19`` none                                          not proved
 ======= ============================================= ================
 
-``m09`` needs the fact that ``tracking`` is low in the first cycle after
-reset, which an induction over all states does not know: with ``dwell``
-unmatched, the induction finds a state with ``tracking`` high and the two
-``dwell`` registers apart. A SymbiYosys miter of the two clock recoveries
-from reset (P = 16, abc pdr) had not closed after 15 minutes and was
-stopped. ``m19`` offsets every path metric by a constant, so no metric
-register can be matched. A Yosys induction over a four-step block with
-3-bit errors ran past 15 minutes. Proving it one step at a time works for
-part of the argument: a SymbiYosys check (yices) proves at the shipped widths
-that one add-compare-select step gives the same survivors and the same
-offset outputs when its inputs are a common offset apart and lie within one
-branch metric of each other, but the step that keeps the metrics within
-that spread did not close in 7 minutes. Neither attempt is part of the
-project, and both rows stay known survivors.
+We believe ``m19`` cannot be seen at an output, but have not proved it. The block
+has no feedback, every state starts from the constant, and a compare of two
+wrapped metrics looks only at their difference, so the mutant moves every
+path metric by the same amount and changes no decision, as long as exactly
+one candidate wins each compare. That holds while the four metrics of a
+step lie within one largest branch metric of each other, which
+``a_winner_onehot`` checks in simulation. We split the proof into one
+add-compare-select step and the final choice of the best state, at the
+shipped widths, with SymbiYosys and yices. That a step picks the same
+survivors and the same best state when its four metrics, lying within one
+largest branch metric of each other, are all moved by any common offset
+closed at once. That a step keeps its outputs within one largest branch
+metric of the lowest input, which makes the winner unique and lets the
+minimum move with the offset, had not closed after 10 minutes, at the
+shipped 6-bit error magnitude and at 3 bits alike. An earlier attempt over
+a four-step block with 3-bit errors ran past 15 minutes. None of these
+checks is part of the project, and the row stays a known survivor.
+
+Before the runner's line-finding rule changed, ``m09`` ran as the reset
+value of ``dwell`` and survived. That fault cannot be seen either, because
+``tracking`` resets low and the lock filter's not-tracking branch rewrites
+``dwell`` at the first edge out of reset. Two Yosys ``sat`` checks on two
+copies of the clock recovery showed part of it: the outputs agree in any
+cycle with reset asserted, and a copy with the not-tracking clear broken is
+caught by the second check, which compares every register after the first
+edge out of reset. On the fault itself that second check (1.5 million
+variables over three steps) was stopped after 15 minutes. The fault is no
+longer a row, so nothing in the project depends on it.
 
 The sign-off rules allow two waived survivors. ``m27`` and ``m31`` are
 waived in the table, because each is the same circuit by inspection (a cast
 whose extra bits are cut off again, and a default that no path reads).
-``m09`` and ``m19`` are marked "known survivor" in the table: ``make
-mutants`` reports them and does not fail on them, and they stand in the
-README's known-issues list as an unmet sign-off rule. Any other survivor
-fails the run. Six of the seven survivors change a reset value or a default
-that is overwritten before use, so later draws leave such lines out (see
-"Drawing").
+``m19`` is marked "known survivor" in the table: ``make mutants`` reports
+it and does not fail on it, and it stands in the README's known-issues list
+as an unmet sign-off rule. Any other survivor fails the run. Four of the six
+survivors change a reset value or a default that is overwritten before use,
+so later draws leave such lines out (see "Drawing").
