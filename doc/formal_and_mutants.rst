@@ -46,7 +46,7 @@ induction fails the run. ``FORMAL_JOBS`` sets the proofs that run at once and
        ID, and the lane is within the active count. No two unflagged lanes
        come from one physical lane, for any map.
      - Proved, k-induction (depth 6)
-     - 16 s
+     - 12 s
    * - ``lane_mgr_map``
      - ``ajr_lane_mgr`` with its commit checker and repair engine, 8 lanes
        and the spare
@@ -55,7 +55,7 @@ induction fails the run. ``FORMAL_JOBS`` sets the proofs that run at once and
        entry names a real physical lane, no two entries name the same one,
        and the active lane count stays between 1 and 8.
      - Proved, ABC PDR
-     - 27 s
+     - 20 s
    * - ``deskew_order``
      - ``ajr_deskew``, one logical lane and the spare, P = 16, markers every
        32 beats, a 16-beat buffer, ``DMIN`` = 4, ``SKEW_BEATS`` = 2,
@@ -64,16 +64,15 @@ induction fails the run. ``FORMAL_JOBS`` sets the proofs that run at once and
        ``delay`` + 2 beats earlier, with that beat's own good and marker
        flags, taken from the RAM only in the cycle after its read.
      - Proved, k-induction (depth 18)
-     - 274 s
+     - 136 s
    * - ``cdr_step``
      - ``ajr_cdr``, P = 16 (K = 4)
      - Between two beats out of reset, ``pi_code`` moves by at most 4 codes
        (modulo 64), for any detector input, frequency, common step, transfer
        and control. One task per proportional shift (below).
-     - Proved for ``kp_shift`` 0, 1, 2, 6 and from 7 up (k-induction,
-       depth 3, yices). Undecided for 3, 4 and 5.
-     - 19 s, 45 s, 88 s, 100 s and 219 s. Tasks 3 to 5 stopped after
-       5 minutes.
+     - Proved, all eight tasks, k-induction (depth 3)
+     - 6 s, 16 s, 31 s, 203 s, 179 s, 275 s, 48 s and 107 s for
+       ``kp_shift`` 0 to 7, 865 s in all
    * - ``freq_share_step``
      - ``ajr_freq_share``, 8 lanes and the spare
      - Between two beats out of reset, ``ref_pi_code`` moves by at most 4
@@ -81,7 +80,8 @@ induction fails the run. ``FORMAL_JOBS`` sets the proofs that run at once and
      - Proved, k-induction (depth 6)
      - 1 s
 
-Run times are from one run of ``formal/run.sh`` with one proof at a time.
+Run times are from one run of ``make formal`` with two proofs at a time
+(``FORMAL_JOBS=2``), which took 523 s, with other jobs on the machine.
 
 Phase step
 ~~~~~~~~~~
@@ -106,19 +106,15 @@ still cover every step but would lose their speed. The harness binds only to
 the unit's ports, so internal changes to the clock recovery need no change
 here.
 
-With the shift fixed, the tasks for ``kp_shift`` 0, 1, 2, 6 and from 7 up
-close in under 4 minutes each. The tasks for 3, 4 and 5 (a proportional shift of
-11, 10 and 9 at K = 4) do not: yices had not finished tasks 3 and 4 after
-16 minutes and task 5 after 7 minutes, and bitwuzla and abc pdr were stopped
-on task 4 after 8 and 7 minutes. We also tried to prove for task 4 alone
-that the second tree equals the first one shifted, as a lemma for the main
-proof, and neither yices (5 minutes) nor ABC's ``iprove`` on the
-combinational miter (10 minutes) finished. At P = 8 (K = 2) the tasks for
-0 to 3 close in 5 s to 2 minutes and task 4 was still open after 12
-minutes, so a smaller size does not close the proof either. The default
-setting (``kp_shift`` 4) is among the undecided ones. ``make formal`` runs
-all eight tasks with a 15-minute limit each (``timeout`` in
-``formal/cdr_step.sby``), and CI runs the five decided ones.
+With the shift fixed, every task closes. The tasks for ``kp_shift`` 3, 4
+and 5 (a proportional shift of 11, 10 and 9 at K = 4) take the longest,
+3 to 5 minutes each. On a loaded machine they were stopped unfinished
+several times, after up to 16 minutes, before a quieter run closed them. A
+time-out still fails the run, but it points at a busy machine before it
+points at the design. The depth of 3 is
+enough because the check of a step needs only the two beats before it, in
+which the registered room and shift settle to the values that F + Ip and
+``kp_shift`` give them. CI runs all eight tasks.
 The same property runs as ``a_code_move`` in every simulation of the unit.
 
 Deskew ordering
@@ -185,8 +181,9 @@ SystemVerilog testbenches checks concurrent assertions without an option. We
 showed this once on a copy of the repository in ``build/``, in which
 ``unflagged_lane_counted`` was broken so that it fails on every unflagged
 beat (the counted flag of each lane was tied low). In that copy
-``top_commit_reject`` stopped at beat 16,853 on the first failure of the
-assertion and failed with a non-zero exit code, and ``bond_map_changes``
+``top_commit_reject`` stopped at the first failure of the assertion, in
+beat 8,426 right after the group came up, and failed with a non-zero exit
+code, and ``bond_map_changes``
 reported failures of the assertion from its first unflagged beat on, ran to
 its end and failed with exit code 1, although its testbench had printed
 ``TEST PASSED``. The same two tests pass
