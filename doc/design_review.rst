@@ -526,3 +526,26 @@ so.
        top-level ci tests of the small builds (``top_registers_*``,
        ``top_repair*``, ``top_dead_lane*``, ``top_loss_of_signal`` and the
        rest), ``make synth`` (+407 ps at the limit)
+   * - M1
+     - The phase watch's held alarm and the quality alarm ended one cycle
+       after the marker lock rose. A lane that had been taken down was
+       therefore not yet good in the beat of its confirming marker, the
+       deskew unit did not join it there, and it joined one marker period
+       later. Repairs onto a spare that had just locked took up to 13,110
+       beats.
+     - High
+     - The marker unit also gives its lock one cycle ahead
+       (``locked_next``), and both held alarms end on it, so they read
+       clear in the cycle the lock rises and the lane joins at its
+       confirming marker.
+     - ``top_repair_200``, ``_minus`` and ``_plus`` (see the verification
+       chapter for their state)
+   * - M2
+     - A soft reset of a failed lane under repair clears its health
+       monitor's failure, so ``lm_status.failed`` fell while the lane
+       was still held and erased for its repair.
+     - Low
+     - The lane manager keeps the ``failed`` bit of ``lm_status`` high for
+       a lane that has failed while it holds the lane, until the hold
+       ends.
+     - ``top_soft_reset_failed``

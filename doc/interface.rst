@@ -526,7 +526,12 @@ towards the crossbar) during the soft reset and the acquisition after it,
 until it is marker-locked again with the ID of its logical lane. It is then
 released like a failed lane that recovers with its own ID. If it locks with
 another ID instead, the repair goes on. The failed lane of an outstanding
-repair stays held until the repair ends in any case.
+repair stays held until the repair ends in any case. The ``failed`` bit of
+``lm_status`` stays high for a failed lane as long as it is held in this way,
+through the soft reset and the acquisition after it, until the repair
+completes, the lane is released, or it relocks with its own ID.
+``LANE_STATUS.FAILED`` shows the lane's health monitor, which the soft
+reset clears.
 
 The request's ``tag`` flips with every new request, so a retry of the same
 (l, p, s) after a refusal carries the other tag, and a response must echo the

@@ -116,7 +116,9 @@ The lane wrapper uses the flag to restart the marker hunt and to clear the
 lane's good state, so a lane whose flag drops stays erased until it is
 marker-locked again. ``quality_alarm`` rises with a drop that takes a
 marker-locked lane down and holds until the marker lock rises again (or
-``rst_n`` or the soft reset), so software sees why the lane went down. Drops
+``rst_n`` or the soft reset), so software sees why the lane went down. It
+reads clear from the cycle in which the lock rises, not the cycle after,
+because the marker unit gives the lock one cycle ahead (``locked_next``). Drops
 during acquisition, before the lane has locked, do not set it. The lane
 wrapper also takes a lane with ``quality_alarm`` out of the healthy lanes
 that frequency sharing elects its master from, so a master whose input dies
@@ -254,6 +256,12 @@ The alarm (``alarm``, one cycle) restarts the marker hunt through the lane's
 ``force_unlock``, and ``alarm_held`` rises with it and holds until the
 marker lock rises again, so the lane's good state is low from the alarm
 cycle until the lane has locked again (two good markers, one period apart).
+Both held alarms end in the cycle in which the lock rises. The lane is then
+good in the beat of its confirming marker, which is the marker the deskew
+unit joins it at. When the alarms ended one cycle later, that marker was
+written with the good state low, and the lane joined the group one marker
+period (4,096 beats) later, which is what made repairs onto a spare that
+had just locked take up to 13,000 beats.
 The held alarm is the lane's ``LANE_STATUS.PHASE_ALARM``. The next snapshot
 is taken at the hunt's candidate marker, so a lane that is still walking
 alarms again and never relocks while it walks.
@@ -320,7 +328,12 @@ bit is registered as aligned and marker-locked. After a lock loss the
 deskew unit keeps a lane aligned until the group's next marker read, while
 the marker unit already shows the ID of its new hunt candidate, and the
 link manager or software would otherwise see a lane aligned with an ID it
-has not locked to. ``LANE_STATUS`` reads the same way. A lane is healthy when
+has not locked to. ``LANE_STATUS`` reads the same way. The ``failed`` bit of
+``lm_status`` is also kept high for a lane that has failed while the manager
+holds it (``hold_failed``), until that hold ends with the repair or a
+release, although a soft reset restarts the lane's health monitor and
+clears its own failure (see "Holding a failure"). ``LANE_STATUS.FAILED``
+shows the health monitor's own state. A lane is healthy when
 it has signal detect and CDR lock and is neither failed nor in soft reset,
 and good when it is also marker-locked and aligned.
 
@@ -463,7 +476,8 @@ ID. A failed lane that is reset keeps its need and its hold through the
 reset and the acquisition after it, until its restarted hunt locks with ID
 l, and it is repaired meanwhile like a failed lane. The hold keeps the lane
 erased at the crossbar, which erases every failed or held lane, while its
-health monitor is acquiring.
+health monitor is acquiring, and keeps its ``failed`` bit high on
+``lm_status``.
 
 A timeout, or clearing ``REPAIR_EN``, leaves the same risk for longer,
 because the link manager may still accept the old request at any time.
@@ -636,9 +650,10 @@ ajr_lane_mgr   irq_event          out  The manager's interrupt causes as
 The phase watch (``ajr_phase_watch``, a unit of its own in every lane) takes
 ``CFG``, ``clk``, ``rst_n`` and ``soft_reset``, the clock recovery's
 ``tracking`` and ``step``, the ``common_step``, and the marker unit's
-``good_marker`` and ``locked`` (as ``marker_lock``). It gives ``alarm``, one
-cycle, which restarts the hunt, and ``alarm_held``, from the alarm until the
-marker lock rises again.
+``good_marker`` and ``locked_next`` (as ``marker_lock``), which is the lock
+one cycle ahead. It gives ``alarm``, one cycle, which restarts the hunt, and
+``alarm_held``, from the alarm until the cycle in which the marker lock
+rises again.
 
 Verification
 ------------

@@ -158,6 +158,7 @@ Ending a repair early, the group and soft resets
 20. A soft reset of a failed mapped lane keeps its repair need and its
     hold until the lane is marker-locked with its own ID again, so a reset
     cannot turn a lane that needs a repair into an unrepaired, erased lane.
+    The lane shows failed on ``lm_status`` for as long as it is held.
 
 Obligations of the other parties
 --------------------------------

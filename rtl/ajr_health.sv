@@ -22,6 +22,7 @@ module ajr_health #(
     input logic                      signal_detect,
     input logic                      cdr_lock,
     input logic                      marker_lock,
+    input logic                      marker_lock_next,
     input logic                      good_marker,
     input logic                      bad_marker,
     input logic                      mapped,
@@ -131,7 +132,8 @@ module ajr_health #(
   end
 
   // The alarm seen by software (and by the lane's health towards frequency sharing) marks a
-  // drop that took a marker-locked lane down, and holds until the marker lock rises again
+  // drop that took a marker-locked lane down, and holds until the marker lock rises again. It
+  // ends in the cycle the lock shows, so the confirming marker is written as good.
   logic marker_lock_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,10 +144,10 @@ module ajr_health #(
       marker_lock_q <= 1'b0;
       quality_alarm <= 1'b0;
     end else begin
-      marker_lock_q <= marker_lock;
+      marker_lock_q <= marker_lock_next;
       if (!quality_next && marker_lock) begin
         quality_alarm <= 1'b1;
-      end else if (marker_lock && !marker_lock_q) begin
+      end else if (marker_lock_next && !marker_lock_q) begin
         quality_alarm <= 1'b0;
       end
     end

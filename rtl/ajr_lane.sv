@@ -265,6 +265,7 @@ module ajr_lane #(
   );
 
   // Health monitor
+  logic marker_lock_next;
   logic good_marker;
   logic crc_error;
   logic id_mismatch;
@@ -285,6 +286,7 @@ module ajr_lane #(
       .signal_detect(adc_valid),
       .cdr_lock(cdr_lock),
       .marker_lock(marker_lock),
+      .marker_lock_next(marker_lock_next),
       .good_marker(good_marker),
       .bad_marker(bad_marker),
       .mapped(mapped),
@@ -317,7 +319,9 @@ module ajr_lane #(
       .step(step),
       .common_step(common_step),
       .good_marker(good_marker),
-      .marker_lock(marker_lock),
+      // The held alarm ends in the cycle the lock shows, so the lane is good at its confirming
+      // marker and joins the group there rather than one marker period later
+      .marker_lock(marker_lock_next),
       .alarm(phase_alarm),
       .alarm_held(phase_alarm_held)
   );
@@ -345,6 +349,7 @@ module ajr_lane #(
       .out_marker_good(beat_marker_good),
       .out_seq(beat_seq),
       .locked(marker_lock),
+      .locked_next(marker_lock_next),
       .marker_id(marker_id),
       .good_marker(good_marker),
       .bad_marker(bad_marker),

@@ -86,7 +86,26 @@ module ajr_lane_mgr #(
     end
   end
 
-  assign lm_status = status;
+  // A lane held for its repair keeps showing failed once it has failed, also when a soft reset
+  // restarts its health monitor, until the hold ends with the repair or a release
+  logic [NUM_PHYS-1:0] failed_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_kept <= '0;
+    end else begin
+      for (int p = 0; p < int'(NUM_PHYS); p++) begin
+        failed_kept[p] <= hold_failed[p] && (failed_kept[p] || lane_status[p].failed);
+      end
+    end
+  end
+
+  always_comb begin
+    lm_status = status;
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      lm_status[p].failed = status[p].failed || failed_kept[p];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,6 +392,12 @@ module ajr_lane_mgr #(
       complete && !commit_accept |=> group_lanes[$past(
       complete_spare
   )]);
+
+  // The kept failure shows only while the lane is held
+  for (genvar p = 0; p < int'(NUM_PHYS); p++) begin : g_failed_kept
+    a_failed_kept_while_held :
+    assert property (@(posedge clk) disable iff (!rst_n) failed_kept[p] |-> $past(hold_failed[p]));
+  end
 
   a_untouched_entries_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !check_valid && !complete |=> $stable(map));

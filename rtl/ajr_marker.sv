@@ -27,6 +27,7 @@ module ajr_marker #(
     output logic                                              out_marker_good,
     output logic [    ajr_pkg::SEQ_W-1:0]                     out_seq,
     output logic                                              locked,
+    output logic                                              locked_next,
     output logic [ajr_pkg::LANE_ID_W-1:0]                     marker_id,
 
     output logic good_marker,
@@ -299,6 +300,7 @@ module ajr_marker #(
 
   assign out_seq = seq_now;
   assign locked = (state == ST_LOCKED);
+  assign locked_next = (state_next == ST_LOCKED);
   assign marker_id = lane_id;
 
   // Events
@@ -338,6 +340,9 @@ module ajr_marker #(
       (state != ST_LOCKED) ##1 (state == ST_LOCKED) |-> $past(
       state == ST_CONFIRM
   ));
+
+  locked_next_leads :
+  assert property (@(posedge clk) disable iff (!rst_n) locked_next |=> locked);
 
   lock_loss_unlocks :
   assert property (@(posedge clk) disable iff (!rst_n) lock_loss |-> !locked);

@@ -111,6 +111,7 @@ module tb_bond #(
         .out_marker_good(beat_marker_good[p]),
         .out_seq      (beat_seq[p]),
         .locked       (locked[p]),
+        .locked_next  (),
         .marker_id    (marker_id[p]),
         .good_marker  (good_marker[p]),
         .bad_marker   (bad_marker[p]),

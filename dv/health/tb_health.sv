@@ -56,6 +56,7 @@ module tb_health #(
       .signal_detect(signal_detect),
       .cdr_lock(cdr_lock),
       .marker_lock(marker_lock),
+      .marker_lock_next(marker_lock),
       .good_marker(good_marker),
       .bad_marker(bad_marker),
       .mapped(mapped),

@@ -367,6 +367,7 @@ module tb_lane_mgr #(
   int m_map[NUM_LANES];
   int m_count;
   lane_view_t m_view[NUM_PHYS];
+  bit m_failed_kept[NUM_PHYS];
   repair_state_e m_state;
   int m_l;
   bit m_tag;
@@ -412,6 +413,7 @@ module tb_lane_mgr #(
     m_count = NUM_LANES;
     for (int p = 0; p < NUM_PHYS; p++) begin
       m_view[p] = '{0, 0, 0, 0, 0, 0, 1};
+      m_failed_kept[p] = 0;
       m_reserved[p] = 0;
       m_held[p] = 0;
       m_relock[p] = 0;
@@ -669,6 +671,8 @@ module tb_lane_mgr #(
       hold = held_next[p] || relock || keep_hold[p] || (out_next && p == (start ? need_p : m_p)) ||
           (relocked && p == m_p);
       m_relock[p] = relock;
+      // A held lane keeps showing failed on lm_status once it has failed
+      m_failed_kept[p] = hold && (m_failed_kept[p] || presented[p].failed);
       if (seen_hold[p] != hold)
         fail($sformatf("hold_failed[%0d] %b, model %b", p, seen_hold[p], hold));
     end
@@ -794,7 +798,7 @@ module tb_lane_mgr #(
                        m_mapped(p) || m_hunt_valid[p]));
       if (lm_status[p].signal_detect != m_view[p].sd || lm_status[p].cdr_lock != m_view[p].cdr ||
           lm_status[p].marker_lock != m_view[p].lock || lm_status[p].aligned != m_view[p].aligned ||
-          lm_status[p].failed != m_view[p].failed)
+          lm_status[p].failed != (m_view[p].failed || m_failed_kept[p]))
         fail($sformatf("lm_status[%0d] is not last cycle's lane status", p));
     end
     for (int i = 0; i < int'(NUM_IRQ); i++)

@@ -67,6 +67,7 @@ module tb_marker #(
   logic locked;
   logic [LANE_ID_W-1:0] marker_id;
   logic good_marker;
+  logic locked_next;
   logic bad_marker;
   logic crc_error;
   logic lock_loss;
@@ -90,6 +91,7 @@ module tb_marker #(
       .out_marker_good(out_marker_good),
       .out_seq      (out_seq),
       .locked       (locked),
+      .locked_next  (locked_next),
       .marker_id    (marker_id),
       .good_marker  (good_marker),
       .bad_marker   (bad_marker),
