@@ -1519,10 +1519,23 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
       if (mapped_as >= 0) bench.set_must_erase(mapped_as, true);
       bench.run(200);
       uint32_t next = bench.read(reg::MASTER_STATUS);
+      // The master is elected among the healthy lanes only, which leaves out a
+      // lane whose quality alarm is set, so no lane may be left to take over
+      int healthy = 0;
+      for (int p = 0; p < cfg.phys(); ++p) {
+        uint32_t s = bench.read(reg::lane(p, reg::LANE_STATUS));
+        if (p != old && (s & reg::ST_SD) && (s & reg::ST_CDR) && !(s & reg::ST_FAILED) && !(s & reg::ST_QUALITY_ALARM))
+          ++healthy;
+      }
       bench.write(reg::lane(old, reg::LANE_CTRL), 0x3E);
       if (mapped_as >= 0) bench.set_must_erase(mapped_as, false);
       bench.write(reg::FREQ_CTRL, 0x80F);
-      if (!(next & 0x10) || int(next & 0xF) == old) bench.fail("event %d: master %d not handed over (0x%08X)", e, old, next);
+      if ((next & 0x10) && int(next & 0xF) == old)
+        bench.fail("event %d: master %d kept in soft reset (0x%08X)", e, old, next);
+      else if (!(next & 0x10) && healthy > 0)
+        bench.fail("event %d: no master with %d healthy lanes (0x%08X)", e, healthy, next);
+      else if (!(next & 0x10))
+        bench.note("event %d: no healthy lane left to take over from master %d", e, old);
       bench.note("event %d: master handoff from physical %d to %d (preferred %d)", e, old, int(next & 0xF), preferred);
     } else {
       // Another count, or the same one in the one-lane build
