@@ -538,8 +538,8 @@ so.
        (``locked_next``), and both held alarms end on it, so they read
        clear in the cycle the lock rises and the lane joins at its
        confirming marker.
-     - ``top_repair_200``, ``_minus`` and ``_plus`` (see the verification
-       chapter for their state)
+     - ``top_repair_200``, ``_minus`` and ``_plus`` (worst repair 8,829,
+       9,003 and 8,961 beats, no wrong symbol)
    * - M2
      - A soft reset of a failed lane under repair clears its health
        monitor's failure, so ``lm_status.failed`` fell while the lane

@@ -327,7 +327,12 @@ planned switch waits for a marker after the partner's change (E2 of the
 repair protocol), then for the spare aligned with the lane's ID, commits,
 and requires that no beat of the lane is erased. A master handoff sets
 ``PREF_MASTER`` to another lane and holds the master in soft reset for 200
-beats, and the master must change. A lane count change commits the active
+beats, and the master must then have moved to another lane, unless no other
+lane is healthy by its ``LANE_STATUS`` (signal detect and CDR lock, not
+failed, no quality alarm). The master is elected among the healthy lanes
+only, and a lane whose quality alarm is set is not healthy (interface
+specification, "Frequency sharing"), so with no such lane the block is
+right to leave F without a master. The run then prints a note instead. A lane count change commits the active
 map as read back with a count from 1 to NUM_LANES. The scoreboard is strict
 throughout, and a scoreboard failure does not end the run.
 
@@ -366,11 +371,10 @@ Cold lock at +200 ppm         30,000 beats   ``top_lock_time`` (shipped)   2,354
 Seeded lock                   3,000 beats    ``top_lock_time`` (shipped)   587 beats
                                              ``top_lock_time`` by hand     567 beats
                                              (p32_l2, seed 23)
-Repair, worst of 200 events   10,000 beats   ``top_repair_200``            8,971 beats at 0 ppm and 8,985 at
-                                             and ``_minus`` (p32_l2)       -200 ppm, from the spare's lock or
-                                                                           the failure (both fail on case V8,
-                                                                           not on their time); +200 ppm
-                                                                           stopped at event 63 (case V6)
+Repair, worst of 200 events   10,000 beats   ``top_repair_200``,           8,829 beats at 0 ppm, 9,003 at
+                                             ``_minus`` and ``_plus``      -200 ppm and 8,961 at +200 ppm,
+                                             (p32_l2)                      from the spare's lock or the
+                                                                           failure, no wrong symbol
 Repair, one event             10,000 beats   ``top_repair`` (p32_l2)       7,365 beats
 Repair onto a spare dark for  10,000 beats   ``top_dark_spare``,           8,243 beats at +200 ppm and at
 330,000 beats                                ``top_dark_spare_minus``      -200 ppm
@@ -675,6 +679,42 @@ therefore still those of the earlier RTL.
 Current state
 -------------
 
+Runs after the repair-time fix
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are of the lane manager's branch with the fix of the repair
+time (case M1 of the design review), the rule for ``lm_status.failed``
+through a soft reset (case V10) and the bench's new check of the master
+handoff:
+
+* ``top_repair_200``, ``top_repair_200_minus`` and ``top_repair_200_plus``
+  passed in strict mode: 200 events each (71, 79 and 73 repairs, 35, 30
+  and 38 planned switches, 49, 40 and 37 bank loads, 18, 20 and 19 master
+  handoffs, 27, 31 and 33 count changes), no symbol error in 3.8·10^7,
+  4.0·10^7 and 4.9·10^7 payload symbols, worst repair 8,829, 9,003 and
+  8,961 beats, 2,727 to 2,791 s each with the three running at once.
+  Every handoff moved the master, so the bench's note for a handoff with
+  no healthy lane left was never printed.
+* The ci tests ``top_soft_reset_failed`` (strict), ``top_repair``
+  (7,365 beats, as before), ``top_repair_stale``, ``top_repair_refused``,
+  ``top_repair_reserved_commit``, ``top_repair_timeout``,
+  ``top_repair_en_clear``, ``top_repair_holdoff``, ``top_phase_jump``,
+  ``top_damaged_marker``, ``top_loss_of_signal``,
+  ``top_master_fail_step``, ``top_commit_reject``, ``top_duplicate_id``,
+  ``top_lane_count``, ``top_marker_on_swap``, ``top_reset_traffic``,
+  ``top_one_lane``, ``top_one_lane_left``, ``top_dead_lane``,
+  ``top_dead_lane_no_lock``, ``top_skew_64`` and ``top_window_edges``
+  passed, and ``top_phase_jump_step`` failed as its known issue (2,823
+  beats, case V4). The register tests, ``top_traffic_l4``,
+  ``top_traffic_l8``, ``top_window_edges_depth``,
+  ``top_one_lane_seed2``, ``top_model`` and ``top_all_lanes_skew_short``
+  were not run on this branch.
+* The unit tests of the marker unit (``marker_*``), the health monitor
+  (``health``, ``health_k8``, ``phase_watch``), the lane manager
+  (``lane_mgr``, ``_l1``, ``_l2`` and ``lane_mgr_long``), the path
+  testbench (the 13 ``bond_*`` tests of the ci suite), ``deskew_window``
+  and ``lane_p32`` with its ±200 ppm variants passed.
+
 Runs on the merged design
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -758,7 +798,7 @@ top_window_edges,               p32_l2         ci    138 s, 122 s Pass (DESKEW 8
 top_window_edges_depth
 top_dead_lane,                  p32_l2         ci                 Known issue, case V9
 top_dead_lane_no_lock
-top_soft_reset_failed           p32_l2         ci                 Known issue, case V10
+top_soft_reset_failed           p32_l2         ci                 Passes since the fix of case V10
 top_repair_en_clear             p32_l2         ci                 Known issue, case V11
 top_repair_holdoff              p32_l2         ci                 Known issue, case V12
 top_damaged_marker              p32_l2         ci                 Known issue, case V13
@@ -1028,6 +1068,22 @@ Case V8: sparse unflagged symbol errors at 26 dB
   of lane 3 with 1 of 64 symbols wrong while the spare was dark at
   +200 ppm. ``top_repair_l8`` (seed 18, eight-lane build) left beats 14,977 and 14,981 of lane 6 with 1 and 3 of 32 symbols
   wrong during the repair of lane 0.
+  On the merged design the three randomized runs left no wrong symbol, but
+  one repair in each took about 13,000 beats (13,110, 13,069 and 13,015).
+  A trace of the repair of event 4 at 0 ppm (9,592 beats from the spare's
+  lock) showed where the beats went. The spare's clock locked at cycle
+  31,803, its failure cleared at 32,262, the request and the accept
+  followed at 32,264 and 32,305, and the hunt found the first marker with
+  the new ID at 32,911 and confirmed it at 37,006. The lane was good only
+  from 37,007, because its held phase and quality alarms ended one cycle
+  after the lock rose. The confirming marker was therefore written with the
+  good state low, the deskew unit did not join the lane there, and it
+  joined at the next marker (41,103). Every repair onto a lane that had
+  been taken down lost that marker period. Since the alarms end in the
+  cycle the lock rises (design review, case M1), the same repair takes
+  5,496 beats. Cut to 40 events, the run at +200 ppm gave a worst repair of
+  8,680 beats against 12,776 before, and the run at 0 ppm 8,796 beats,
+  where the first 25 events before the fix had already reached 10,990.
 
 Case V9: a mapped lane dead from reset is never declared failed
   Stimulus: ``top_dead_lane`` (seed 41), where physical lane 1 of the 2 + 1
@@ -1052,7 +1108,10 @@ Case V10: a soft reset clears a failed lane under repair
   reads failed on ``lm_status`` in every cycle until the repair ends
   (rule 6 of the repair protocol). Seen: the failed bit falls at cycle
   9,856, in the soft reset. The repair still completes (``MAP_ACTIVE``
-  0xFFFFFF12) and no wrong word leaves.
+  0xFFFFFF12) and no wrong word leaves. Fixed: the interface specification
+  now says that ``lm_status.failed`` stays high for a failed lane while the
+  lane manager holds it, through the soft reset, and the lane manager
+  keeps the bit. The test passes in strict mode.
 
 Case V11: clearing REPAIR_EN leaves the outstanding repair running
   Stimulus: ``top_repair_en_clear`` (seed 44). Request (0, 0, 2) at cycle
