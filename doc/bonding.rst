@@ -102,6 +102,13 @@ the latest expected marker, which for a good marker is the received count. An
 aligned beat leaves three cycles after the older beat of its window enters,
 so the latency is fixed whatever the offset.
 
+``locked`` is high in LOCKED, and ``locked_next`` gives the same one cycle
+ahead (the state the unit moves to). The lane's health monitor and phase
+watch end their held alarms on ``locked_next``, so that the lane's good state
+is already high in the cycle of the marker beat that completes the lock. The
+deskew unit joins a lane only at a good marker written while the lane is
+good, and that beat is the first chance.
+
 The events are one-cycle pulses. ``good_marker`` fires for every good marker,
 the search candidate that starts CONFIRM included. ``bad_marker``,
 ``crc_error`` (sync good, CRC bad) and ``id_mismatch`` fire only for checks in
