@@ -703,12 +703,14 @@ handoff:
   ``top_master_fail_step``, ``top_commit_reject``, ``top_duplicate_id``,
   ``top_lane_count``, ``top_marker_on_swap``, ``top_reset_traffic``,
   ``top_one_lane``, ``top_one_lane_left``, ``top_dead_lane``,
-  ``top_dead_lane_no_lock``, ``top_skew_64`` and ``top_window_edges``
-  passed, and ``top_phase_jump_step`` failed as its known issue (2,823
-  beats, case V4). The register tests, ``top_traffic_l4``,
-  ``top_traffic_l8``, ``top_window_edges_depth``,
-  ``top_one_lane_seed2``, ``top_model`` and ``top_all_lanes_skew_short``
-  were not run on this branch.
+  ``top_dead_lane_no_lock``, ``top_skew_64``, ``top_window_edges``,
+  ``top_window_edges_depth``, ``top_one_lane_seed2``, ``top_model``,
+  ``top_registers_l2``, ``top_registers_added_l2`` and
+  ``top_traffic_l4`` passed, and ``top_phase_jump_step`` failed as its
+  known issue (2,823 beats, case V4). The register tests of the other
+  builds and ``top_all_lanes_skew_short`` were not run on this branch.
+* ``make format-check`` and both linters on the shipped build and on
+  p32_l2 were clean.
 * The unit tests of the marker unit (``marker_*``), the health monitor
   (``health``, ``health_k8``, ``phase_watch``), the lane manager
   (``lane_mgr``, ``_l1``, ``_l2`` and ``lane_mgr_long``), the path
