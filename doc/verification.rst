@@ -705,8 +705,8 @@ handoff:
   ``top_one_lane``, ``top_one_lane_left``, ``top_dead_lane``,
   ``top_dead_lane_no_lock``, ``top_skew_64``, ``top_window_edges``,
   ``top_window_edges_depth``, ``top_one_lane_seed2``, ``top_model``,
-  ``top_registers_l2``, ``top_registers_added_l2`` and
-  ``top_traffic_l4`` passed, and ``top_phase_jump_step`` failed as its
+  ``top_registers_l2``, ``top_registers_added_l2``, ``top_traffic_l4``
+  and ``top_traffic_l8`` passed, and ``top_phase_jump_step`` failed as its
   known issue (2,823 beats, case V4). The register tests of the other
   builds and ``top_all_lanes_skew_short`` were not run on this branch.
 * ``make format-check`` and both linters on the shipped build and on
