@@ -125,20 +125,17 @@ module ajr_cdr #(
 
   logic [SHIFT_W-1:0] up_shift;
   logic [FINE_W-1:0] fine_shift;
-  logic [3:0] ki_shift_q;
   logic [7:0] lock_thresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       up_shift <= SHIFT_W'(KP_LEFT - KP_MAX);
       fine_shift <= '0;
-      ki_shift_q <= '0;
       lock_thresh_q <= '0;
     end else begin
       up_shift <= (32'(kp_shift) >= KP_MAX) ? SHIFT_W'(KP_LEFT - KP_MAX) :
           SHIFT_W'(KP_LEFT - 32'(kp_shift));
       fine_shift <= (32'(kp_shift) >= KP_MAX) ? '0 : FINE_W'(KP_MAX - 32'(kp_shift));
-      ki_shift_q <= ki_shift;
       lock_thresh_q <= lock_thresh;
     end
   end
@@ -185,12 +182,72 @@ module ajr_cdr #(
     end
   end
 
-  always_comb begin
-    pd_sum = '0;
-    for (int part = 0; part < PARTS; part++) begin
-      pd_sum = pd_sum + parts[part];
+  // The detector sum is reduced by hand to two carry-save rows, two bits wider than the sum so
+  // that the clamp compares below can be taken from the rows without a carry chain of their own
+  localparam int unsigned CS_W = PD_W + 2;
+
+  function automatic int unsigned rows_after(int unsigned rows, int unsigned levels);
+    int unsigned count;
+    count = rows;
+    for (int unsigned level = 0; level < levels; level++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned levels_to_two(int unsigned rows);
+    int unsigned count;
+    int unsigned levels;
+    count  = rows;
+    levels = 0;
+    for (int unsigned level = 0; level < 64; level++) begin
+      if (count > 2) begin
+        count  = 2 * (count / 3) + count % 3;
+        levels = levels + 1;
+      end
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned CS_LEVELS = levels_to_two(PARTS);
+
+  logic [CS_W-1:0] pd_save;
+  logic [CS_W-1:0] pd_carry;
+
+  for (genvar level = 0; level <= CS_LEVELS; level++) begin : g_cs_level
+    localparam int unsigned ROWS = rows_after(PARTS, level);
+
+    logic [CS_W-1:0] rows[ROWS];
+
+    if (level == 0) begin : g_leaf
+      for (genvar part = 0; part < PARTS; part++) begin : g_part
+        assign rows[part] = CS_W'($signed(parts[part]));
+      end
+    end else begin : g_node
+      localparam int unsigned ABOVE = rows_after(PARTS, level - 1);
+      localparam int unsigned GROUPS = ABOVE / 3;
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        logic [CS_W-1:0] a;
+        logic [CS_W-1:0] b;
+        logic [CS_W-1:0] c;
+
+        assign a = g_cs_level[level-1].rows[3*group];
+        assign b = g_cs_level[level-1].rows[3*group+1];
+        assign c = g_cs_level[level-1].rows[3*group+2];
+        assign rows[2*group] = a ^ b ^ c;
+        assign rows[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+
+      for (genvar rest = 0; rest < ABOVE % 3; rest++) begin : g_rest
+        assign rows[2*GROUPS+rest] = g_cs_level[level-1].rows[3*GROUPS+rest];
+      end
     end
   end
+
+  assign pd_save  = g_cs_level[CS_LEVELS].rows[0];
+  assign pd_carry = g_cs_level[CS_LEVELS].rows[1];
+  assign pd_sum   = PD_W'(pd_save + pd_carry);
 
   // Distance from the common phase. The step register and the held common step are the two
   // increments of the last edge, so the distance is exact and one beat late.
@@ -267,7 +324,7 @@ module ajr_cdr #(
   end
 
   // Total step. The proportional term is PD·2^m with m = KP_LEFT - kp_shift (a larger
-  // kp_shift acts as KP_LEFT). We shift the errors by m before the parts are formed, so the
+  // kp_shift acts as KP_LEFT). We shift the detector's parts by m, so the
   // phase and the step each come out of one carry-save tree, with F + Ip and the phase as two
   // more addends, and one carry chain. The clamp compares the unshifted detector sum with the
   // room left by F + Ip scaled down by 2^m, which is ready before the detector.
@@ -276,14 +333,58 @@ module ajr_cdr #(
   logic signed [TOTAL_W-1:0] room_down;
   logic signed [TOTAL_W-1:0] idle_total;
   logic signed [TOTAL_W-1:0] limit_up;
-  logic signed [TOTAL_W-1:0] limit_down;
+  logic signed [TOTAL_W-1:0] lift_down;
   logic signed [STEP_W-1:0] step_next;
   logic over;
   logic under;
 
   assign idle_total = TOTAL_W'(common_step) + TOTAL_W'(steer);
   assign limit_up   = room_up >>> up_shift;
-  assign limit_down = -((-room_down) >>> up_shift);
+
+  // Clamp compares on the carry-save rows. The limits are held to just outside the range of
+  // the detector sum, which leaves the answer as it is, and over is the sign of PD + ~limit_up,
+  // under the sign of PD + lift_down scaled down by 2^m. A third row is added without carries, and the sign is
+  // the top bits of the rows and the carry into them, which is a compare of the low bits.
+  localparam logic signed [TOTAL_W-1:0] PD_TOP = TOTAL_W'((1 << (PD_W - 1)) - 1);
+  localparam logic signed [TOTAL_W-1:0] PD_BOTTOM = -TOTAL_W'(1 << (PD_W - 1));
+
+  logic signed [CS_W-1:0] limit_up_held;
+  logic signed [CS_W-1:0] lift_held;
+  logic [CS_W-1:0] up_row;
+  logic [CS_W-1:0] down_row;
+  logic over_pd;
+  logic under_pd;
+
+  function automatic logic sum_negative(input logic [CS_W-1:0] first, input logic [CS_W-1:0] second,
+                                        input logic [CS_W-1:0] third);
+    logic [CS_W-1:0] save;
+    logic [CS_W-1:0] carry;
+    save  = first ^ second ^ third;
+    carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return save[CS_W-1] ^ carry[CS_W-1] ^ (save[CS_W-2:0] > ~carry[CS_W-2:0]);
+  endfunction
+
+  always_comb begin
+    if (limit_up > PD_TOP) begin
+      limit_up_held = CS_W'(PD_TOP);
+    end else if (limit_up < PD_BOTTOM - 1) begin
+      limit_up_held = CS_W'(PD_BOTTOM - 1);
+    end else begin
+      limit_up_held = CS_W'(limit_up);
+    end
+    if ((lift_down >>> up_shift) > -PD_BOTTOM) begin
+      lift_held = CS_W'(-PD_BOTTOM);
+    end else if ((lift_down >>> up_shift) < PD_BOTTOM) begin
+      lift_held = CS_W'(PD_BOTTOM);
+    end else begin
+      lift_held = CS_W'(lift_down >>> up_shift);
+    end
+  end
+
+  assign up_row   = ~limit_up_held;
+  assign down_row = lift_held;
+  assign over_pd  = !sum_negative(pd_save, pd_carry, up_row);
+  assign under_pd = sum_negative(pd_save, pd_carry, down_row);
 
   always_comb begin
     if (!tracking) begin
@@ -293,27 +394,19 @@ module ajr_cdr #(
       over  = room_up < 0;
       under = room_down > 0;
     end else begin
-      over  = TOTAL_W'(pd_sum) > limit_up;
-      under = TOTAL_W'(pd_sum) < limit_down;
+      over  = over_pd;
+      under = under_pd;
     end
   end
 
-  // Detector parts with the errors shifted by m
+  // Detector parts shifted by m. Each part is shifted as a whole, its ones included, so the
+  // shifted parts sum to PD·2^m modulo the accumulator and share their gates with the parts
+  // of the detector sum, which halves the load on the detector's level bits.
   logic [ACC_W-1:0] shifted_parts[PARTS];
 
   always_comb begin
-    for (int t = 0; t < TERMS; t++) begin
-      logic [ACC_W-1:0] value;
-      logic [ACC_W-1:0] mask;
-      logic negative;
-      logic outer;
-      value = (ACC_W'(term_err[t]) << (KP_LEFT - KP_MAX)) << fine_shift;
-      negative = term_level[t][1] == term_subtract[t];
-      outer = term_level[t][1] == term_level[t][0];
-      mask = {ACC_W{negative}};
-      shifted_parts[3*t] = value ^ mask;
-      shifted_parts[3*t+1] = outer ? (((value ^ mask) << 1) | ACC_W'(negative)) : ACC_W'(negative);
-      shifted_parts[3*t+2] = outer ? (ACC_W'(negative) << 1) : '0;
+    for (int part = 0; part < PARTS; part++) begin
+      shifted_parts[part] = (ACC_W'($signed(parts[part])) << (KP_LEFT - KP_MAX)) << fine_shift;
     end
   end
 
@@ -469,19 +562,28 @@ module ajr_cdr #(
     end
   end
 
-  // Registered detector for the integrator and the lock filter, with the gain error taken out
+  // Registered detector for the integrator and the lock filter, with the gain error taken out.
+  // The integral term is shifted here, from the setting as it enters, because the integrator's
+  // own stage has no room for the shifter. It is the same term as a shift of the registered
+  // detector by the registered setting.
   logic signed [PD_W:0] pd_hold;
+  logic signed [PD_W:0] pd_hold_next;
+  logic signed [KI_W-1:0] ki_term;
   logic [COUNT_W-1:0] big_hold;
   logic pd_hold_valid;
+
+  assign pd_hold_next = (PD_W + 1)'(pd_sum) - (PD_W + 1)'(comp);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pd_hold_valid <= 1'b0;
       pd_hold <= '0;
+      ki_term <= '0;
       big_hold <= '0;
     end else begin
       pd_hold_valid <= pd_valid && tracking && track_now;
-      pd_hold <= (PD_W + 1)'(pd_sum) - (PD_W + 1)'(comp);
+      pd_hold <= pd_hold_next;
+      ki_term <= (KI_W'(pd_hold_next) <<< KI_LEFT) >>> ki_shift;
       big_hold <= big_count;
     end
   end
@@ -551,11 +653,8 @@ module ajr_cdr #(
   end
 
   // Integrator
-  logic signed [KI_W-1:0] ki_term;
   logic signed [INTEG_SUM_W-1:0] integ_sum;
   logic signed [INTEG_W-1:0] integ_next;
-
-  assign ki_term = (KI_W'(pd_hold) <<< KI_LEFT) >>> ki_shift_q;
 
   always_comb begin
     integ_sum = INTEG_SUM_W'(integrator);
@@ -607,10 +706,12 @@ module ajr_cdr #(
       base <= '0;
       room_up <= TOTAL_MAX;
       room_down <= TOTAL_MIN;
+      lift_down <= TOTAL_MAX;
     end else begin
       base <= base_next;
       room_up <= TOTAL_MAX - TOTAL_W'(base_next);
       room_down <= TOTAL_MIN - TOTAL_W'(base_next);
+      lift_down <= TOTAL_MAX + TOTAL_W'(base_next);
     end
   end
 
@@ -730,7 +831,8 @@ module ajr_cdr #(
 
   a_room_matches_base :
   assert property (@(posedge clk) disable iff (!rst_n)
-      room_up == TOTAL_MAX - TOTAL_W'(base) && room_down == TOTAL_MIN - TOTAL_W'(base));
+      room_up == TOTAL_MAX - TOTAL_W'(base) && room_down == TOTAL_MIN - TOTAL_W'(base) &&
+      lift_down == TOTAL_MAX + TOTAL_W'(base));
 
   a_recentre_stops_tracking :
   assert property (@(posedge clk) disable iff (!rst_n) recentre |=> !tracking);
