@@ -71,30 +71,54 @@ module ajr_slicer #(
     end
   end
 
-  // Equalized values and tap signs
+  // Equalized values and tap signs. Each product is written as its rows, the sample masked by
+  // one tap bit, so every value is one flat sum that synthesis builds as a single carry-save
+  // tree with one carry chain. A multiplier of its own would recode the samples, and each
+  // sample feeds about ten products, so the recoded digits came out of a slow fan-out. The sign
+  // bit of every row is inverted and the row taken as unsigned, and the corrections of all
+  // rows, the negative weight of the tap's sign row and the rounding go into one constant.
+  localparam longint ROW_BIAS = -(longint'(1) << (FE_W - 1)) * ((longint'(1) << TAP_W) - 1) +
+      (longint'(1) << (TAP_W - 1));
+  localparam longint SUM_BIAS = (longint'(1) << (TAP_FRAC - 1)) + (longint'(NUM_TAPS) - 1) * ROW_BIAS
+      - (longint'(1) << (TAP_FRAC + FE_W - 1));
+
+  logic [NUM_TAPS-1:0][TAP_W-1:0] taps;
   value_t [K-1:0][CHAIN-1:0] values;
   logic [K-1:0][MAX_TAPS-1:0] signs;
+
+  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_tap
+    assign taps[j] = banks[active_sel].taps[j];
+  end
 
   for (genvar i = 0; i < K; i++) begin : g_position
     localparam int unsigned POS = (i + 1) * SPACING - 1;
 
     for (genvar c = 0; c < CHAIN; c++) begin : g_chain
-      logic signed [SUM_W-1:0] sum;
+      logic [SUM_W-1:0] sum;
       logic signed [SUM_W-TAP_FRAC-1:0] rounded;
 
       always_comb begin
-        sum = SUM_W'(1 << (TAP_FRAC - 1));
+        sum = SUM_W'(SUM_BIAS);
         for (int j = 0; j < NUM_TAPS; j++) begin
+          logic [FE_W-1:0] sample;
+          sample = window[POS-c+HIST-j];
           if (j == NUM_PRE) begin
-            sum = sum + (SUM_W'($signed(window[POS-c+HIST-j])) <<< TAP_FRAC);
+            sum = sum + (SUM_W'({~sample[FE_W-1], sample[FE_W-2:0]}) << TAP_FRAC);
           end else begin
-            sum = sum +
-                SUM_W'($signed(window[POS-c+HIST-j])) * SUM_W'($signed(banks[active_sel].taps[j]));
+            for (int b = 0; b < TAP_W; b++) begin
+              logic [FE_W-1:0] row;
+              row = sample & {FE_W{taps[j][b]}};
+              if (b == TAP_W - 1) begin
+                sum = sum + (SUM_W'({row[FE_W-1], ~row[FE_W-2:0]}) << b);
+              end else begin
+                sum = sum + (SUM_W'({~row[FE_W-1], row[FE_W-2:0]}) << b);
+              end
+            end
           end
         end
       end
 
-      assign rounded = (SUM_W - TAP_FRAC)'(sum >>> TAP_FRAC);
+      assign rounded = (SUM_W - TAP_FRAC)'($signed(sum) >>> TAP_FRAC);
 
       always_ff @(posedge clk) begin
         if (rounded > $signed((SUM_W - TAP_FRAC)'(2 ** (EQ_W - 1) - 1))) begin
