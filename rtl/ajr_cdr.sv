@@ -151,7 +151,6 @@ module ajr_cdr #(
   logic [1:0] term_level[TERMS];
   logic term_subtract[TERMS];
   logic [PD_W-1:0] parts[PARTS];
-  logic signed [PD_W-1:0] pd_sum;
 
   always_comb begin
     for (int k = 0; k < K; k++) begin
@@ -247,7 +246,6 @@ module ajr_cdr #(
 
   assign pd_save  = g_cs_level[CS_LEVELS].rows[0];
   assign pd_carry = g_cs_level[CS_LEVELS].rows[1];
-  assign pd_sum   = PD_W'(pd_save + pd_carry);
 
   // Distance from the common phase. The step register and the held common step are the two
   // increments of the last edge, so the distance is exact and one beat late.
@@ -324,10 +322,10 @@ module ajr_cdr #(
   end
 
   // Total step. The proportional term is PD·2^m with m = KP_LEFT - kp_shift (a larger
-  // kp_shift acts as KP_LEFT). We shift the detector's parts by m, so the
-  // phase and the step each come out of one carry-save tree, with F + Ip and the phase as two
-  // more addends, and one carry chain. The clamp compares the unshifted detector sum with the
-  // room left by F + Ip scaled down by 2^m, which is ready before the detector.
+  // kp_shift acts as KP_LEFT). We shift the two carry-save rows of the detector sum by m and
+  // add F + Ip (and the phase, for the phase) in one carry chain. The clamp compares the
+  // detector sum with the room left by F + Ip scaled down by 2^m, which is ready before the
+  // detector.
   logic signed [BASE_W-1:0] base;
   logic signed [TOTAL_W-1:0] room_up;
   logic signed [TOTAL_W-1:0] room_down;
@@ -399,16 +397,15 @@ module ajr_cdr #(
     end
   end
 
-  // Detector parts shifted by m. Each part is shifted as a whole, its ones included, so the
-  // shifted parts sum to PD·2^m modulo the accumulator and share their gates with the parts
-  // of the detector sum, which halves the load on the detector's level bits.
-  logic [ACC_W-1:0] shifted_parts[PARTS];
+  // The two carry-save rows shifted by m. Their sum is PD modulo 2^CS_W, and at least
+  // KP_LEFT - KP_MAX bits of a shifted row fall off the top of the accumulator, so the shifted
+  // rows sum to PD·2^m modulo the accumulator. One tree then serves the clamp, the phase, the
+  // step and the integral path, which keeps the load on the detector's bits low.
+  logic [ACC_W-1:0] save_shifted;
+  logic [ACC_W-1:0] carry_shifted;
 
-  always_comb begin
-    for (int part = 0; part < PARTS; part++) begin
-      shifted_parts[part] = (ACC_W'($signed(parts[part])) << (KP_LEFT - KP_MAX)) << fine_shift;
-    end
-  end
+  assign save_shifted  = (ACC_W'(pd_save) << (KP_LEFT - KP_MAX)) << fine_shift;
+  assign carry_shifted = (ACC_W'(pd_carry) << (KP_LEFT - KP_MAX)) << fine_shift;
 
   // Phase accumulator
   logic [ ACC_W-1:0] phase;
@@ -424,12 +421,8 @@ module ajr_cdr #(
   assign base_bits = ACC_W'(base);
 
   always_comb begin
-    phase_sum = phase + base_bits;
-    step_sum  = base_bits;
-    for (int part = 0; part < PARTS; part++) begin
-      phase_sum = phase_sum + shifted_parts[part];
-      step_sum  = step_sum + shifted_parts[part];
-    end
+    phase_sum = phase + base_bits + save_shifted + carry_shifted;
+    step_sum  = base_bits + save_shifted + carry_shifted;
   end
 
   always_comb begin
@@ -572,7 +565,8 @@ module ajr_cdr #(
   logic [COUNT_W-1:0] big_hold;
   logic pd_hold_valid;
 
-  assign pd_hold_next = (PD_W + 1)'(pd_sum) - (PD_W + 1)'(comp);
+  // The rows hold the detector sum exactly, so the correction is taken off them in one sum
+  assign pd_hold_next = (PD_W + 1)'(pd_save + pd_carry - CS_W'(comp));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -786,6 +780,11 @@ module ajr_cdr #(
 
 `ifndef SYNTHESIS
   // Assertions
+  initial begin
+    assert (ACC_W <= CS_W + KP_LEFT - KP_MAX)
+    else $error("carry-save rows too narrow for the shifted detector sum");
+  end
+
   logic past_valid;
 
   function automatic logic code_move_ok(input logic [PI_W-1:0] current,
