@@ -438,8 +438,11 @@ module ajr_cdr #(
     end
   end
 
-  assign phase_max = phase + ACC_W'(STEP_MAX);
-  assign phase_min = phase + ACC_W'(STEP_MIN);
+  // The clamped phases move the code alone. Written as 6-bit sums of the code, they are not
+  // taken for the accumulator's own sum, which synthesis otherwise shared with them by
+  // selecting its operands, and that put the clamp compares in front of the carry chain.
+  assign phase_max = {phase[ACC_W-1:STEP_FRAC] + PI_W'(STEP_LIMIT_CODES), phase[STEP_FRAC-1:0]};
+  assign phase_min = {phase[ACC_W-1:STEP_FRAC] - PI_W'(STEP_LIMIT_CODES), phase[STEP_FRAC-1:0]};
   assign pi_code   = phase[ACC_W-1:STEP_FRAC];
 
   always_comb begin
