@@ -4,11 +4,12 @@ Design review
 Before any RTL was written the plan was reviewed by working concrete cases
 through it: operations that meet on the same state, full windows, errors and
 resets in mid-operation, and the budgets recomputed. A second reading of the
-plan against the requirements added the cases marked S1 to S5, and case R14
-is a design change made once the timing loop had been measured at the
-operating SNR. The strict top-level runs, in which no shifted beat may leave
-unflagged, added H1 to H5 (lane events and the health monitor), and the
-timing closure of the shipped build added T1 to T4. Each row
+plan against the requirements added the cases marked S1 to S5, and cases
+R14 and R15 are design changes made once the timing loop had been measured
+at the operating SNR and at the slow corner. The strict top-level runs, in
+which no shifted beat may leave unflagged, added H1 to H5 (lane events and
+the health monitor), and the timing closure of the shipped build added T1
+to T4. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -158,6 +159,24 @@ so.
      - ``timing_jitter_low_snr`` (0.0180 to 0.0185 UI), ``slicer_*``,
        ``cdr_*``, synthesis of the timing branch alone (+84 ps before
        repair at ``pd``)
+   * - R15
+     - In the shipped build both stages of the timing loop's round trip
+       miss the clock before repair: the timing branch's multiply-add trees
+       by 153 ps, because the multipliers recode the samples and each
+       sample feeds about ten products, and clock recovery by 156 ps at the
+       phase. A plain pipeline stage would lengthen the round trip past 5
+       beats.
+     - High
+     - The timing branch writes each product as rows of the sample masked
+       by one tap bit, in one flat sum per value. Clock recovery reduces
+       the detector to two carry-save rows, which are shifted for the phase
+       and the step, give the clamp compares without a carry chain, and
+       feed the integral path, whose shift moved into its registered stage.
+       The clamped phases are formed from the code alone.
+     - Open: ``slicer_*``, ``cdr_*``, ``timing_*`` of the ci suite,
+       ``top_one_lane``, ``top_repair`` and ``top_phase_jump`` pass, but
+       the last ``make synth`` gave -102 ps (decision stage) and -289 ps,
+       and the clamped-phase change has not been through a full run
    * - S1
      - F settles short of the true frequency by less than one transfer step
        and the remainder stays in the master's integrator, so ``clk`` and

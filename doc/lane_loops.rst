@@ -335,18 +335,29 @@ within a factor of √2.
 Timing
 ------
 
-The loop stage forms the phase and the step each as one flat sum: the
-detector parts, with every error shifted left by the proportional shift
-before the parts are formed, plus F + Ip (and the phase, for the phase).
-Synthesis builds each as one carry-save tree with a single carry chain, so
-the stage has one carry chain after the tree instead of three (the
-detector's, the total's and the accumulator's). Only three bits of the shift
-are variable, which is why KP stops at 7. The clamp compares the unshifted
+The loop stage reduces the detector's parts by hand to two carry-save rows,
+two bits wider than the detector sum, and everything else in the stage reads
+these rows. The phase is the accumulator plus F + Ip plus the two rows
+shifted left by the proportional shift, in one carry chain, and the step is
+the same sum without the accumulator. This is exact because at least
+KP_LEFT - KP_MAX low bits of a shifted row are zero, so the bits that the
+rows lose at the top fall off the accumulator anyway. Only three bits of the
+shift are variable, which is why KP stops at 7. The clamp compares the
 detector sum with the room that F + Ip leaves below each limit, scaled down
-by the same shift, and both are registered or formed from registers early in
-the beat. The detector sum for the integral path and the gain term are
-separate trees that end in registers. The configuration inputs are
-registered at the unit's boundary, and F + Ip is one sum of registers.
+by the same shift. The room is registered a beat ahead and held to just
+outside the range of the detector sum, and each compare is the sign of the
+two rows plus the room, found as a compare of the low bits with no carry
+chain of its own. The integral path takes the gain correction off the rows
+in one sum, and the integral term is shifted by KI in that registered
+stage, from the setting as it enters. It is the same term as before, when
+the registered sum was shifted by the registered setting in the
+integrator's own stage. F + Ip is one sum of registers.
+
+One tree instead of three (the detector sum, the phase and the step each
+had their own, over all 6·K parts) halves the unit's cells and cuts the load
+on the detector's bits, which in the lane also feed the adaptation unit and
+the health monitor. Slack before repair in the shipped build is in the
+chapter "Synthesis, timing and layout".
 
 Synthesized alone at the slow corner (``make synth SYNTH_TOP=ajr_cdr
 SYNTH_KEEP= SYNTH_SCRIPT=tools/synth_units.tcl``, every input with the 1.0 ns
@@ -365,7 +376,8 @@ Errors shifted before the tree, 8,674   +33          +44            ``pd`` to ``
 three-bit shift, two trees
 =============================== ======= ============ ============== =====================
 
-The last row is the present design, and the trees cost about 4,100 cells.
+These are the versions before the carry-save rows, and in the last of them
+the trees cost about 4,100 cells.
 A run of the same structure one change earlier (only a reset value differed)
 gave +23 ps, with the integrator's path from ``transfer`` worst. That input
 is a combinational output of the frequency unit and gets the full input

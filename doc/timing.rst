@@ -80,29 +80,7 @@ step was run by hand after the run had been stopped in its search of the
 worst path of every unit. The target now leaves those paths out on the
 shipped build.
 
-==================== ========== =========== ================================================================================
-Unit                 Slack (ps) Before (ps) End point
-==================== ========== =========== ================================================================================
-(top)                +1560      +1552       ``lm_status[4]``
-u_csr                +454       +39         ``u_csr.prdata_q[29]$_DFF_PN0_/D``
-u_deskew             +19        +261        ``u_deskew.g_lane[6].u_lane.state[0]$_DFFE_PN0P_/D``
-u_eye_hist           +930       +1580       ``u_eye_hist.hits[94]$_DFF_P_/D``
-u_freq_share         +767       -112        ``u_freq_share.common_step[0]$_DFF_PN0_/D``
-u_lane               +1146      not listed  ``g_lane[8].u_lane/good_q$_DFF_PN0_/D``
-u_lane/u_adapt       +551       +570        ``g_lane[0].u_lane/u_adapt.u_lms.tap_grad[47]$_DFF_P_/D``
-u_lane/u_cdr         -156       -264        ``g_lane[1].u_lane/u_cdr.phase[21]$_DFF_PN0_/D``
-u_lane/u_ffe         +611       +745        ``g_lane[0].u_lane/u_ffe.products[28014]$_DFF_P_/D``
-u_lane/u_frontend    +522       +486        ``g_lane[0].u_lane/u_frontend.fe_data[106]$_DFF_P_/D``
-u_lane/u_health      +407       +753        ``g_lane[6].u_lane/u_health.limit[27]$_DFF_PN1_/D``
-u_lane/u_marker      +583       -84         ``g_lane[0].u_lane/u_marker.out_marker$_DFF_PN0_/D``
-u_lane/u_mlse        +605       +621        ``g_lane[0].u_lane/u_mlse.g_block[7].u_block.g_step[9].branch_q[154]$_DFF_P_/D``
-u_lane/u_phase_watch +607       not listed  ``g_lane[5].u_lane/u_phase_watch.armed$_DFFE_PN0P_/D``
-u_lane/u_slicer      -153       -203        ``g_lane[0].u_lane/u_slicer.values[806]$_DFF_P_/D``
-u_lane_mgr           +62        +561        ``u_lane_mgr.u_repair.keep[0]$_DFF_PN0_/D``
-u_reset_sync         +2869      +2869       ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
-u_xbar               +396       +508        ``u_xbar.m_axis_tdata[866]$_DFF_PN0_/D``
-==================== ========== =========== ================================================================================
-
+==================== ========== =========== =========================================================================
 The frequency-sharing unit and the marker unit now meet the clock before
 repair, and the health monitor's closed-eye limit, which is now timed from
 registers, has +407 ps. The timing branch (at ``values``) and clock
@@ -125,6 +103,25 @@ paths by the estimate are the lane's ``adc_valid`` into ``healthy``
 reset from the register block into the lane (-9 ps) and ``hold_failed``
 into ``good_now`` (-9 ps), which still feeds the deskew buffer and the lane
 manager in its own cycle.
+
+The rows of clock recovery and the timing branch come from a later run of
+``make synth`` (12 minutes and 6.4 GB on two threads, 15,464,424 cells), made
+after both units were restructured. The timing branch now writes each
+product as rows of the sample masked by one tap bit, all in one flat sum per
+value, and its entry stage, which failed the run before (-153 ps at
+``values``), is no longer its worst path. Its decision stage is, at -102 ps.
+Clock recovery reduces the detector to two carry-save rows that serve the
+clamp, the phase, the step and the integral path (chapter "Lane
+adaptation and clock recovery", section "Timing").
+It came to -289 ps, worse than the -156 ps of the run before. The path runs
+from the slicer's ``pd`` through the tree and the clamp compare into the
+select, and synthesis had moved that select in front of the accumulator's
+carry chain by sharing the adder of the clamped phases. The clamped phases
+are now formed from the code alone to keep the adders apart. That change
+has not been through a full run. In the same run the health monitor
+(-325 ps), the marker search (-255 ps) and the layout estimate (-94 ps on
+``alarm_held`` of the phase watch to the lane status) missed as well,
+which the run before did not show.
 
 One lane
 --------
