@@ -176,7 +176,8 @@ so.
      - Open: ``slicer_*``, ``cdr_*``, ``timing_*`` of the ci suite,
        ``top_one_lane``, ``top_repair`` and ``top_phase_jump`` pass, but
        the last ``make synth`` gave -102 ps (decision stage) and -289 ps,
-       and the clamped-phase change has not been through a full run
+       and the clamped-phase change has been through a flat lane only
+       (+13 ps and -26 ps on the loop paths, -283 ps from ``transfer``)
    * - S1
      - F settles short of the true frequency by less than one transfer step
        and the remainder stays in the master's integrator, so ``clk`` and

@@ -118,8 +118,16 @@ from the slicer's ``pd`` through the tree and the clamp compare into the
 select, and synthesis had moved that select in front of the accumulator's
 carry chain by sharing the adder of the clamped phases. The clamped phases
 are now formed from the code alone to keep the adders apart. That change
-has not been through a full run. In the same run the health monitor
-(-325 ps), the marker search (-255 ps) and the layout estimate (-94 ps on
+has not been through a full run. A flat lane of it (``make synth
+SYNTH_TOP=ajr_lane SYNTH_KEEP= SYNTH_UNITS=u_frontend``, 11 minutes on two
+threads) gave the timing branch +13 ps (decision stage) and clock
+recovery -26 ps on the path from ``pd`` to the phase. Clock recovery's worst path there, -283 ps, starts at the lane's
+``transfer`` port with the full 1.0 ns input delay and runs through the
+integrator's sum and clamp. In the shipped build that input is a
+combinational output of the frequency unit across the kept lane's border,
+so this path is timed only by synthesis's estimate of the border, and it
+is not closed. In the full run the health monitor (-325 ps), the marker
+search (-255 ps) and the layout estimate (-94 ps on
 ``alarm_held`` of the phase watch to the lane status) missed as well,
 which the run before did not show.
 
