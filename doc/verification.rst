@@ -225,6 +225,11 @@ top_phase_jump_step
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
                                                 its signal, master handed over
+top_master_fail_step_low_snr,   ci, long        The same at 19.45 dB on the 2 + 1 and the shipped
+_shipped                        (shipped)       build, brought up at 26 dB, with the master first
+                                                moved onto a mapped lane if the spare holds it:
+                                                master handed over, no surviving lane erased, no
+                                                word with more than a quarter of its symbols wrong
 top_marker_on_swap              ci              Software bank swaps every few beats across a marker, so
                                                 that one lands on the marker beat
 top_skew_64,                    ci, long        The last logical lane 64 beats behind lane 0, with the
@@ -300,8 +305,12 @@ top_dark_spare_minus_l4
 top_ser                         long            Model SER curve, then the RTL at the model's SNR for
                                                 1e-4 plus 0.3 dB must reach SER ≤ 1e-4
 top_jitter                      long            +200 ppm and 0.2 UIpp at 2 MHz for 10^7 symbols per
-                                                lane: no slip (scoreboard) and RMS phase error under
-                                                0.02 UI
+                                                lane at 26 dB: no slip (scoreboard) and RMS phase error
+                                                under 0.02 UI on physical lanes 0 to 7
+top_jitter_low_snr,             long            The same on every physical lane, at 19.45 dB (the
+top_jitter_low_snr_minus,                       first two) or 25 dB, at +200 ppm or -200 ppm
+top_jitter_25,                                  (``_minus``), described below
+top_jitter_25_minus
 top_lock_time                   long            Cold lock within 30,000 beats at +200 ppm and seeded
                                                 lock of a lane within 3,000 beats
 =============================== =============== =======================================================
@@ -336,6 +345,30 @@ right to leave F without a master. The run then prints a note instead. A lane co
 map as read back with a count from 1 to NUM_LANES. The scoreboard is strict
 throughout, and a scoreboard failure does not end the run.
 
+The jitter tests with a stated SNR (``top_jitter_low_snr``,
+``top_jitter_25`` and their ``_minus`` variants) bring the link up at
+26 dB with the offset and the jitter already applied. At SER 1e-4 a word of
+160 symbols is clean only 98.4 % of the time, so no lane would get the
+clean streak of 1,000 beats that the bring-up waits for. The channel then
+drops to the test's SNR, and after 2,000 beats the test measures 10^7
+symbols per lane. The partner has one
+transmit clock and the block one common frequency ("Frequency sharing"),
+so every lane sees the same offset, and each sign has its own run.
+
+For each physical lane the test takes the sampling position of the first
+sample of every word against the partner's symbol grid, centred on the
+lane's circular mean over the first 2,000 beats. The RMS phase error is the
+deviation of that error about its mean. The error is also unwrapped from
+beat to beat, so a whole-UI slip, which the wrapped error hides, shows as a
+departure of half a UI or more from the centre and is counted as a slip.
+Every mapped lane must stay under 0.02 UI with no slip and no beat beyond
+0.45 UI, and the spare's figure is printed. At 25 dB the scoreboard is
+strict. At 19.45 dB the channel itself leaves about one symbol in 10^4
+wrong, so the scoreboard counts symbol errors there and fails a word with
+more than a quarter of its symbols wrong (a shifted or foreign word), as in
+``top_ser``. The test prints the SNR beside each figure, with the symbol
+error count and the erased beats of every lane.
+
 Measured figures
 ----------------
 
@@ -360,11 +393,21 @@ SER penalty against the model 0.3 dB         ``top_ser`` (shipped)         meets
                                              ``top_ser`` by hand           misses: model SER 1e-4 at 19.45 dB,
                                              (p32_l2, seed 21)             RTL SER 2.2e-4 at 19.75 dB over
                                                                            1.28·10^6 symbols (target ≤ 1e-4)
+                                             ``top_ser`` (shipped,         not measured: the bring-up at
+                                             d4eb7c5)                      0 ppm fails (case V16)
 RMS phase error               0.02 UI        ``top_jitter`` (shipped)      meets: 0.0178 UI at +200 ppm over
                                                                            10^7 symbols per lane, no slip
                                              ``top_jitter`` by hand        misses: 0.0212 UI at +200 ppm over
                                              (p32_l2, seed 22)             10^7 symbols per lane, no slip,
                                                                            3 unflagged wrong beats (case V8)
+                                             ``top_jitter_low_snr``        meets: 0.0186 UI at +200 ppm and
+                                             and ``_minus`` (shipped,      19.45 dB, 0.0185 UI at -200 ppm
+                                             d4eb7c5)                      and 19.45 dB, worst of every
+                                                                           mapped lane over 10^7 symbols per
+                                                                           lane, no slip
+                                             ``top_jitter_25`` (shipped,   meets: 0.0162 UI at +200 ppm and
+                                             d4eb7c5)                      25 dB, no slip, no wrong symbol;
+                                                                           -200 ppm not finished
 Cold lock at +200 ppm         30,000 beats   ``top_lock_time`` (shipped)   2,354 beats
                                              ``top_lock_time`` by hand     537 beats
                                              (p32_l2, seed 23)
@@ -716,6 +759,134 @@ handoff:
   (``lane_mgr``, ``_l1``, ``_l2`` and ``lane_mgr_long``), the path
   testbench (the 13 ``bond_*`` tests of the ci suite), ``deskew_window``
   and ``lane_p32`` with its ±200 ppm variants passed.
+
+Runs on d4eb7c5
+~~~~~~~~~~~~~~~
+
+These runs were made on the design of commit d4eb7c5 with the present
+bench, each through ``dv/run_tests.sh`` one test at a time
+(``JOBS=1 BUILD_JOBS=2``), at most two at once, on the shared 8-core
+machine at a load average of 7 to 23. Run times are the runner's, build
+included. Every test below runs under ``make test-long`` except
+``top_phase_jump`` and ``top_master_fail_step_low_snr``, which are in the
+ci suite (``make test``).
+
+===================================== ======== ======== ========= ==========================================
+Test                                  Build    SNR      Run time  State
+===================================== ======== ======== ========= ==========================================
+top_jitter_low_snr                    shipped  19.45 dB 3,197 s   Passes: worst RMS phase error 0.0186 UI
+                                                                  (lane 1, lanes 0.0180 to 0.0186, spare
+                                                                  0.0183) at +200 ppm over 10^7 symbols per
+                                                                  lane, no slip, 8,209 of 8.25·10^7 payload
+                                                                  symbols wrong (SER 9.95e-5), no lane
+                                                                  erased
+top_jitter_low_snr_minus              shipped  19.45 dB 2,230 s   Passes: worst 0.0185 UI (lane 4, lanes
+                                                                  0.0181 to 0.0185, spare 0.0184) at
+                                                                  -200 ppm, no slip, 7,479 of 8.25·10^7
+                                                                  symbols wrong (SER 9.06e-5), no lane
+                                                                  erased
+top_jitter_25                         shipped  25 dB    1,726 s   Passes: worst 0.0162 UI (lane 4, lanes
+                                                                  0.0159 to 0.0162, spare 0.0160) at
+                                                                  +200 ppm, no slip, strict scoreboard, 0 of
+                                                                  8.25·10^7 symbols wrong, no lane erased
+top_jitter_25_minus                   shipped  25 dB    --        Not finished when this was written
+top_ser                               shipped  25.68 dB 2,455 s   Fails in its bring-up at 0 ppm (case V16):
+                                                                  no RTL SER. Model SER 1e-4 at 19.38 dB
+top_all_lanes_skew                    shipped  26 dB    1,200 s   Fails in its bring-up at 0 ppm (case V16):
+                                                                  lane 3 never locks, 0 of 6.08·10^7
+                                                                  payload symbols wrong
+top_master_fail_step_low_snr          p32_l2   19.45 dB 44 s      Passes: master moved onto lane 0, which
+                                                                  then fails during a +100 ppm step, master
+                                                                  handed to lane 1, lane 1 never erased,
+                                                                  SER 1.3e-4 over 12,491 beats
+top_master_fail_step_low_snr_shipped  shipped  19.45 dB 754 s     Passes: master lane 4 (logical 4) fails
+                                                                  during a +100 ppm step, master handed to
+                                                                  lane 0, the other seven lanes never erased,
+                                                                  SER 7.7e-5 over 12,491 beats
+top_phase_jump                        p32_l2   26 dB    44 s      Passes
+top_phase_jump_l4                     p64_l4   26 dB    154 s     Passes
+top_skew_64_late                      p32_l2   26 dB    50 s      Passes
+top_skew_64_late_l4                   p64_l4   26 dB    219 s     Passes
+top_planned_switch                    p32_l2   26 dB    66 s      Passes
+top_planned_switch_l4                 p64_l4   26 dB    111 s     Passes
+top_partner_restart                   p32_l2   26 dB    59 s      Passes
+top_partner_restart_l4                p64_l4   26 dB    218 s     Passes
+top_repair_second_failure             p32_l2   26 dB    66 s      Passes
+top_dark_spare                        p32_l2   26 dB    372 s     Passes: repair 8,243 beats at +200 ppm
+top_dark_spare_minus                  p32_l2   26 dB    367 s     Passes: repair 8,243 beats at -200 ppm
+top_repair_second_failure_l4          p64_l4   26 dB    103 s     Passes
+===================================== ======== ======== ========= ==========================================
+
+``top_ser`` brings the link up 6 dB above its measuring point, here at
+25.68 dB, and waits up to 60,000 beats for every lane. Its model curve
+came out as before (SER 1e-4 at 19.38 dB), so the RTL was to be measured at
+19.68 dB.
+
+The data-integrity cases below must each pass in strict mode on the 2 + 1
+build and on a build of four or more lanes. Every case already had both
+tests, each with its own file and a strict scoreboard, so no variant was
+added.
+
+=============================== ============================== ==================================
+Case                            2 + 1 build                    Four-lane build
+=============================== ============================== ==================================
+Phase jump                      ``top_phase_jump``: passes     ``top_phase_jump_l4``: passes
+64-beat skew, late start        ``top_skew_64_late``: passes   ``top_skew_64_late_l4``: passes
+Dark spare at -200 ppm          ``top_dark_spare_minus``:      ``top_dark_spare_minus_l4``: not
+                                passes                         run here
+Partner restart                 ``top_partner_restart``:       ``top_partner_restart_l4``: passes
+                                passes
+Planned switch                  ``top_planned_switch``: passes ``top_planned_switch_l4``: passes
+Dark spare at 26 dB with repair ``top_dark_spare``: passes     ``top_dark_spare_l4``: not run
+                                                               here
+Repair with a second failure    ``top_repair_second_failure``: ``top_repair_second_failure_l4``:
+                                passes                         passes
+200 reconfiguration events      ``top_repair_200``: not run    ``top_repair_200_l4``: not run
+                                here (known issue, repair      here
+                                time)
+=============================== ============================== ==================================
+
+The four-lane dark-spare tests simulate 330,000 beats of the P = 64 build
+(about half an hour each at the four-lane build's speed in these runs),
+and the event tests 200 events (one to two hours on the 2 + 1 build
+before), while the shipped-build runs took the two simulations that the
+shared machine allowed at once, so none of them was run here. ``top_dark_spare_minus_l4`` and ``top_repair_200_l4``
+have not yet been run to the end on any design.
+
+Two findings about the existing tests:
+
+* ``top_jitter`` runs at 26 dB and +200 ppm only, measures physical lanes
+  0 to 7 (the spare is left out), and counts a slip only as a wrapped
+  phase error beyond 0.45 UI, so a whole-UI slip is left to its strict
+  scoreboard. It does not print the SNR. The new jitter tests add the
+  unwrapped slip count, the spare, the SNR and the -200 ppm runs.
+* In ``top_master_fail_step_low_snr``, which has the seed (13) and the
+  26 dB bring-up of ``top_master_fail_step``, the master after bring-up
+  was the spare (physical lane 2). If ``top_master_fail_step`` finds the
+  same master, as its identical bring-up suggests, it fails a lane that
+  carries no payload. It was not run here to confirm this. The new test
+  first moves the role onto the lane of logical lane 0 (``PREF_MASTER``
+  and 200 beats of soft reset of the spare) and fails that lane. On the
+  shipped build the master was a mapped lane (physical lane 4).
+
+Runs on c09d374
+~~~~~~~~~~~~~~~
+
+After the fix of case V16 (commit c09d374, which also has the timing
+changes of frequency sharing, the marker search and the health thresholds),
+``top_ser`` and ``top_all_lanes_skew`` were run again, two at a time at a
+load average of 5 to 20:
+
+================== ======== ======== ======== ==========================================
+Test               Build    SNR      Run time State
+================== ======== ======== ======== ==========================================
+top_ser            shipped  19.68 dB 698 s    Passes: RTL SER 4.06e-5 over 2.56·10^7
+                                              symbols at 19.68 dB, model SER 1e-4 at
+                                              19.38 dB, no check failure
+top_all_lanes_skew shipped  26 dB    417 s    Passes: 0 of 9,613,920 payload symbols
+                                              wrong over 15,452 beats
+================== ======== ======== ======== ==========================================
+
 
 Runs on the merged design
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1201,6 +1372,19 @@ Case V16: three lanes of the shipped build do not lock at 0 ppm
   lane 0 as it pulled in, and every lane ran clean only 13,054 beats after
   bring-up. The same seed on the design before the fix left lanes 0, 2
   and 4 unlocked near -0.35 UI and failed at the watchdog.
+
+  On d4eb7c5 ``top_ser`` (seed 21, shipped build, 0 ppm, brought up at
+  25.68 dB, 6 dB above its measuring point) shows the same. Lanes 4 and 5
+  have no CDR lock after 60,000 beats (``LANE_STATUS`` 0x40411, training
+  state 2, integrator 0, sampling 0.34 to 0.39 UI from the eye centre, MSE
+  76 to 80) and read failed with ``ACQ_TIMEOUT``, and lane 6 has CDR lock
+  but no marker lock and reads failed (0x46613). The bring-up fails after
+  60,000 beats, and no RTL SER is measured. Its model curve gave SER 1e-4 at
+  19.38 dB, as before.
+  ``top_all_lanes_skew`` (seed 5, 0 ppm, 26 dB) on d4eb7c5 fails the same
+  way on lane 3 (``LANE_STATUS`` 0x40411, sampling 0.34 UI from the eye
+  centre, MSE 78), with no unflagged wrong symbol in 6.08·10^7.
+  On commit c09d374, with the fix, both pass (section "Runs on c09d374").
 
 Not yet checked
 ---------------

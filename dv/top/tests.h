@@ -1043,6 +1043,174 @@ void test_jitter(Bench<Dut>& bench, const TestArgs& args) {
   if (worst >= 0.02) bench.fail("RMS phase error %.4f UI", worst);
 }
 
+// Jitter tracking on every lane at a given SNR and offset sign. The link comes
+// up at 26 dB and the channel then drops to the test's SNR, because at SER
+// 1e-4 a word of 160 symbols is clean only 98.4 % of the time, so no lane
+// would get the clean streak that the bring-up waits for.
+// Variant "counted" leaves the scoreboard to the symbol count below 26 dB, so
+// only a word with more than a quarter of its symbols wrong fails there.
+template <class Dut>
+void test_jitter_lanes(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  const int phys = cfg.phys();
+  double ppm = args.ppm != 0.0 ? args.ppm : 200.0;
+  double snr = args.snr_db;
+  bench.channel().set_frequency(ppm, 0);
+  bench.channel().set_jitter(0.2, 2e6);
+  bench.channel().set_snr(26.0);
+  if (!link_up(bench, 80000)) return;
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  if (args.variant == "counted") bench.set_strict(false);
+  bench.channel().set_snr(snr);
+  bench.run(2000);
+
+  int64_t symbols = args.beats ? args.beats * cfg.p : 10000000;
+  int64_t beats = symbols / cfg.p;
+  const int centre_beats = 2000;
+  int64_t errors0 = bench.symbol_errors(), checked0 = bench.symbols_checked();
+  std::vector<int64_t> erased0(cfg.lanes);
+  for (int l = 0; l < cfg.lanes; ++l) erased0[l] = bench.erased_beats(l);
+
+  // Phase error against the lane's own circular mean over the first beats.
+  // The error is also unwrapped from beat to beat, so a whole-UI slip, which
+  // the wrapped error hides, shows as a departure of half a UI or more.
+  const double two_pi = 2 * 3.141592653589793;
+  std::vector<double> centre(phys, 0.0), cos_sum(phys, 0.0), sin_sum(phys, 0.0);
+  std::vector<double> sum(phys, 0.0), sum2(phys, 0.0), last(phys, 0.0), unwrapped(phys, 0.0);
+  std::vector<int64_t> count(phys, 0), slips(phys, 0), far(phys, 0);
+  for (int64_t b = 0; b < beats + centre_beats; ++b) {
+    bench.step();
+    for (int p = 0; p < phys; ++p) {
+      double u = bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+      if (b < centre_beats) {
+        cos_sum[p] += std::cos(two_pi * u);
+        sin_sum[p] += std::sin(two_pi * u);
+        if (b == centre_beats - 1) centre[p] = std::atan2(sin_sum[p], cos_sum[p]) / two_pi;
+        continue;
+      }
+      double e = u - centre[p];
+      e -= std::round(e);
+      if (count[p] == 0) {
+        unwrapped[p] = e;
+      } else {
+        double d = e - last[p];
+        unwrapped[p] += d - std::round(d);
+      }
+      last[p] = e;
+      if (std::fabs(unwrapped[p]) >= 0.5) {
+        ++slips[p];
+        bench.note("lane %d slipped: phase error %+.3f UI from its centre", p, unwrapped[p]);
+        unwrapped[p] -= std::round(unwrapped[p]);
+      }
+      if (std::fabs(e) > 0.45) ++far[p];
+      sum[p] += e;
+      sum2[p] += e * e;
+      ++count[p];
+    }
+  }
+
+  double worst = 0.0;
+  int worst_lane = -1;
+  int64_t all_slips = 0;
+  for (int p = 0; p < phys; ++p) {
+    double mean = count[p] ? sum[p] / double(count[p]) : 0.0;
+    double rms = count[p] ? std::sqrt(std::max(0.0, sum2[p] / double(count[p]) - mean * mean)) : 0.0;
+    bool mapped = false;
+    for (int l = 0; l < cfg.lanes; ++l) mapped |= int((map >> (4 * l)) & 0xF) == p;
+    std::printf("lane %d%s: RMS phase error %.4f UI, mean offset %+.4f UI, %lld slips, %lld beats beyond 0.45 UI\n", p,
+                mapped ? "" : " (not mapped)", rms, mean, (long long)slips[p], (long long)far[p]);
+    all_slips += slips[p];
+    if (!mapped) continue;
+    if (rms > worst) {
+      worst = rms;
+      worst_lane = p;
+    }
+    if (rms >= 0.02) bench.fail("lane %d: RMS phase error %.4f UI at %.2f dB", p, rms, snr);
+    if (slips[p]) bench.fail("lane %d: %lld slips at %.2f dB", p, (long long)slips[p], snr);
+    if (far[p]) bench.fail("lane %d: %lld beats with a phase error beyond 0.45 UI", p, (long long)far[p]);
+  }
+  int64_t checked = bench.symbols_checked() - checked0;
+  int64_t wrong = bench.symbol_errors() - errors0;
+  std::string erased;
+  for (int l = 0; l < cfg.lanes; ++l) erased += " " + std::to_string(bench.erased_beats(l) - erased0[l]);
+  std::printf("jitter tracking at %.2f dB, %+.0f ppm, 0.2 UIpp at 2 MHz: worst RMS phase error %.4f UI (lane %d) "
+              "over %lld symbols per lane (target 0.02), %lld slips\n",
+              snr, ppm, worst, worst_lane, (long long)symbols, (long long)all_slips);
+  std::printf("scoreboard at %.2f dB: %lld of %lld payload symbols wrong (SER %.3g), erased beats per lane:%s, %s mode, "
+              "%d check failures\n",
+              snr, (long long)wrong, (long long)checked, double(wrong) / double(std::max<int64_t>(1, checked)),
+              erased.c_str(), args.variant == "counted" ? "counted" : "strict", bench.errors());
+}
+
+// Frequency step while the CDR master loses its signal, at a low SNR. The
+// link comes up at 26 dB and drops to the test's SNR before the step, and the
+// scoreboard counts symbol errors, so only a word with more than a quarter of
+// its symbols wrong fails. The surviving lanes must not be erased.
+template <class Dut>
+void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  bench.channel().set_snr(26.0);
+  if (!link_up(bench, 30000)) return;
+  bench.set_strict(false);
+  bench.channel().set_snr(args.snr_db);
+  bench.run(2000);
+  uint32_t master = bench.read(reg::MASTER_STATUS);
+  if (!(master & 0x10)) {
+    bench.fail("no CDR master elected with the link up (MASTER_STATUS 0x%08X)", master);
+    return;
+  }
+  int lane = int(master & 0xF);
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  int failed_logical = -1;
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (int((map >> (4 * l)) & 0xF) == lane) failed_logical = l;
+
+  // The spare can hold the master role, and its loss would touch no payload,
+  // so the role is first moved onto the lane that carries logical lane 0
+  if (failed_logical < 0) {
+    int target = int(map & 0xF);
+    bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(target));
+    bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3F);
+    bench.run(200);
+    bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3E);
+    bench.write(reg::FREQ_CTRL, 0x80F);
+    master = bench.read(reg::MASTER_STATUS);
+    bench.note("master moved from the spare (physical %d) to physical %d (MASTER_STATUS 0x%08X)", lane, target, master);
+    if (!(master & 0x10) || int(master & 0xF) != target) {
+      bench.fail("master not moved onto physical lane %d (MASTER_STATUS 0x%08X)", target, master);
+      return;
+    }
+    bench.run(2000);
+    lane = target;
+    failed_logical = 0;
+  }
+  int64_t errors0 = bench.symbol_errors(), checked0 = bench.symbols_checked();
+  std::vector<int64_t> erased0(cfg.lanes);
+  for (int l = 0; l < cfg.lanes; ++l) erased0[l] = bench.erased_beats(l);
+
+  int64_t now = bench.cycle();
+  bench.channel().set_frequency(args.ppm + 100.0, now + 20);
+  bench.channel().fault(lane).loss_from = now + 60;
+  bench.channel().fault(lane).detect_delay = 50;
+  bench.run(200);
+  uint32_t next = bench.read(reg::MASTER_STATUS);
+  if (!(next & 0x10) || int(next & 0xF) == lane) bench.fail("master not handed over (MASTER_STATUS 0x%08X)", next);
+  bench.run(3 * cfg.marker_period);
+
+  int64_t checked = bench.symbols_checked() - checked0;
+  int64_t wrong = bench.symbol_errors() - errors0;
+  for (int l = 0; l < cfg.lanes; ++l) {
+    if (l == failed_logical) continue;
+    int64_t erased = bench.erased_beats(l) - erased0[l];
+    if (erased) bench.fail("surviving lane %d erased for %lld beats through the step and the handoff", l,
+                           (long long)erased);
+  }
+  std::printf("master lane %d (logical %d) failed during a %+.0f ppm step at %.2f dB: master now 0x%08X, %lld of %lld "
+              "payload symbols wrong (SER %.3g) over %lld beats, %d check failures\n",
+              lane, failed_logical, 100.0, args.snr_db, next, (long long)wrong, (long long)checked,
+              double(wrong) / double(std::max<int64_t>(1, checked)), (long long)(bench.cycle() - now), bench.errors());
+}
+
 // Cold lock and seeded lock times
 template <class Dut>
 void test_lock_time(Bench<Dut>& bench, const TestArgs&) {
@@ -1612,6 +1780,8 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"dark_spare", test_dark_spare<Dut>},
       {"ser", test_ser<Dut>},
       {"jitter", test_jitter<Dut>},
+      {"jitter_lanes", test_jitter_lanes<Dut>},
+      {"master_fail_step_snr", test_master_fail_step_snr<Dut>},
       {"lock_time", test_lock_time<Dut>},
       {"dead_lane", test_dead_lane<Dut>},
       {"soft_reset_failed", test_soft_reset_failed<Dut>},
