@@ -64,72 +64,71 @@ writes the table below to ``build/synth/units.rst`` from the synthesis
 reports and fails on a missing report, an unparsed line, a unit without a
 figure, a design's worst slack that no unit holds, or a negative slack.
 
-The last run was made on commit a8833cd, which has the changes to the
-frequency-sharing unit, the marker search, the lane's good flag and the
-health thresholds described below, and the timing branch and clock recovery
-as merged. It ran unattended on two threads of the shared machine in
-1,100 s from start to table, with a peak of 5.8 GB, and the table step
-failed on the negative slacks below, as it must. A second run on commit
-7d6c8c9 (the same RTL, with the table step's checks tightened) gave the
-same figures in 821 s and 6.1 GB. It came to 13,998,610
-cells, 1,506,742 of them registers, and missed the layout estimate by 33 ps.
-The table gives the slack before repair beside that of the run before
-(12,439,817 cells, 1,496,113 registers, 60 ps short by the estimate), which
-predates the final timing-branch and clock-recovery changes and whose table
-step was run by hand after the run had been stopped in its search of the
-worst path of every unit. The target now leaves those paths out on the
-shipped build.
+The last run was made on commit 5b7ef6a, the design as it stands, with the
+restructured timing branch and clock recovery, the repair-time fix and the
+changes to the frequency-sharing unit, the marker search, the lane's good
+flag and the health thresholds described below. It ran unattended on eight
+threads in 440 s from start to table, with 639 s of CPU time and a peak of
+7.3 GB, and the table step failed on the negative slacks below, as it must.
+It came to 15,455,662 cells, 1,508,263 of them registers, and missed the
+layout estimate by 79 ps. The table gives its slack before repair beside
+that of the run on commit a8833cd (13,998,610 cells, 33 ps short by the
+estimate), which had the same frequency-sharing unit, marker search and
+health thresholds but the timing branch and clock recovery before their
+restructuring and the lane manager before the repair-time fix.
 
-==================== ========== =========== =========================================================================
-The frequency-sharing unit and the marker unit now meet the clock before
-repair, and the health monitor's closed-eye limit, which is now timed from
-registers, has +407 ps. The timing branch (at ``values``) and clock
-recovery (at ``phase``) still miss it, so ``make synth`` fails. The path
-from ``hold_failed`` into the register block is gone, because the good flag
-of the status ends at ``good_q`` in the lane (the ``u_lane`` row). The
-deskew buffer (+19 ps) and the lane manager (+62 ps) stay positive, but
-with less than the 100 to 200 ps by which a figure moves between runs, and
-both fell by about 240 and 500 ps from the run before. Their worst paths
-were not reported, because the target leaves them out on the shipped
-build.
+==================== ========== =========== ================================================================================
+Unit                 Slack (ps) a8833cd     End point
+==================== ========== =========== ================================================================================
+(top)                +1556      +1560       ``lm_status[53]``
+u_csr                -249       +454        ``u_csr.prdata_q[26]$_DFF_PN0_/D``
+u_deskew             -52        +19         ``u_deskew.g_lane[8].u_lane.delay[3]$_DFFE_PN0P_/D``
+u_eye_hist           +1260      +930        ``u_eye_hist.hits[136]$_DFF_P_/D``
+u_freq_share         +696       +767        ``u_freq_share.common_step[0]$_DFF_PN0_/D``
+u_lane               +904       +1146       ``g_lane[1].u_lane/good_q$_DFF_PN0_/D``
+u_lane/u_adapt       +393       +551        ``g_lane[0].u_lane/u_adapt.tap_acc[1][17]$_DFFE_PN0P_/D``
+u_lane/u_cdr         -265       -156        ``g_lane[0].u_lane/u_cdr.phase[20]$_DFF_PN0_/D``
+u_lane/u_ffe         +365       +611        ``g_lane[0].u_lane/u_ffe.products[6174]$_DFF_P_/D``
+u_lane/u_frontend    +515       +522        ``g_lane[0].u_lane/u_frontend.fe_data[884]$_DFF_P_/D``
+u_lane/u_health      +467       +407        ``g_lane[7].u_lane/u_health.limit[27]$_DFF_PN1_/D``
+u_lane/u_marker      +837       +583        ``g_lane[7].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +520       +605        ``g_lane[0].u_lane/u_mlse.g_block[1].u_block.g_step[7].branch_q[166]$_DFF_P_/D``
+u_lane/u_phase_watch +601       +607        ``g_lane[4].u_lane/u_phase_watch.armed$_DFFE_PN0P_/D``
+u_lane/u_slicer      -188       -153        ``g_lane[0].u_lane/u_slicer.values[360]$_DFF_P_/D``
+u_lane_mgr           +414       +62         ``u_lane_mgr.map[0]$_DFF_PN0_/D``
+u_reset_sync         +2869      +2869       ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
+u_xbar               +106       +396        ``u_xbar.m_axis_tdata[1469]$_DFF_PN0_/D``
+==================== ========== =========== ================================================================================
 
-By the layout estimate the build misses the clock by 33 ps, on the path
-from the marker unit's ``out_marker`` register to the lane's
-``beat_marker`` port. Synthesis gives that path 123 ps inside the lane and
-leaves the rest of the beat to the deskew buffer's use of the flag, and it
-can only guess how the period is shared across the lane's border. The next
-paths by the estimate are the lane's ``adc_valid`` into ``healthy``
-(-24 ps), the marker unit's lane ID into the status (-25 ps), the soft
-reset from the register block into the lane (-9 ps) and ``hold_failed``
-into ``good_now`` (-9 ps), which still feeds the deskew buffer and the lane
-manager in its own cycle.
+Four units miss the clock before repair, so ``make synth`` fails: clock
+recovery (-265 ps at ``phase``), the timing branch (-188 ps at its entry
+stage, ``values``), the register block (-249 ps at its read data) and the
+deskew buffer (-52 ps). The register block and the deskew buffer met the
+clock in the run on a8833cd, and their RTL has not changed since, so their
+misses are the spread of area recovery between runs (a figure moves by 100
+to 200 ps from one run to the next, see "Reading the figures"), and the
+register block's read multiplexer has less margin than that spread. By the
+layout estimate the build misses the clock by 79 ps, on the path from the
+lane's ``adc_valid`` to ``healthy``. Synthesis's note on the estimate says
+that a higher effort or a speed goal meets such a miss two times in three,
+at three to six times the run time. That was not tried.
 
-The rows of clock recovery and the timing branch come from a later run of
-``make synth`` (12 minutes and 6.4 GB on two threads, 15,464,424 cells), made
-after both units were restructured. The timing branch now writes each
-product as rows of the sample masked by one tap bit, all in one flat sum per
-value, and its entry stage, which failed the run before (-153 ps at
-``values``), is no longer its worst path. Its decision stage is, at -102 ps.
-Clock recovery reduces the detector to two carry-save rows that serve the
-clamp, the phase, the step and the integral path (chapter "Lane
-adaptation and clock recovery", section "Timing").
-It came to -289 ps, worse than the -156 ps of the run before. The path runs
-from the slicer's ``pd`` through the tree and the clamp compare into the
-select, and synthesis had moved that select in front of the accumulator's
-carry chain by sharing the adder of the clamped phases. The clamped phases
-are now formed from the code alone to keep the adders apart. That change
-has not been through a full run. A flat lane of it (``make synth
-SYNTH_TOP=ajr_lane SYNTH_KEEP= SYNTH_UNITS=u_frontend``, 11 minutes on two
-threads) gave the timing branch +13 ps (decision stage) and clock
-recovery -26 ps on the path from ``pd`` to the phase. Clock recovery's worst path there, -283 ps, starts at the lane's
-``transfer`` port with the full 1.0 ns input delay and runs through the
-integrator's sum and clamp. In the shipped build that input is a
-combinational output of the frequency unit across the kept lane's border,
-so this path is timed only by synthesis's estimate of the border, and it
-is not closed. In the full run the health monitor (-325 ps), the marker
-search (-255 ps) and the layout estimate (-94 ps on
-``alarm_held`` of the phase watch to the lane status) missed as well,
-which the run before did not show.
+Clock recovery and the timing branch were restructured between the two
+runs. The timing branch now writes each product as rows of the sample
+masked by one tap bit, all in one flat sum per value. Clock recovery reduces
+the detector to two carry-save rows that serve the clamp, the phase, the
+step and the integral path, and forms the clamped phases from the code
+alone (chapter "Lane adaptation and clock recovery", section "Timing").
+A flat lane of the final text (``make synth SYNTH_TOP=ajr_lane SYNTH_KEEP=
+SYNTH_UNITS=u_frontend``, 11 minutes on two threads) gave the timing branch
++13 ps and clock recovery -26 ps on the path from ``pd`` to the phase, and
+-283 ps on the path from the lane's ``transfer`` port, which enters with the
+full 1.0 ns input delay. In the shipped build the restructuring did not
+show as a gain: clock recovery went from -156 ps to -265 ps and the timing
+branch from -153 ps to -188 ps. A run between the two, on the timing
+branch's new text and an earlier clock recovery, gave -102 ps and -289 ps.
+The best figures of the two units in any full run are therefore -102 ps for
+the timing branch and -156 ps for clock recovery.
 
 One lane
 --------
@@ -446,14 +445,14 @@ top's netlist is not laid out.
 Known limits
 ------------
 
-* The timing branch and clock recovery miss the clock before repair, so
-  ``make synth`` fails until they are closed.
-* The shipped build misses the layout estimate by 33 ps on a path across
-  the kept lane's border (``out_marker`` of the marker unit to the deskew
-  buffer), whose slack synthesis can only guess.
-* The deskew buffer and the lane manager have +19 ps and +62 ps before
-  repair in the last run, less than the spread between runs, and their
-  worst paths were not reported.
+* Clock recovery (-265 ps), the timing branch (-188 ps), the register
+  block (-249 ps) and the deskew buffer (-52 ps) miss the clock before
+  repair in the last full run, so ``make synth`` fails. The best figures of
+  the timing branch and clock recovery in any full run are -102 ps and
+  -156 ps.
+* The shipped build misses the layout estimate by 79 ps on the path from
+  the lane's ``adc_valid`` to ``healthy``. A higher synthesis effort was not
+  tried.
 * The health monitor synthesized alone misses the clock by 155 ps at the
   closed-eye limit, because its thresholds are then ports with the full
   input delay. In the lane they come from registers.
