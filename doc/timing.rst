@@ -332,19 +332,19 @@ line, a negative setup or hold slack, an unrouted net, a DRC violation, a
 port without both a minimum and a maximum delay, or an equivalence that
 was not proved.
 
-The figures below were measured on the RTL of commit ``d4eb7c5`` by ``make
-pnr`` (slack in ps, after extraction, with recovery and removal from
-``rst_n`` counted with setup and hold). Every port of every unit has both
+The figures below were measured by ``make pnr`` (slack in ps, after
+extraction, with recovery and removal from ``rst_n`` counted with setup and
+hold). Every port of every unit has both
 its minimum and its maximum delay.
 
 ================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
 Unit              Size                Cells  Macros WC setup WC hold BC setup BC hold Unrouted DRC Equivalence
 ================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
-ajr_lane_mgr      shipped             3,916  0      +262.4   +11.6   +644.9   +7.9    0        0   proved
-ajr_freq_share    shipped             1,486  0      +662.3   +32.9   +843.9   +9.8    0        0   proved
-ajr_health        shipped             5,578  0      +413.4   +25.5   +1,267.4 +37.3   0        0   proved
-ajr_marker        shipped             14,411 0      +938.9   +19.8   +1,513.1 +10.8   0        0   proved
-ajr_cdr           shipped             17,337 0      +100.9   +46.6   +1,100.2 +40.8   0        0   proved
+ajr_lane_mgr      shipped             3,992  0      +194.4   +10.1   +620.8   +7.4    0        0   proved
+ajr_freq_share    shipped             1,596  0      +647.5   +67.6   +838.3   +10.1   0        0   proved
+ajr_health        shipped             5,604  0      +407.9   +25.4   +1,259.2 +39.2   0        0   proved
+ajr_marker        shipped             14,043 0      +671.3   +20.3   +847.1   +7.8    0        0   proved
+ajr_cdr           shipped             11,337 0      +109.7   +13.2   +1,101.9 +37.9   0        0   proved
 ajr_xbar          shipped             42,163 0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   proved
 ajr_csr           shipped             30,254 0      +1,136.0 +80.8   +1,614.0 +47.6   0        0   proved
 ajr_adapt         shipped             11,613 0      +943.3   +25.2   +1,519.1 +19.2   0        0   proved
@@ -352,19 +352,27 @@ ajr_frontend      shipped             41,175 0      +898.0   +71.5   +1,491.4 +3
 ajr_deskew_lane   shipped             8,775  11     +769.0   +32.6   +896.2   +15.5   0        0   proved
 ajr_eye_hist      shipped             32,143 0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
 ajr_ffe_p32       P = 32, 8 taps      40,731 0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
-ajr_slicer_p16    P = 16, 8 taps      37,128 0      +360.3   +29.8   +1,223.4 +28.1   0        0   proved
+ajr_slicer_p16    P = 16, 8 taps      39,254 0      +339.7   +38.3   +1,199.7 +22.9   0        0   proved
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 6,694  9      +1,529.2 +23.1   +1,783.9 +21.3   0        0   proved
 ================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
 
 Cells are counted after layout, with tap cells and the buffers of the
 layout but without fill. Every unit is under 40,000 cells in synthesis
-(the front end 34,821, the FFE 34,931, the timing branch 32,127 and the
+(the front end 34,821, the FFE 34,931, the timing branch 34,781 and the
 crossbar 16,133), and the crossbar grows to 42,163 with its 14,918 hold
 buffers. Each routed netlist is proved equal to the RTL of its unit with
 registers free (mode replace), so a register that layout copies or merges
 still passes. A net counts as routed when it carries a wire.
 
-The table was gathered in one ``make pnr`` over the first thirteen units,
+The seven units whose RTL changed in the last round (the lane manager,
+frequency sharing, the health monitor, the marker unit, clock recovery, the
+register block and the timing branch) were laid out again on the design as
+it stands (commit 5b7ef6a, whose RTL of the first four equals that of
+commit eb777a6, where they ran), in two runs of ``make pnr`` with
+``PNR_UNITS`` set to them. The other seven rows were measured on the RTL of
+commit d4eb7c5, and their RTL has not changed since, apart from the
+crossbar's new assertions, which synthesis does not read. Before that, the
+table was gathered in one ``make pnr`` over the first thirteen units,
 a second run over the four units that had failed in it, after their
 settings were changed (the settings of the other nine did not change), and
 a third run over the two-lane deskew buffer, which was added last. In

@@ -458,8 +458,9 @@ group marker beat               The output's TVALID is low in the group's
 marker read, lane p aligned or  In the group's marker beat at the output,
 not aligned                     lane p's aligned bit on ``lm_status``
                                 (one pair per physical lane)
-commit accepted, commit         The first read of ``LANES_ACTIVE`` with the
-rejected with RESULT 1 to 5     pending bit clear after a ``COMMIT`` write
+commit result 0 to 5            The first read of ``LANES_ACTIVE`` with the
+                                pending bit clear after a ``COMMIT`` write,
+                                in every test that commits
 remap response accepted,        A response is taken that answers the request
 refused                         with accept or refusal
 remap response stale            A response is taken that answers no
@@ -470,6 +471,10 @@ master handoff                  The master flag on ``lm_status`` moves from one
 bank swap at a marker word      A bank commit is seen complete (``SWAP_PENDING``
                                 clear) while the lane's ADC word is within five
                                 beats of a marker word
+bank swap on a marker beat      ``top_marker_on_swap`` commits a bank so that
+                                the first ADC word on the new bank holds the
+                                marker's first symbol, by the latency from the
+                                ``COMMIT`` write to the swap measured on the RTL
 lane at deskew delay DMIN, at   A read of a lane's ``DESKEW`` gives DMIN or
 DESKEW_DEPTH - 1                DESKEW_DEPTH - 1
 pi step of +4 and -4 codes      A ``pi_code`` moves by exactly +4 or -4 codes
