@@ -874,6 +874,34 @@ Two findings about the existing tests:
   and 200 beats of soft reset of the spare) and fails that lane. On the
   shipped build the master was a mapped lane (physical lane 4).
 
+Runs on the design as it stands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The randomized reconfiguration runs were repeated on commit 5b7ef6a, whose
+RTL is that of the design as it stands, three at a time at a load average
+of 5 to 20:
+
+===================== ======== ======== =============================================
+Test                  Build    Run time State
+===================== ======== ======== =============================================
+top_repair_200        p32_l2   1,495 s  Passes: 200 events (71 repairs, 35 planned
+                                        switches, 49 bank loads, 18 handoffs, 27
+                                        count changes), 0 of 3.80·10^7 payload
+                                        symbols wrong, worst repair 9,010 beats
+top_repair_200_minus  p32_l2   1,513 s  Passes: 200 events (79, 30, 40, 20 and 31),
+                                        0 of 4.03·10^7 wrong, worst repair 8,866
+                                        beats
+top_repair_200_plus   p32_l2   1,531 s  Passes: 200 events (73, 38, 37, 19 and 33),
+                                        0 of 4.95·10^7 wrong, worst repair 8,811
+                                        beats
+===================== ======== ======== =============================================
+
+The worst drift of a lane that was not tracking, against the common phase
+from where it stopped, was 530 codes (bound 2,048). ``make gates`` (its
+top-level half) passed on the same RTL: the one-lane top's netlist left
+reset with no unknown control output in 3,536 cycles and 384 register reads,
+and the bench's traffic test checked 191,968 payload symbols with no error.
+
 Runs on c09d374
 ~~~~~~~~~~~~~~~
 
