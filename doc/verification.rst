@@ -719,6 +719,27 @@ target, where the last full run took 2,972 s (about 50 minutes). The
 estimate has not been checked by a full run, and its spread comes mostly
 from the unit builds of the covered run and from the mutants.
 
+The whole job was then run in a fresh clone of commit e65a3b3 on the
+8 cores, with one shipped-build simulation running beside it. It passed in
+1,995 s:
+
+=================== ======== ========== ======
+Step                Wall     CPU time   Peak
+=================== ======== ========== ======
+lint and elab       106 s    80 s       1.1 GB
+``make formal``     343 s    285 s      0.1 GB
+``make test``       511 s    2,059 s    1.6 GB
+``make coverage``   1,992 s  8,084 s    2.8 GB
+``make mutants``    250 s    764 s      1.0 GB
+=================== ======== ========== ======
+
+The covered run sets the job's time. Its builds took 7,557 s of CPU time,
+and its longest job was the covered build and run of
+``top_registers_added_l4`` (1,064 s). It gave 97.8% of lines and 97.5% of
+branches. A run before this one, on the commit before the mutant table's
+line numbers were corrected, failed in ``make mutants`` on three rows whose
+text had moved (m01, m34, m35), and was stopped in its covered run.
+
 A covered run of the final design was started with two jobs and stopped
 after 45 minutes with 3 of its 58 builds done, because on the loaded
 machine it could not end in the time left. The coverage figures above are
@@ -794,7 +815,13 @@ top_jitter_25                         shipped  25 dB    1,726 s   Passes: worst 
                                                                   0.0159 to 0.0162, spare 0.0160) at
                                                                   +200 ppm, no slip, strict scoreboard, 0 of
                                                                   8.25·10^7 symbols wrong, no lane erased
-top_jitter_25_minus                   shipped  25 dB    --        Not finished when this was written
+top_jitter_25_minus                   shipped  25 dB    --        Not finished on d4eb7c5 (its run stopped
+                                                                  with no output). On e65a3b3, the design
+                                                                  as it stands: passes in 1,773 s, worst
+                                                                  0.0163 UI (lane 7, lanes 0.0161 to
+                                                                  0.0163, spare 0.0162) at -200 ppm, no
+                                                                  slip, strict, 0 of 8.25·10^7 symbols
+                                                                  wrong
 top_ser                               shipped  25.68 dB 2,455 s   Fails in its bring-up at 0 ppm (case V16):
                                                                   no RTL SER. Model SER 1e-4 at 19.38 dB
 top_all_lanes_skew                    shipped  26 dB    1,200 s   Fails in its bring-up at 0 ppm (case V16):
