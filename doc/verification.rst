@@ -539,40 +539,43 @@ Branch arms are taken from the merged coverage points (``if``, ``elsif``,
 source position, because Verilator's info file lists a line's points as
 branches only where the line has more than one instance.
 
-The figures below come from one ``make coverage`` run of the ci suite on
-the RTL of this branch. Every ci test passed in its covered build, except
+The figures below come from the ``make coverage`` run of the ci suite in
+the CI job on commit e65a3b3, the design as it stands (section "Continuous
+integration"). Every ci test passed in its covered build, except
 ``top_phase_jump_step``, which fails as its known issue (case V4) and whose
-data is counted. With 4 tests at a time on a shared machine the run took
-245 s (810 s of CPU time) with a warm build cache. The first run, with a
-cold cache and a load of about 50 on the 8 cores, took 40 minutes.
+data is counted. The shipped-build test ``top_all_lanes_skew_short`` is
+left out of the covered run. The run took 1,992 s beside the other steps.
 
 ========= ====================== ========= =========================
 Measure   Covered                Target    Make target
 ========= ====================== ========= =========================
-Lines     98.3% (1,938 of 1,971) 90%       ``make coverage``
-Branches  98.0% (673 of 687)     90%       ``make coverage``
+Lines     97.8% (2,305 of 2,356) 90%       ``make coverage``
+Branches  97.5% (781 of 801)     90%       ``make coverage``
 ========= ====================== ========= =========================
 
 The units below full coverage are listed here. Every other RTL file has
-all its lines and branch arms covered.
+all its lines and branch arms covered. The missed points of the earlier
+run are named in the last column. The points that clock recovery and the
+timing branch have missed since their restructuring have not been gone
+through one by one.
 
 ====================== ============== ============= ================================
-File                   Lines          Branches      Missed
+File                   Lines          Branches      Missed in the earlier run
 ====================== ============== ============= ================================
-ajr_adapt.sv           133 / 152      54 / 59       The saturation arms of two
+ajr_adapt.sv           154 / 173      57 / 63       The saturation arms of two
                                                     adders, the ``default`` arm of
                                                     the training state machine and
                                                     the ``default_bank`` function,
                                                     which no ci test reaches
-ajr_slicer.sv          80 / 86        23 / 26       The error saturation function
-ajr_cdr.sv             194 / 200      81 / 84       A return to the acquisition
+ajr_slicer.sv          95 / 101       27 / 30       The error saturation function
+ajr_cdr.sv             281 / 305      108 / 115     A return to the acquisition
                                                     search and the integrator's
                                                     upper clamp
-ajr_health.sv          103 / 104      39 / 40       The ``default`` arm of the
+ajr_health.sv          154 / 155      57 / 59       The ``default`` arm of the
                                                     state machine
-ajr_lane_mgr_repair.sv 142 / 143      57 / 58       The ``default`` arm of the
+ajr_lane_mgr_repair.sv 159 / 160      65 / 66       The ``default`` arm of the
                                                     state machine
-ajr_csr.sv             369 / 369      109 / 110     One branch arm
+ajr_csr.sv             385 / 385      113 / 114     One branch arm
 ====================== ============== ============= ================================
 
 A ``default`` arm is entered only from a state value that no named
@@ -588,18 +591,26 @@ The cover points of the same run, summed over the top-level tests:
 =================================== ============ ================================
 Point                               Count        State
 =================================== ============ ================================
-Group marker beat                   31           Hit in 13 tests
-PI step of exactly 4 codes          14           Hit (``top_repair``,
-                                                 ``top_repair_stale``)
-Erased beat                         75,466       Hit in 11 tests
-Remap request                       7            Hit in 5 tests
-Remap response accepted             4            Hit in 3 tests
-Remap response refused              2            Hit (``top_repair_refused``)
-Commit RESULT 1, 2 and 5            1, 1 and 2   Hit (``top_commit_reject``)
-Commit RESULT 0, 3 and 4            0            Not hit, because the bench
-                                                 counts commit results only in
-                                                 ``top_commit_reject``
-The points still to add (above)     none         Not counted by the bench
+Group marker beat                   60           Hit
+Erased beat                         153,407      Hit
+Remap request                       16           Hit
+Remap response accepted, refused    0            Not hit by the plan's names. The
+                                                 bench counts them as ``remap
+                                                 response accepted`` (8) and
+                                                 ``refused`` (5)
+Remap response stale                1            Hit (``top_repair_stale``)
+Commit result 0 to 5                1, 1, 1, 1,  Hit, 3 in
+                                    1 and 6      ``top_repair_reserved_commit``
+                                                 and 4 in ``top_duplicate_id``
+Master handoff                      8            Hit
+Bank swap on a marker beat          1            Hit (``top_marker_on_swap``)
+PI step of +4 and -4 codes          82 and 255   Hit; the plan's ``pi step of 4
+                                                 codes`` is not hit by that name
+Marker reads by alignment, timed-   none         Not counted by the bench under
+out response, deskew delays                      the plan's names (the bench has
+                                                 ``remap request timed out``, 1,
+                                                 and the delay DESKEW_DEPTH - 1,
+                                                 1)
 =================================== ============ ================================
 
 On a shared machine ``make coverage`` can be slowed down with
@@ -742,8 +753,7 @@ text had moved (m01, m34, m35), and was stopped in its covered run.
 
 A covered run of the final design was started with two jobs and stopped
 after 45 minutes with 3 of its 58 builds done, because on the loaded
-machine it could not end in the time left. The coverage figures above are
-therefore still those of the earlier RTL.
+machine it could not end in the time left.
 
 Current state
 -------------
