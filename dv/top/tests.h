@@ -110,6 +110,16 @@ inline std::vector<RegSpec> lane_registers(const BuildConfig& cfg) {
   return list;
 }
 
+// Physical lane that a MAP_ACTIVE value gives logical lane l
+inline int mapped_phys(uint32_t map, int logical) { return int((map >> (4 * logical)) & 0xF); }
+
+// Logical lane that a MAP_ACTIVE value puts on physical lane p, or -1
+inline int mapped_logical(uint32_t map, int lanes, int phys) {
+  for (int l = 0; l < lanes; ++l)
+    if (mapped_phys(map, l) == phys) return l;
+  return -1;
+}
+
 template <class Dut>
 void test_registers_added(Bench<Dut>& bench) {
   const BuildConfig& cfg = bench.cfg();
@@ -587,6 +597,21 @@ void test_one_lane_left(Bench<Dut>& bench, const TestArgs&) {
     bench.fail("the last healthy lane %d stopped delivering clean beats", keep);
 }
 
+// The CDR master loses its signal 40 beats into a step of the partner's
+// frequency to ppm, and the role must have moved 200 beats later. Returns
+// MASTER_STATUS as read then.
+template <class Dut>
+uint32_t fail_master_during_step(Bench<Dut>& bench, int lane, double ppm) {
+  int64_t now = bench.cycle();
+  bench.channel().set_frequency(ppm, now + 20);
+  bench.channel().fault(lane).loss_from = now + 60;
+  bench.channel().fault(lane).detect_delay = 50;
+  bench.run(200);
+  uint32_t next = bench.read(reg::MASTER_STATUS);
+  if (!(next & 0x10) || int(next & 0xF) == lane) bench.fail("master not handed over (MASTER_STATUS 0x%08X)", next);
+  return next;
+}
+
 // Frequency step while the CDR master loses its signal
 template <class Dut>
 void test_master_fail_step(Bench<Dut>& bench, const TestArgs&) {
@@ -598,13 +623,7 @@ void test_master_fail_step(Bench<Dut>& bench, const TestArgs&) {
     return;
   }
   int lane = int(master & 0xF);
-  int64_t now = bench.cycle();
-  bench.channel().set_frequency(100.0, now + 20);
-  bench.channel().fault(lane).loss_from = now + 60;
-  bench.channel().fault(lane).detect_delay = 50;
-  bench.run(200);
-  uint32_t next = bench.read(reg::MASTER_STATUS);
-  if (!(next & 0x10) || int(next & 0xF) == lane) bench.fail("master not handed over (MASTER_STATUS 0x%08X)", next);
+  fail_master_during_step(bench, lane, 100.0);
   bench.run(3 * cfg.marker_period);
   int survivor = -1;
   for (int l = 0; l < cfg.lanes; ++l)
@@ -709,7 +728,7 @@ void test_repair(Bench<Dut>& bench, const TestArgs& args) {
     // Fail a mapped lane chosen at random
     uint32_t map = bench.read(reg::MAP_ACTIVE);
     int logical = int(bench.rng()() % cfg.lanes);
-    int phys = int((map >> (4 * logical)) & 0xF);
+    int phys = mapped_phys(map, logical);
     LaneFault& fault = bench.channel().fault(phys);
     fault = LaneFault{};
     fault.loss_from = bench.cycle() + 20;
@@ -1115,8 +1134,7 @@ void test_jitter_lanes(Bench<Dut>& bench, const TestArgs& args) {
   for (int p = 0; p < phys; ++p) {
     double mean = count[p] ? sum[p] / double(count[p]) : 0.0;
     double rms = count[p] ? std::sqrt(std::max(0.0, sum2[p] / double(count[p]) - mean * mean)) : 0.0;
-    bool mapped = false;
-    for (int l = 0; l < cfg.lanes; ++l) mapped |= int((map >> (4 * l)) & 0xF) == p;
+    bool mapped = mapped_logical(map, cfg.lanes, p) >= 0;
     std::printf("lane %d%s: RMS phase error %.4f UI, mean offset %+.4f UI, %lld slips, %lld beats beyond 0.45 UI\n", p,
                 mapped ? "" : " (not mapped)", rms, mean, (long long)slips[p], (long long)far[p]);
     all_slips += slips[p];
@@ -1161,14 +1179,12 @@ void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
   }
   int lane = int(master & 0xF);
   uint32_t map = bench.read(reg::MAP_ACTIVE);
-  int failed_logical = -1;
-  for (int l = 0; l < cfg.lanes; ++l)
-    if (int((map >> (4 * l)) & 0xF) == lane) failed_logical = l;
+  int failed_logical = mapped_logical(map, cfg.lanes, lane);
 
   // The spare can hold the master role, and its loss would touch no payload,
   // so the role is first moved onto the lane that carries logical lane 0
   if (failed_logical < 0) {
-    int target = int(map & 0xF);
+    int target = mapped_phys(map, 0);
     bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(target));
     bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3F);
     bench.run(200);
@@ -1189,12 +1205,7 @@ void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
   for (int l = 0; l < cfg.lanes; ++l) erased0[l] = bench.erased_beats(l);
 
   int64_t now = bench.cycle();
-  bench.channel().set_frequency(args.ppm + 100.0, now + 20);
-  bench.channel().fault(lane).loss_from = now + 60;
-  bench.channel().fault(lane).detect_delay = 50;
-  bench.run(200);
-  uint32_t next = bench.read(reg::MASTER_STATUS);
-  if (!(next & 0x10) || int(next & 0xF) == lane) bench.fail("master not handed over (MASTER_STATUS 0x%08X)", next);
+  uint32_t next = fail_master_during_step(bench, lane, args.ppm + 100.0);
   bench.run(3 * cfg.marker_period);
 
   int64_t checked = bench.symbols_checked() - checked0;
@@ -1298,11 +1309,8 @@ bool load_bank(Bench<Dut>& bench, int phys) {
 template <class Dut>
 int unmapped_lane(Bench<Dut>& bench, uint32_t map) {
   const BuildConfig& cfg = bench.cfg();
-  for (int p = 0; p < cfg.phys(); ++p) {
-    bool used = false;
-    for (int l = 0; l < cfg.lanes; ++l) used |= int((map >> (4 * l)) & 0xF) == p;
-    if (!used) return p;
-  }
+  for (int p = 0; p < cfg.phys(); ++p)
+    if (mapped_logical(map, cfg.lanes, p) < 0) return p;
   return -1;
 }
 
@@ -1598,7 +1606,7 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
     uint32_t map = bench.read(reg::MAP_ACTIVE);
     int spare = unmapped_lane(bench, map);
     int logical = pick(count);
-    int phys = int((map >> (4 * logical)) & 0xF);
+    int phys = mapped_phys(map, logical);
     // Half the repairs start while the spare is still acquiring
     if (kind != 0 || pick(2)) recover();
     ++done[kind];
@@ -1680,9 +1688,7 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
       int old = int(master & 0xF);
       int preferred = (old + 1 + pick(cfg.phys() - 1)) % cfg.phys();
       bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(preferred));
-      int mapped_as = -1;
-      for (int l = 0; l < count; ++l)
-        if (int((map >> (4 * l)) & 0xF) == old) mapped_as = l;
+      int mapped_as = mapped_logical(map, count, old);
       bench.write(reg::lane(old, reg::LANE_CTRL), 0x3F);
       if (mapped_as >= 0) bench.set_must_erase(mapped_as, true);
       bench.run(200);
