@@ -598,10 +598,13 @@ void test_one_lane_left(Bench<Dut>& bench, const TestArgs&) {
 }
 
 // The CDR master loses its signal 40 beats into a step of the partner's
-// frequency to ppm, and the role must have moved 200 beats later. Returns
-// MASTER_STATUS as read then.
+// frequency to ppm, and the role must have moved 200 beats later. The lane
+// must carry a logical lane of map, the MAP_ACTIVE value, because the loss of
+// the spare would touch no payload. Returns MASTER_STATUS as read then.
 template <class Dut>
-uint32_t fail_master_during_step(Bench<Dut>& bench, int lane, double ppm) {
+uint32_t fail_master_during_step(Bench<Dut>& bench, int lane, double ppm, uint32_t map) {
+  if (mapped_logical(map, bench.cfg().lanes, lane) < 0)
+    bench.fail("master lane %d carries no logical lane (MAP_ACTIVE 0x%08X)", lane, map);
   int64_t now = bench.cycle();
   bench.channel().set_frequency(ppm, now + 20);
   bench.channel().fault(lane).loss_from = now + 60;
@@ -612,9 +615,31 @@ uint32_t fail_master_during_step(Bench<Dut>& bench, int lane, double ppm) {
   return next;
 }
 
-// Frequency step while the CDR master loses its signal
+// Moves the CDR master off the spare onto the lane of logical lane 0, by
+// PREF_MASTER and 200 beats of soft reset of the spare, and lets it settle.
+// Returns the new master lane, or -1 if the role did not move there.
 template <class Dut>
-void test_master_fail_step(Bench<Dut>& bench, const TestArgs&) {
+int move_master_off_spare(Bench<Dut>& bench, int spare, uint32_t map) {
+  int target = mapped_phys(map, 0);
+  bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(target));
+  bench.write(reg::lane(spare, reg::LANE_CTRL), 0x3F);
+  bench.run(200);
+  bench.write(reg::lane(spare, reg::LANE_CTRL), 0x3E);
+  bench.write(reg::FREQ_CTRL, 0x80F);
+  uint32_t master = bench.read(reg::MASTER_STATUS);
+  bench.note("master moved from the spare (physical %d) to physical %d (MASTER_STATUS 0x%08X)", spare, target, master);
+  if (!(master & 0x10) || int(master & 0xF) != target) {
+    bench.fail("master not moved onto physical lane %d (MASTER_STATUS 0x%08X)", target, master);
+    return -1;
+  }
+  bench.run(2000);
+  return target;
+}
+
+// Frequency step while the CDR master loses its signal, with the master
+// first moved onto a lane that carries payload
+template <class Dut>
+void test_master_fail_step(Bench<Dut>& bench, const TestArgs& args) {
   const BuildConfig& cfg = bench.cfg();
   if (!link_up(bench, 60000)) return;
   uint32_t master = bench.read(reg::MASTER_STATUS);
@@ -623,13 +648,25 @@ void test_master_fail_step(Bench<Dut>& bench, const TestArgs&) {
     return;
   }
   int lane = int(master & 0xF);
-  fail_master_during_step(bench, lane, 100.0);
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  int failed_logical = mapped_logical(map, cfg.lanes, lane);
+  bench.note("master after bring-up: physical %d, logical %d (MASTER_STATUS 0x%08X, MAP_ACTIVE 0x%08X)", lane,
+             failed_logical, master, map);
+  if (failed_logical < 0) {
+    lane = move_master_off_spare(bench, lane, map);
+    if (lane < 0) return;
+    failed_logical = 0;
+  }
+
+  int64_t now = bench.cycle();
+  uint32_t next = fail_master_during_step(bench, lane, 100.0, map);
   bench.run(3 * cfg.marker_period);
-  int survivor = -1;
   for (int l = 0; l < cfg.lanes; ++l)
-    if (l != lane) survivor = l;
-  if (survivor >= 0 && bench.clean_streak(survivor) < 2 * cfg.marker_period)
-    bench.fail("lane %d lost clean output through the step and the handoff", survivor);
+    if (l != failed_logical && bench.clean_streak(l) < 2 * cfg.marker_period)
+      bench.fail("lane %d lost clean output through the step and the handoff", l);
+  std::printf("master lane %d (logical %d) failed during a %+.0f ppm step at %.2f dB: master now 0x%08X, clean "
+              "streaks of the other lanes checked over %lld beats, %d check failures\n",
+              lane, failed_logical, 100.0, args.snr_db, next, (long long)(bench.cycle() - now), bench.errors());
 }
 
 // Beat of the edge at which the lane's active bank flips, counted from the beat after a
@@ -1181,23 +1218,10 @@ void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
   uint32_t map = bench.read(reg::MAP_ACTIVE);
   int failed_logical = mapped_logical(map, cfg.lanes, lane);
 
-  // The spare can hold the master role, and its loss would touch no payload,
-  // so the role is first moved onto the lane that carries logical lane 0
+  // The spare can hold the master role, and its loss would touch no payload
   if (failed_logical < 0) {
-    int target = mapped_phys(map, 0);
-    bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(target));
-    bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3F);
-    bench.run(200);
-    bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3E);
-    bench.write(reg::FREQ_CTRL, 0x80F);
-    master = bench.read(reg::MASTER_STATUS);
-    bench.note("master moved from the spare (physical %d) to physical %d (MASTER_STATUS 0x%08X)", lane, target, master);
-    if (!(master & 0x10) || int(master & 0xF) != target) {
-      bench.fail("master not moved onto physical lane %d (MASTER_STATUS 0x%08X)", target, master);
-      return;
-    }
-    bench.run(2000);
-    lane = target;
+    lane = move_master_off_spare(bench, lane, map);
+    if (lane < 0) return;
     failed_logical = 0;
   }
   int64_t errors0 = bench.symbol_errors(), checked0 = bench.symbols_checked();
@@ -1205,7 +1229,7 @@ void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
   for (int l = 0; l < cfg.lanes; ++l) erased0[l] = bench.erased_beats(l);
 
   int64_t now = bench.cycle();
-  uint32_t next = fail_master_during_step(bench, lane, args.ppm + 100.0);
+  uint32_t next = fail_master_during_step(bench, lane, args.ppm + 100.0, map);
   bench.run(3 * cfg.marker_period);
 
   int64_t checked = bench.symbols_checked() - checked0;
