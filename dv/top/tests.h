@@ -670,12 +670,19 @@ void test_master_fail_step(Bench<Dut>& bench, const TestArgs& args) {
 }
 
 // Beat of the edge at which the lane's active bank flips, counted from the beat after a
-// BANK_CTRL.COMMIT write returns, when the shadow is fresh and the swap guard has run out. The
-// flip comes at the write's own last edge. The ADC word driven in the beat of that edge is the
-// first one equalized with the new bank. We measured this once on the present RTL with a print
-// of the swap in a copy. If the latency changes, the swaps below miss the marker beat and the
-// test does not notice.
+// BANK_CTRL.COMMIT write returns, when the shadow is fresh and the swap guard has run out. We
+// measured -1, the write's own last edge, once on the RTL with a print of the swap in a copy.
+// The ADC word driven in the beat of that edge is the first one equalized with the new bank,
+// because the front end takes one beat and the FFE and the timing branch read the bank in the
+// cycle a beat enters.
 constexpr int64_t kCommitToSwap = -1;
+
+// No port shows the edge of the swap. A write takes effect at the earliest on the first edge of
+// its access phase, one before the aimed edge, and a read that starts right after the write and
+// finds the swap done has seen it at the latest on the edge before its data is taken, two after
+// the aimed edge. The first word on the new bank then lies from one word before to two words
+// after the aimed word.
+constexpr int64_t kSwapEarliest = -1, kSwapLatest = 2;
 
 // Bank swaps committed around the marker so that one lands on its beat
 template <class Dut>
@@ -698,16 +705,23 @@ void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
   }
   bench.run(2 * cfg.marker_period);
 
-  // Three more swaps, one per marker period, placed so that the first ADC word equalized with
-  // the new bank holds the marker's first symbol, or is the word just before or after it
+  // Four more swaps, one per marker period, aimed at the marker's first ADC word from two words
+  // before it to one after it, so that one of them lands on it wherever in its window the swap
+  // falls. Each must be done in the first read after its commit, which bounds the window.
   const uint16_t bank_ctrl = reg::lane(0, reg::BANK_CTRL);
-  for (int offset = -1; offset <= 1; ++offset) {
+  int bounded = 0;
+  for (int offset = int(-kSwapLatest); offset <= int(-kSwapEarliest); ++offset) {
     uint32_t alpha = (swaps & 1) ? 0x9A : 0x99;
     int64_t next_marker = bench.partner().marker_at_or_before(bench.cycle()) + cfg.marker_period;
     while (bench.cycle() < next_marker - 300) bench.step();
     int64_t written = bench.cycle();
     bench.write(reg::lane(0, reg::SHADOW_ALPHA), alpha);
     int64_t write_beats = bench.cycle() - written;
+    uint32_t before = bench.read(bank_ctrl);
+    if (before & (1u << 9)) {
+      bench.fail("bank swap of lane 0 pending before the aimed commit (BANK_CTRL 0x%08X)", before);
+      break;
+    }
     bench.run(100);
     int64_t first_symbol = next_marker * cfg.p;
     int64_t word = bench.cycle() + write_beats + kCommitToSwap;
@@ -727,18 +741,31 @@ void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
                  (long long)(bench.cycle() + kCommitToSwap - swap_word));
       break;
     }
-    bool done = bench.wait_until([&] { return !(bench.read(bank_ctrl) & (1u << 9)); }, 200);
-    if (!done || (bench.read(reg::lane(0, reg::ACTIVE_ALPHA)) & 0x1FF) != alpha) {
-      bench.fail("bank swap next to marker beat %lld did not take alpha 0x%X", (long long)next_marker, alpha);
+
+    // Read right after the commit: the swap must be done and the active bank flipped
+    uint32_t after = bench.read(bank_ctrl);
+    if ((after & (1u << 9)) || !((after ^ before) & (1u << 8))) {
+      bench.fail("bank swap aimed at ADC word %lld not done in the first read after its commit (BANK_CTRL 0x%08X, "
+                 "0x%08X before), so its first word is more than %lld words after the aimed one",
+                 (long long)swap_word, after, before, (long long)kSwapLatest);
+      bench.wait_until([&] { return !(bench.read(bank_ctrl) & (1u << 9)); }, 200);
       break;
     }
-    bench.note("bank swap with ADC word %lld first on the new bank, %+d from the marker's first word",
-               (long long)swap_word, offset);
-    if (offset == 0) bench.cover("bank swap on a marker beat");
+    uint32_t active = bench.read(reg::lane(0, reg::ACTIVE_ALPHA)) & 0x1FF;
+    if (active != alpha) {
+      bench.fail("bank swap next to marker beat %lld took alpha 0x%X, expected 0x%X", (long long)next_marker, active,
+                 alpha);
+      break;
+    }
+    bench.note("bank swap aimed at ADC word %lld, %+d from the marker's first word, so its first word is %+lld to "
+               "%+lld from it",
+               (long long)swap_word, offset, (long long)(offset + kSwapEarliest), (long long)(offset + kSwapLatest));
+    ++bounded;
     ++swaps;
     bench.run(cfg.marker_period / 2);
     if (bench.clean_streak(0) < cfg.marker_period / 2) bench.fail("lane 0 erased after the swap at offset %+d", offset);
   }
+  if (bounded == kSwapLatest - kSwapEarliest + 1) bench.cover("bank swap on a marker beat");
 
   for (int p = 0; p < cfg.phys(); ++p) bench.write(reg::lane(p, reg::BANK_CTRL), 0);
   bench.run(2 * cfg.marker_period);
