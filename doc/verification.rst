@@ -224,14 +224,20 @@ top_phase_jump_l4,                              a step
 top_phase_jump_step
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
-                                                its signal, master handed over
+                                                its signal, with the master first moved onto the
+                                                lane of logical lane 0 if the spare holds it: the
+                                                failed lane carries a logical lane, master handed
+                                                over, every other lane clean at the end
 top_master_fail_step_low_snr,   ci, long        The same at 19.45 dB on the 2 + 1 and the shipped
-_shipped                        (shipped)       build, brought up at 26 dB, with the master first
-                                                moved onto a mapped lane if the spare holds it:
-                                                master handed over, no surviving lane erased, no
-                                                word with more than a quarter of its symbols wrong
-top_marker_on_swap              ci              Software bank swaps every few beats across a marker, so
-                                                that one lands on the marker beat
+_shipped                        (shipped)       build, brought up at 26 dB: the failed lane carries
+                                                a logical lane, master handed over, no surviving
+                                                lane erased, no word with more than a quarter of
+                                                its symbols wrong
+top_marker_on_swap              ci              Software bank swaps every few beats across a marker,
+                                                then four swaps aimed from two ADC words before the
+                                                marker's first word to one after it, each done in
+                                                the first ``BANK_CTRL`` read after its commit, so
+                                                that one lands on the marker's first word
 top_skew_64,                    ci, long        The last logical lane 64 beats behind lane 0, with the
 top_skew_64_late,                               marker at symbol offset 0 or P - 1
 top_skew_64_late_l4
@@ -471,10 +477,10 @@ master handoff                  The master flag on ``lm_status`` moves from one
 bank swap at a marker word      A bank commit is seen complete (``SWAP_PENDING``
                                 clear) while the lane's ADC word is within five
                                 beats of a marker word
-bank swap on a marker beat      ``top_marker_on_swap`` commits a bank so that
-                                the first ADC word on the new bank holds the
-                                marker's first symbol, by the latency from the
-                                ``COMMIT`` write to the swap measured on the RTL
+bank swap on a marker beat      The four aimed swaps of ``top_marker_on_swap``
+                                are each done in the first read after their
+                                commit, so one of them has the marker's first
+                                ADC word as its first word on the new bank
 lane at deskew delay DMIN, at   A read of a lane's ``DESKEW`` gives DMIN or
 DESKEW_DEPTH - 1                DESKEW_DEPTH - 1
 pi step of +4 and -4 codes      A ``pi_code`` moves by exactly +4 or -4 codes
@@ -485,15 +491,31 @@ erased beat, remap request      Every erased output lane beat, every request
 The bank swap point is approximate. The bench polls ``BANK_CTRL`` over
 APB, which takes three cycles a read, and it does not know the fixed latency
 from the ADC to the equalizer input, so it counts a swap within five beats
-of the marker word. The point was not hit in any run. Each swap of
-``top_marker_on_swap`` takes about 35 beats of APB writes and polls, so
-its 7 swaps in the 240 beats around the marker do not make sure that one
-lands on the marker beat, as that test's row above intends, and the
+of the marker word. The point was not hit in any run. Each of the first
+7 swaps of ``top_marker_on_swap`` takes about 35 beats of APB writes and
+polls, so they do not make sure that one falls in that window, and the
 software bank loads of the randomized events fall at random beats.
 The window-edge points are hit by ``top_window_edges`` and
 ``top_window_edges_depth``, and the commit results 1, 2 and 5 by
 ``top_commit_reject``, 3 by ``top_repair_reserved_commit`` and 4 by
 ``top_duplicate_id``.
+
+The aimed swaps of ``top_marker_on_swap`` are not placed on a known word
+either, because no port shows the edge on which a swap takes effect. A
+bank that differs from the old one only in α leaves the output stream and
+the erasure mask unchanged, and one that changes the decisions would put
+wrong words out. We aim each commit by the latency measured once on the
+RTL (the swap on the write's own last edge) and count the first word on
+the new bank from the front end's latency of one beat. A write acts at the
+earliest on the first edge of its access phase, one before the aimed edge,
+and the first read after the write, which must find ``SWAP_PENDING`` clear
+and the active bank flipped, takes its data at the latest two edges after
+it. Each swap's first word therefore lies from one word before to two after
+its aimed word, and the four swaps, aimed from two words before the
+marker's first word to one after it, put one on that word for any latency
+in this range. A later swap fails the test. The front end's latency is
+taken from "Lane front end, equalizer, timing branch and eye histogram",
+as no port shows it either.
 
 Coverage
 --------
@@ -906,10 +928,14 @@ Two findings about the existing tests:
   26 dB bring-up of ``top_master_fail_step``, the master after bring-up
   was the spare (physical lane 2). If ``top_master_fail_step`` finds the
   same master, as its identical bring-up suggests, it fails a lane that
-  carries no payload. It was not run here to confirm this. The new test
-  first moves the role onto the lane of logical lane 0 (``PREF_MASTER``
-  and 200 beats of soft reset of the spare) and fails that lane. On the
-  shipped build the master was a mapped lane (physical lane 4).
+  carries no payload. The new test first moves the role onto the lane of
+  logical lane 0 (``PREF_MASTER`` and 200 beats of soft reset of the
+  spare) and fails that lane. On the shipped build the master was a mapped
+  lane (physical lane 4). A later run of ``top_master_fail_step`` as it
+  was passed, and the same bring-up with a print shows the spare as master
+  (``MAP_ACTIVE`` 0xFFFFFF10), so that test failed the spare. It now moves
+  the master in the same way, and both fail when the lane they fail carries
+  no logical lane.
 
 Runs on the design as it stands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -938,6 +964,31 @@ from where it stopped, was 530 codes (bound 2,048). ``make gates`` (its
 top-level half) passed on the same RTL: the one-lane top's netlist left
 reset with no unknown control output in 3,536 cycles and 384 register reads,
 and the bench's traffic test checked 191,968 payload symbols with no error.
+
+The master-failure and bank-swap tests were run again after their checks
+were tightened, one at a time through ``dv/run_tests.sh ci`` on the same
+RTL:
+
+============================= ======== ======== ========================================
+Test                          Build    Run time State
+============================= ======== ======== ========================================
+top_master_fail_step          p32_l2   32 s     Passes: master moved from the spare
+                                                (physical lane 2) to physical lane 0,
+                                                which fails during a +100 ppm step,
+                                                master handed to lane 1, lane 1 clean
+                                                to the end
+top_master_fail_step_low_snr  p32_l2   42 s     Passes: the same at 19.45 dB, 56 of
+                                                401,760 payload symbols wrong (SER
+                                                1.4e-4) over 12,491 beats
+top_marker_on_swap            p32_l2   48 s     Passes: 11 swaps, the four aimed ones
+                                                each done in the first read after their
+                                                commit, 0 of 2,482,496 payload symbols
+                                                wrong
+============================= ======== ======== ========================================
+
+``top_master_fail_step_low_snr_shipped`` was not run again. It takes the
+same steps, and its master after bring-up was a mapped lane (physical
+lane 4) in its run on d4eb7c5.
 
 Runs on c09d374
 ~~~~~~~~~~~~~~~
