@@ -677,12 +677,11 @@ void test_master_fail_step(Bench<Dut>& bench, const TestArgs& args) {
 // cycle a beat enters.
 constexpr int64_t kCommitToSwap = -1;
 
-// No port shows the edge of the swap. A write takes effect at the earliest on the first edge of
-// its access phase, one before the aimed edge, and a read that starts right after the write and
+// No port shows the edge of the swap. A write can act at the earliest on the edge that ends its
+// setup cycle, two before the aimed edge, and a read that starts right after the write and
 // finds the swap done has seen it at the latest on the edge before its data is taken, two after
-// the aimed edge. The first word on the new bank then lies from one word before to two words
-// after the aimed word.
-constexpr int64_t kSwapEarliest = -1, kSwapLatest = 2;
+// the aimed edge. The first word on the new bank then lies within two words of the aimed word.
+constexpr int64_t kSwapEarliest = -2, kSwapLatest = 2;
 
 // Bank swaps committed around the marker so that one lands on its beat
 template <class Dut>
@@ -705,9 +704,9 @@ void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
   }
   bench.run(2 * cfg.marker_period);
 
-  // Four more swaps, one per marker period, aimed at the marker's first ADC word from two words
-  // before it to one after it, so that one of them lands on it wherever in its window the swap
-  // falls. Each must be done in the first read after its commit, which bounds the window.
+  // Five more swaps, one per marker period, aimed from two ADC words before the marker's first
+  // word to two after it, so that one of them lands on it wherever in its window the swap falls.
+  // Each must be done in the first read after its commit, which bounds the window.
   const uint16_t bank_ctrl = reg::lane(0, reg::BANK_CTRL);
   int bounded = 0;
   for (int offset = int(-kSwapLatest); offset <= int(-kSwapEarliest); ++offset) {
