@@ -234,8 +234,8 @@ _shipped                        (shipped)       build, brought up at 26 dB: the 
                                                 lane erased, no word with more than a quarter of
                                                 its symbols wrong
 top_marker_on_swap              ci              Software bank swaps every few beats across a marker,
-                                                then four swaps aimed from two ADC words before the
-                                                marker's first word to one after it, each done in
+                                                then five swaps aimed from two ADC words before the
+                                                marker's first word to two after it, each done in
                                                 the first ``BANK_CTRL`` read after its commit, so
                                                 that one lands on the marker's first word
 top_skew_64,                    ci, long        The last logical lane 64 beats behind lane 0, with the
@@ -477,7 +477,7 @@ master handoff                  The master flag on ``lm_status`` moves from one
 bank swap at a marker word      A bank commit is seen complete (``SWAP_PENDING``
                                 clear) while the lane's ADC word is within five
                                 beats of a marker word
-bank swap on a marker beat      The four aimed swaps of ``top_marker_on_swap``
+bank swap on a marker beat      The five aimed swaps of ``top_marker_on_swap``
                                 are each done in the first read after their
                                 commit, so one of them has the marker's first
                                 ADC word as its first word on the new bank
@@ -506,14 +506,14 @@ bank that differs from the old one only in α leaves the output stream and
 the erasure mask unchanged, and one that changes the decisions would put
 wrong words out. We aim each commit by the latency measured once on the
 RTL (the swap on the write's own last edge) and count the first word on
-the new bank from the front end's latency of one beat. A write acts at the
-earliest on the first edge of its access phase, one before the aimed edge,
+the new bank from the front end's latency of one beat. A write can act at the
+earliest on the edge that ends its setup cycle, two before the aimed edge,
 and the first read after the write, which must find ``SWAP_PENDING`` clear
 and the active bank flipped, takes its data at the latest two edges after
-it. Each swap's first word therefore lies from one word before to two after
-its aimed word, and the four swaps, aimed from two words before the
-marker's first word to one after it, put one on that word for any latency
-in this range. A later swap fails the test. The front end's latency is
+it. Each swap's first word therefore lies within two words of its aimed
+word, and the five swaps, aimed from two words before the marker's first
+word to two after it, put one on that word for any latency in this range.
+A later swap fails the test. The front end's latency is
 taken from "Lane front end, equalizer, timing branch and eye histogram",
 as no port shows it either.
 
@@ -980,9 +980,9 @@ top_master_fail_step          p32_l2   32 s     Passes: master moved from the sp
 top_master_fail_step_low_snr  p32_l2   42 s     Passes: the same at 19.45 dB, 56 of
                                                 401,760 payload symbols wrong (SER
                                                 1.4e-4) over 12,491 beats
-top_marker_on_swap            p32_l2   48 s     Passes: 11 swaps, the four aimed ones
+top_marker_on_swap            p32_l2   62 s     Passes: 12 swaps, the five aimed ones
                                                 each done in the first read after their
-                                                commit, 0 of 2,482,496 payload symbols
+                                                commit, 0 of 2,744,640 payload symbols
                                                 wrong
 ============================= ======== ======== ========================================
 
