@@ -966,29 +966,31 @@ reset with no unknown control output in 3,536 cycles and 384 register reads,
 and the bench's traffic test checked 191,968 payload symbols with no error.
 
 The master-failure and bank-swap tests were run again after their checks
-were tightened, one at a time through ``dv/run_tests.sh ci`` on the same
-RTL:
+were tightened, one at a time through ``dv/run_tests.sh`` on the same RTL:
 
-============================= ======== ======== ========================================
-Test                          Build    Run time State
-============================= ======== ======== ========================================
-top_master_fail_step          p32_l2   32 s     Passes: master moved from the spare
-                                                (physical lane 2) to physical lane 0,
-                                                which fails during a +100 ppm step,
-                                                master handed to lane 1, lane 1 clean
-                                                to the end
-top_master_fail_step_low_snr  p32_l2   42 s     Passes: the same at 19.45 dB, 56 of
-                                                401,760 payload symbols wrong (SER
-                                                1.4e-4) over 12,491 beats
-top_marker_on_swap            p32_l2   62 s     Passes: 12 swaps, the five aimed ones
-                                                each done in the first read after their
-                                                commit, 0 of 2,744,640 payload symbols
-                                                wrong
-============================= ======== ======== ========================================
+===================================== ======== ======== ========================================
+Test                                  Build    Run time State
+===================================== ======== ======== ========================================
+top_master_fail_step                  p32_l2   32 s     Passes: master moved from the spare
+                                                        (physical lane 2) to physical lane 0,
+                                                        which fails during a +100 ppm step,
+                                                        master handed to lane 1, lane 1 clean
+                                                        to the end
+top_master_fail_step_low_snr          p32_l2   42 s     Passes: the same at 19.45 dB, 56 of
+                                                        401,760 payload symbols wrong (SER
+                                                        1.4e-4) over 12,491 beats
+top_marker_on_swap                    p32_l2   62 s     Passes: 12 swaps, the five aimed ones
+                                                        each done in the first read after their
+                                                        commit, 0 of 2,744,640 payload symbols
+                                                        wrong
+top_master_fail_step_low_snr_shipped  shipped  532 s    Passes: master lane 2 (logical 2) fails
+                                                        during a +100 ppm step, master handed
+                                                        to lane 0, the other seven lanes never
+                                                        erased, 1,048 of 13,997,280 payload
+                                                        symbols wrong (SER 7.5e-5)
+===================================== ======== ======== ========================================
 
-``top_master_fail_step_low_snr_shipped`` was not run again. It takes the
-same steps, and its master after bring-up was a mapped lane (physical
-lane 4) in its run on d4eb7c5.
+The first three are in the ci suite and the last in the long suite.
 
 Runs on c09d374
 ~~~~~~~~~~~~~~~
