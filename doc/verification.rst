@@ -451,42 +451,66 @@ better than the bound.
 Cover points
 ------------
 
-The bench counts cover points and prints every one at the end of each run,
+The test plan's cover points are the ones in the table below, and the bench
+counts each of them under the name given there. ``dv/coverage_report.sh``
+holds the same list. The bench prints every point at the end of each run,
 with a count of zero where it was not hit, so a run's log shows what it
-reached. They are counted but not yet required, and no test fails on a
-missed point.
+reached. The points are counted but not yet required, and no test fails on
+a missed point.
 
-=============================== ==============================================
-Cover point                     Counted when
-=============================== ==============================================
-group marker beat               The output's TVALID is low in the group's
-                                marker beat
-marker read, lane p aligned or  In the group's marker beat at the output,
-not aligned                     lane p's aligned bit on ``lm_status``
-                                (one pair per physical lane)
-commit result 0 to 5            The first read of ``LANES_ACTIVE`` with the
-                                pending bit clear after a ``COMMIT`` write,
-                                in every test that commits
-remap response accepted,        A response is taken that answers the request
-refused                         with accept or refusal
-remap response stale            A response is taken that answers no
-                                outstanding request
-remap request timed out         A read of ``IRQ_STATUS`` shows bit 4 newly set
-master handoff                  The master flag on ``lm_status`` moves from one
-                                lane to another
-bank swap at a marker word      A bank commit is seen complete (``SWAP_PENDING``
-                                clear) while the lane's ADC word is within five
-                                beats of a marker word
-bank swap on a marker beat      The five aimed swaps of ``top_marker_on_swap``
-                                are each done in the first read after their
-                                commit, so one of them has the marker's first
-                                ADC word as its first word on the new bank
-lane at deskew delay DMIN, at   A read of a lane's ``DESKEW`` gives DMIN or
-DESKEW_DEPTH - 1                DESKEW_DEPTH - 1
-pi step of +4 and -4 codes      A ``pi_code`` moves by exactly +4 or -4 codes
-erased beat, remap request      Every erased output lane beat, every request
-                                taken
-=============================== ==============================================
+The report of ``make coverage`` lists every point of the plan with its count
+summed over the ci suite and the tests that hit it. A point that no ci test
+hits is shown as not hit. The report fails when a point of the plan is
+counted by no test that ran, or when the bench counts a point that the plan
+does not list, so the two lists cannot drift apart.
+
+====================================== =======================================
+Cover point                            Counted when
+====================================== =======================================
+``group marker beat``                  The output's TVALID is low in the
+                                       group's marker beat
+``marker read, lane p aligned``,       In the group's marker beat at the
+``marker read, lane p not aligned``    output, by lane p's aligned bit on
+                                       ``lm_status``. The plan has one pair
+                                       for each of the physical lanes 0 to 8,
+                                       and a build counts its own lanes.
+``erased beat``                        Every erased output lane beat
+``pi step of +4 codes``,               A lane's ``pi_code`` moves by exactly
+``pi step of -4 codes``                +4 or -4 codes while the lane tracks,
+                                       that is, while it has a signal, its
+                                       ``SOFT_RESET`` is clear and its
+                                       ``CDR_EN`` is set
+``remap request``                      A request is taken on ``lm_req``
+``remap response accepted``,           A response is taken that answers the
+``remap response refused``             request with accept or refusal
+``remap response stale``               A response is taken that answers no
+                                       outstanding request
+``remap request timed out``            A read of ``IRQ_STATUS`` shows bit 4
+                                       newly set while the last request taken
+                                       has had no answer
+``commit result 0`` to                 The first read of ``LANES_ACTIVE``
+``commit result 5``                    with the pending bit clear after a
+                                       ``COMMIT`` write gives that result
+``master handoff``                     The master flag on ``lm_status`` moves
+                                       from one lane to another
+``bank swap at a marker word``         A bank commit is seen complete
+                                       (``SWAP_PENDING`` clear) while the
+                                       lane's ADC word is within five beats of
+                                       a marker word
+``bank swap on a marker beat``         The five aimed swaps of
+                                       ``top_marker_on_swap`` are each done in
+                                       the first read after their commit, so
+                                       one of them has the marker's first ADC
+                                       word as its first word on the new bank
+``lane at deskew delay DMIN``,         A read of a lane's ``DESKEW`` gives
+``lane at deskew delay                 DMIN or DESKEW_DEPTH - 1 while the lane
+DESKEW_DEPTH - 1``                     is aligned on ``lm_status``
+====================================== =======================================
+
+A step of a lane that does not track is left out of the phase-step points,
+because such a lane follows the common phase and its step is not its own
+loop's. The deskew points need the lane to be aligned, because only then is
+the delay in ``DESKEW`` the one at which the group reads the lane.
 
 The bank swap point is approximate. The bench polls ``BANK_CTRL`` over
 APB, which takes three cycles a read, and it does not know the fixed latency

@@ -4,8 +4,9 @@
 # Merges build/cov/*/coverage.dat (COVERAGE_RUNS) of the tests that passed or
 # failed as known issues, and writes build/coverage/summary.txt (COVERAGE_OUT)
 # with the line and branch figures of the RTL, one row per RTL file, the
-# excluded lines and the bench's cover points. Exits 1 below the target or
-# when anything is missing.
+# excluded lines and the count of every cover point of the test plan. Exits 1
+# below the target or when anything is missing, including a plan point that
+# no test counts and a point of the bench that the plan does not list.
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
@@ -17,6 +18,7 @@ mkdir -p "$out"
 
 # Data of the tests that ran to a verdict
 data=()
+counted_tests=()
 tests_merged=0
 failed_tests=()
 known_without_data=()
@@ -28,6 +30,7 @@ for result in "$runs"/*/result; do
     # A harness that runs models one after another writes one file for each
     if [[ -s $dir/coverage.dat ]]; then
       data+=("$dir"/coverage.dat "$dir"/coverage.dat.*)
+      counted_tests+=("$dir")
       tests_merged=$((tests_merged + 1))
     elif [[ $verdict == KNOWN ]]; then
       # A known issue that stopped before writing is listed, not failed
@@ -82,38 +85,50 @@ if grep -q unterminated "$out/excluded.txt"; then
   exit 1
 fi
 
-# Cover points the bench printed, as TEST<TAB>POINT<TAB>COUNT
-for log in "$runs"/*/run.log; do
-  name=$(basename "$(dirname "$log")")
-  sed -n "s/^cover \(.*\): \([0-9][0-9]*\)$/$name\t\1\t\2/p" "$log"
+# Cover points the bench printed, as TEST<TAB>POINT<TAB>COUNT, from the
+# tests whose data is merged. A top-level test prints every point it knows,
+# hit or not, so one that printed none did not reach its end.
+silent_tests=()
+for dir in "${counted_tests[@]}"; do
+  name=$(basename "$dir")
+  lines=$(sed -n "s/^cover \(.*\): \([0-9][0-9]*\)$/$name\t\1\t\2/p" "$dir/run.log" 2>/dev/null)
+  if [[ -n $lines ]]; then
+    printf '%s\n' "$lines"
+  elif grep -qs '^HARNESS=.*dv/top/' "$(find dv -name "$name.test" -print -quit)"; then
+    silent_tests+=("$name")
+  fi
 done >"$out/cover_points.tsv"
 
-# Points of the test plan. The first group is counted by the bench under
-# these names; the second is planned but not yet counted.
-cat >"$out/planned_points.txt" <<'EOF'
-counted	group marker beat
-counted	pi step of 4 codes
-counted	erased beat
-counted	remap request
-counted	remap response accept
-counted	remap response refuse
-counted	commit result 0
-counted	commit result 1
-counted	commit result 2
-counted	commit result 3
-counted	commit result 4
-counted	commit result 5
-planned	marker beat read with every lane aligned
-planned	marker beat read with a lane not aligned
-planned	remap response stale
-planned	remap response timed out
-planned	master handoff
-planned	bank swap on a marker beat
-planned	lane at delay DMIN
-planned	lane at delay DESKEW_DEPTH - 1
-planned	pi step of +4 codes
-planned	pi step of -4 codes
-EOF
+# Cover points of the test plan, under the names the bench counts them by,
+# as POINT<TAB>NOTE. The marker reads are counted per physical lane, up to
+# the nine of the shipped build. A note names the long tests that are meant
+# to reach a point which no ci test reaches.
+{
+  printf '%s\t\n' \
+    "group marker beat" \
+    "erased beat" \
+    "pi step of +4 codes" \
+    "pi step of -4 codes" \
+    "remap request" \
+    "remap response accepted" \
+    "remap response refused" \
+    "remap response stale" \
+    "remap request timed out" \
+    "commit result 0" \
+    "commit result 1" \
+    "commit result 2" \
+    "commit result 3" \
+    "commit result 4" \
+    "commit result 5" \
+    "master handoff" \
+    "bank swap at a marker word" \
+    "bank swap on a marker beat" \
+    "lane at deskew delay DMIN" \
+    "lane at deskew delay DESKEW_DEPTH - 1"
+  for lane in 0 1 2 3 4 5 6 7 8; do
+    printf '%s\t\n' "marker read, lane $lane aligned" "marker read, lane $lane not aligned"
+  done
+} >"$out/planned_points.txt"
 
 status=0
 {
@@ -202,24 +217,47 @@ status=0
 
   echo
   echo "cover points of the test plan (count, tests that hit it):"
+  if ((${#silent_tests[@]})); then
+    echo "coverage: top-level tests that printed no cover points: ${silent_tests[*]}"
+    status=1
+  fi
   awk -F '\t' '
     FILENAME ~ /cover_points\.tsv$/ {
       total[$2] += $3
-      if ($3 > 0) tests[$2] = tests[$2] ? tests[$2] " " $1 : $1
+      if ($3 > 0) {
+        tests[$2] = tests[$2] ? tests[$2] " " $1 : $1
+        hitting[$2]++
+      }
       printed[$2] = 1
       any = 1
       next
     }
     {
-      planned[$2] = 1
-      if ($1 == "planned" && !($2 in printed)) { printf "  %-44s not counted by the bench\n", $2; next }
-      if (total[$2] > 0) printf "  %-44s hit %d (%s)\n", $2, total[$2], tests[$2]
-      else printf "  %-44s not hit\n", $2
+      point = $1
+      planned[point] = 1
+      if (!(point in printed)) {
+        printf "  %-40s not hit, counted by no test that ran\n", point
+        uncounted++
+      } else if (hitting[point] > 4) {
+        printf "  %-40s hit %d (%d tests)\n", point, total[point], hitting[point]
+      } else if (total[point] > 0) {
+        printf "  %-40s hit %d (%s)\n", point, total[point], tests[point]
+      } else if ($2 != "") {
+        printf "  %-40s not hit (only the long tests %s reach it)\n", point, $2
+      } else {
+        printf "  %-40s not hit\n", point
+      }
     }
     END {
       for (point in printed)
-        if (!(point in planned)) printf "  %-44s hit %d, not in the plan (%s)\n", point, total[point], tests[point]
+        if (!(point in planned)) {
+          printf "  %-40s hit %d, not in the plan (%s)\n", point, total[point], tests[point]
+          unplanned++
+        }
       if (!any) { print "coverage: no test printed a cover point"; exit 1 }
+      if (uncounted) printf "coverage: %d plan points were counted by no test\n", uncounted
+      if (unplanned) printf "coverage: %d points of the bench are not in the plan\n", unplanned
+      if (uncounted || unplanned) exit 1
     }
   ' "$out/cover_points.tsv" "$out/planned_points.txt" || status=1
   exit $status

@@ -424,6 +424,8 @@ class Bench {
       low_run_ = 0;
       req_valid_before_ = false;
       master_ = -1;
+      timeout_seen_ = false;
+      request_unanswered_ = false;
       hold_from_.assign(phys, -1);
       holding_.assign(phys, false);
       cdr_locked_.assign(phys, false);
@@ -436,8 +438,8 @@ class Bench {
     for (int p = 0; p < phys; ++p) {
       int step = phi_[p].update(int(get_bits(dut_->pi_code, p * 6, 6)));
       if (std::abs(step) > 4) fail("pi_code[%d] moved %d codes in one beat", p, step);
-      if (step == 4) cover("pi step of +4 codes");
-      if (step == -4) cover("pi step of -4 codes");
+      if (step == 4 && tracking(p)) cover("pi step of +4 codes");
+      if (step == -4 && tracking(p)) cover("pi step of -4 codes");
       int64_t drift = phi_[p].phase() - ref_phi_.phase();
       if (std::llabs(drift) > 2048 && !drift_reported_) {
         fail("lane %d is %lld codes from the common phase, beyond the PHY's 32 UI", p, (long long)drift);
@@ -458,12 +460,12 @@ class Bench {
     ++since_reset_;
     if (dut_->lm_rsp_valid && dut_->lm_rsp_ready) {
       link_manager_.taken();
-      if (pending_rsp_.stale)
+      if (pending_rsp_.stale) {
         cover("remap response stale");
-      else if (pending_rsp_.accept)
-        cover("remap response accepted");
-      else
-        cover("remap response refused");
+      } else {
+        cover(pending_rsp_.accept ? "remap response accepted" : "remap response refused");
+        request_unanswered_ = false;
+      }
       if (!pending_rsp_.stale && !pending_rsp_.accept) refusals_.push_back(cycle_);
     }
     uint64_t req = get_bits(dut_->lm_req, 0, 12);
@@ -477,6 +479,7 @@ class Bench {
       RemapRequest r{int(req >> 8 & 7), int(req >> 4 & 0xF), int(req & 0xF), int(req >> 11 & 1)};
       note("remap request logical %d failed %d spare %d tag %d", r.logical, r.failed, r.spare, r.tag);
       cover("remap request");
+      request_unanswered_ = true;
       link_manager_.request(r, cycle_);
     }
     RemapRequest move;
@@ -497,7 +500,8 @@ class Bench {
       uint16_t offset = uint16_t((addr - 0x1000) % 0x200 & ~3u);
       if (p >= cfg_.phys()) return;
       if (write && offset == reg::LANE_CTRL && (strobe & 1)) lane_ctrl_[p] = data & 0x3F;
-      if (!write && offset == reg::DESKEW) {
+      // Aligned lanes only, as the group reads those at the delay shown
+      if (!write && offset == reg::DESKEW && status(p).aligned) {
         if (int(data & 0xFF) == cfg_.dmin) cover("lane at deskew delay DMIN");
         if (int(data & 0xFF) == cfg_.deskew_depth - 1) cover("lane at deskew delay DESKEW_DEPTH - 1");
       }
@@ -512,10 +516,13 @@ class Bench {
     }
     if (!write && offset == reg::IRQ_STATUS) {
       bool timeout = (data >> 4) & 1;
-      if (timeout && !timeout_seen_) cover("remap request timed out");
+      if (timeout && !timeout_seen_ && request_unanswered_) cover("remap request timed out");
       timeout_seen_ = timeout;
     }
   }
+
+  // Signal present, out of soft reset and clock recovery on
+  bool tracking(int phys) const { return detect_[phys] && !(lane_ctrl_[phys] & 1) && (lane_ctrl_[phys] & 4); }
 
   // Lock edges, the master, and the drift of lanes that are not tracking
   void track_lanes() {
@@ -530,9 +537,8 @@ class Bench {
 
       // A lane out of tracking advances by the common step. The check starts
       // a few beats after the bench took it out, to cover the status delay.
-      bool tracking = detect_[p] && !(lane_ctrl_[p] & 1) && (lane_ctrl_[p] & 4);
       int64_t drift = phi_[p].phase() - ref_phi_.phase();
-      if (tracking) {
+      if (tracking(p)) {
         hold_from_[p] = -1;
         holding_[p] = false;
         continue;
@@ -663,23 +669,35 @@ class Bench {
   int64_t hold_worst_ = 0;
   bool hold_reported_ = false;
   int master_ = -1;
-  bool commit_outstanding_ = false, timeout_seen_ = false;
+  bool commit_outstanding_ = false, timeout_seen_ = false, request_unanswered_ = false;
   bool req_valid_before_ = false;
   std::vector<int64_t> request_cycles_;
   std::vector<int64_t> refusals_;
   std::function<void()> monitor_;
   static constexpr uint32_t kLaneCtrlReset = 0x3E;
   static constexpr int64_t kHoldSettle = 16;
+  // Points printed in every run, hit or not
   static constexpr const char* kCoverPoints[] = {
-      "pi step of +4 codes",         "pi step of -4 codes",
-      "commit result 0",             "commit result 1",
-      "commit result 2",             "commit result 3",
-      "commit result 4",             "commit result 5",
-      "remap response accepted",     "remap response refused",
-      "remap response stale",        "remap request timed out",
-      "master handoff",              "bank swap at a marker word",
+      "group marker beat",
+      "erased beat",
+      "pi step of +4 codes",
+      "pi step of -4 codes",
+      "remap request",
+      "remap response accepted",
+      "remap response refused",
+      "remap response stale",
+      "remap request timed out",
+      "commit result 0",
+      "commit result 1",
+      "commit result 2",
+      "commit result 3",
+      "commit result 4",
+      "commit result 5",
+      "master handoff",
+      "bank swap at a marker word",
       "bank swap on a marker beat",
-      "lane at deskew delay DMIN",   "lane at deskew delay DESKEW_DEPTH - 1",
+      "lane at deskew delay DMIN",
+      "lane at deskew delay DESKEW_DEPTH - 1",
   };
   int64_t cycle_ = 0;
   int reset_window_ = 2;
