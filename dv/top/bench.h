@@ -438,8 +438,8 @@ class Bench {
     for (int p = 0; p < phys; ++p) {
       int step = phi_[p].update(int(get_bits(dut_->pi_code, p * 6, 6)));
       if (std::abs(step) > 4) fail("pi_code[%d] moved %d codes in one beat", p, step);
-      if (step == 4 && tracking(p)) cover("pi step of +4 codes");
-      if (step == -4 && tracking(p)) cover("pi step of -4 codes");
+      if (step == 4 && tracking_signal(p)) cover("pi step of +4 codes");
+      if (step == -4 && tracking_signal(p)) cover("pi step of -4 codes");
       int64_t drift = phi_[p].phase() - ref_phi_.phase();
       if (std::llabs(drift) > 2048 && !drift_reported_) {
         fail("lane %d is %lld codes from the common phase, beyond the PHY's 32 UI", p, (long long)drift);
@@ -523,6 +523,15 @@ class Bench {
 
   // Signal present, out of soft reset and clock recovery on
   bool tracking(int phys) const { return detect_[phys] && !(lane_ctrl_[phys] & 1) && (lane_ctrl_[phys] & 4); }
+
+  // Tracking and CDR-locked on a lane that the channel has not cut to noise.
+  // Signal detect stays high for a while after a loss, and a loop that chases
+  // noise hits the step limit without tracking anything.
+  bool tracking_signal(int phys) const {
+    const LaneFault& f = channel_->fault(phys);
+    bool lost = f.loss_from >= 0 && cycle_ >= f.loss_from && (f.loss_to < 0 || cycle_ < f.loss_to);
+    return tracking(phys) && status(phys).cdr_lock && !lost;
+  }
 
   // Lock edges, the master, and the drift of lanes that are not tracking
   void track_lanes() {
