@@ -476,10 +476,12 @@ Cover point                            Counted when
                                        and a build counts its own lanes.
 ``erased beat``                        Every erased output lane beat
 ``pi step of +4 codes``,               A lane's ``pi_code`` moves by exactly
-``pi step of -4 codes``                +4 or -4 codes while the lane tracks,
-                                       that is, while it has a signal, its
-                                       ``SOFT_RESET`` is clear and its
-                                       ``CDR_EN`` is set
+``pi step of -4 codes``                +4 or -4 codes while the lane tracks
+                                       its signal: signal detect is high,
+                                       ``SOFT_RESET`` is clear, ``CDR_EN`` is
+                                       set, CDR lock is high on ``lm_status``
+                                       and the channel model has not cut the
+                                       lane to noise
 ``remap request``                      A request is taken on ``lm_req``
 ``remap response accepted``,           A response is taken that answers the
 ``remap response refused``             request with accept or refusal
@@ -507,10 +509,16 @@ Cover point                            Counted when
 DESKEW_DEPTH - 1``                     is aligned on ``lm_status``
 ====================================== =======================================
 
-A step of a lane that does not track is left out of the phase-step points,
-because such a lane follows the common phase and its step is not its own
-loop's. The deskew points need the lane to be aligned, because only then is
-the delay in ``DESKEW`` the one at which the group reads the lane.
+The phase-step points leave out a lane that does not track, because such a
+lane follows the common phase. They also leave out a lane before its CDR
+lock, and a lane whose signal the channel model has cut while its signal
+detect is still high, because such a loop reaches the step limit while it
+searches or chases noise. Counted without the lock and the model's loss of
+signal, the top-level ci tests give 82 steps of +4 and 255 of -4 codes
+(``top_dead_lane_no_lock``, ``top_repair`` and ``top_repair_stale``), and
+counted as in the table they give none. The deskew points need the lane to
+be aligned, because only then is the delay in ``DESKEW`` the one at which
+the group reads the lane.
 
 The bank swap point is approximate. The bench polls ``BANK_CTRL`` over
 APB, which takes three cycles a read, and it does not know the fixed latency
@@ -522,7 +530,8 @@ software bank loads of the randomized events fall at random beats.
 The window-edge points are hit by ``top_window_edges`` and
 ``top_window_edges_depth``, and the commit results 1, 2 and 5 by
 ``top_commit_reject``, 3 by ``top_repair_reserved_commit`` and 4 by
-``top_duplicate_id``.
+``top_duplicate_id``. The counts of every point are given
+under "Coverage" below.
 
 The aimed swaps of ``top_marker_on_swap`` are not placed on a known word
 either, because no port shows the edge on which a swap takes effect. A
@@ -632,32 +641,65 @@ the target without them.
 ``build/coverage/annotated`` holds the sources with the count of every
 point, which shows each missed line.
 
-The cover points of the same run, summed over the top-level tests:
+The cover points below were counted with the bench as it now stands, in a
+run of the 37 top-level ci tests of the small builds through
+``dv/run_tests.sh ci``, one test at a time. These are the top-level tests
+that ``make coverage`` runs. ``make coverage`` itself has not been run
+since the bench and the plan share their names, but on six of these tests
+its covered builds printed the same counts. The long tests in the last
+column were run the same way through ``dv/run_tests.sh long``.
 
-=================================== ============ ================================
-Point                               Count        State
-=================================== ============ ================================
-Group marker beat                   60           Hit
-Erased beat                         153,407      Hit
-Remap request                       16           Hit
-Remap response accepted, refused    0            Not hit by the plan's names. The
-                                                 bench counts them as ``remap
-                                                 response accepted`` (8) and
-                                                 ``refused`` (5)
-Remap response stale                1            Hit (``top_repair_stale``)
-Commit result 0 to 5                1, 1, 1, 1,  Hit, 3 in
-                                    1 and 6      ``top_repair_reserved_commit``
-                                                 and 4 in ``top_duplicate_id``
-Master handoff                      8            Hit
-Bank swap on a marker beat          1            Hit (``top_marker_on_swap``)
-PI step of +4 and -4 codes          82 and 255   Hit; the plan's ``pi step of 4
-                                                 codes`` is not hit by that name
-Marker reads by alignment, timed-   none         Not counted by the bench under
-out response, deskew delays                      the plan's names (the bench has
-                                                 ``remap request timed out``, 1,
-                                                 and the delay DESKEW_DEPTH - 1,
-                                                 1)
-=================================== ============ ================================
+====================================== ========== ===================================
+Point                                  ci count   Tests that hit it
+====================================== ========== ===================================
+group marker beat                      60         23 ci tests
+erased beat                            153,407    19 ci tests
+pi step of +4 codes, -4 codes          0 and 0    None (see below)
+remap request                          16         10 ci tests
+remap response accepted                8          7 ci tests
+remap response refused                 5          ``top_repair_refused``,
+                                                  ``top_repair_holdoff``
+remap response stale                   1          ``top_repair_stale``
+remap request timed out                1          ``top_repair_timeout``
+commit result 0                        1          ``top_lane_count``
+commit result 1 and 2                  1 and 1    ``top_commit_reject``
+commit result 3                        1          ``top_repair_reserved_commit``
+commit result 4                        1          ``top_duplicate_id``
+commit result 5                        6          5 ci tests
+master handoff                         8          7 ci tests
+bank swap at a marker word             0          None
+bank swap on a marker beat             1          ``top_marker_on_swap``
+lane at deskew delay DMIN              1          ``top_window_edges``
+lane at deskew delay DESKEW_DEPTH - 1  1          ``top_window_edges_depth``
+marker read, lane 0 aligned, not       32 and 28  17 and 12 ci tests
+marker read, lane 1 aligned, not       48 and 12  18 and 8 ci tests
+marker read, lane 2 aligned, not       33 and 26  16 and 11 ci tests
+marker read, lanes 3 and 4 aligned,    0          Long tests only: ``top_skew_64_late_l4``,
+not                                               ``top_planned_switch_l4``,
+                                                  ``top_phase_jump_l4`` and
+                                                  ``top_repair_l8`` (each point by
+                                                  two to four of them)
+marker read, lanes 5 to 7 aligned,     0          Long test only: ``top_repair_l8``
+not, and lane 8 not aligned
+marker read, lane 8 aligned            0          None
+====================================== ========== ===================================
+
+The ci tests of the 4-lane and 8-lane builds (``top_traffic_l4``,
+``top_traffic_l8`` and the register tests) end before their group's first
+marker read, so in the ci suite only lanes 0 to 2 are read. The report of
+``make coverage`` lists the reads of lanes 3 to 8 as not hit and names the
+long tests above. No test that we ran reads the spare of the 8-lane build
+aligned, because ``top_repair_l8`` ends before a marker read after its
+repair.
+
+No ci test, and none of the four long tests run here, moves a lane's phase
+code by 4 codes in one beat while the lane tracks its signal. The other
+long tests were not run for this count. ``top_phase_jump`` and
+``top_phase_jump_l4`` move the sampling phase by a whole symbol (1 UI),
+which leaves the phase detector nothing to follow, and the frequency step
+of ``top_master_fail_step`` does not bring a locked loop to its limit. A
+test that moves a locked lane's phase by a fraction of a UI faster than 4
+codes a beat should reach the point. It has not been written.
 
 On a shared machine ``make coverage`` can be slowed down with
 ``JOBS=4 BUILD_JOBS=1``. The covered builds go through ccache where it is

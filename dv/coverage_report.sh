@@ -101,8 +101,10 @@ done >"$out/cover_points.tsv"
 
 # Cover points of the test plan, under the names the bench counts them by,
 # as POINT<TAB>NOTE. The marker reads are counted per physical lane, up to
-# the nine of the shipped build. A note names the long tests that are meant
-# to reach a point which no ci test reaches.
+# the nine of the shipped build. The ci tests of the 4- and 8-lane builds end
+# before their group's first marker read, so the reads of lanes 3 to 8 are
+# left to the long tests that the note names, which reached them in a run of
+# their own. No test reached a read of lane 8 aligned.
 {
   printf '%s\t\n' \
     "group marker beat" \
@@ -125,9 +127,19 @@ done >"$out/cover_points.tsv"
     "bank swap on a marker beat" \
     "lane at deskew delay DMIN" \
     "lane at deskew delay DESKEW_DEPTH - 1"
-  for lane in 0 1 2 3 4 5 6 7 8; do
+  for lane in 0 1 2; do
     printf '%s\t\n' "marker read, lane $lane aligned" "marker read, lane $lane not aligned"
   done
+  printf '%s\t%s\n' \
+    "marker read, lane 3 aligned" "top_skew_64_late_l4 top_planned_switch_l4 top_phase_jump_l4 top_repair_l8" \
+    "marker read, lane 3 not aligned" "top_planned_switch_l4 top_repair_l8" \
+    "marker read, lane 4 aligned" "top_skew_64_late_l4 top_phase_jump_l4 top_repair_l8" \
+    "marker read, lane 4 not aligned" "top_planned_switch_l4 top_repair_l8"
+  for lane in 5 6 7; do
+    printf '%s\t%s\n' "marker read, lane $lane aligned" top_repair_l8 "marker read, lane $lane not aligned" top_repair_l8
+  done
+  printf '%s\t\n' "marker read, lane 8 aligned"
+  printf '%s\t%s\n' "marker read, lane 8 not aligned" top_repair_l8
 } >"$out/planned_points.txt"
 
 status=0
@@ -243,7 +255,7 @@ status=0
       } else if (total[point] > 0) {
         printf "  %-40s hit %d (%s)\n", point, total[point], tests[point]
       } else if ($2 != "") {
-        printf "  %-40s not hit (only the long tests %s reach it)\n", point, $2
+        printf "  %-40s not hit in the ci suite, reached by the long tests %s\n", point, $2
       } else {
         printf "  %-40s not hit\n", point
       }
