@@ -103,8 +103,8 @@ done >"$out/cover_points.tsv"
 # as POINT<TAB>NOTE. The marker reads are counted per physical lane, up to
 # the nine of the shipped build. The ci tests of the 4- and 8-lane builds end
 # before their group's first marker read, so the reads of lanes 3 to 8 are
-# left to the long tests that the note names, which reached them in a run of
-# their own. No test reached a read of lane 8 aligned.
+# left to the long tests that the note names, which reached them when run on
+# their own. None of the tests run for this reached lane 8 aligned.
 {
   printf '%s\t\n' \
     "group marker beat" \
