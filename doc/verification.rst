@@ -645,8 +645,12 @@ The cover points below were counted with the bench as it now stands, in a
 run of the 37 top-level ci tests of the small builds through
 ``dv/run_tests.sh ci``, one test at a time. These are the top-level tests
 that ``make coverage`` runs. ``make coverage`` itself has not been run
-since the bench and the plan share their names, but on six of these tests
-its covered builds printed the same counts. The long tests in the last
+since the bench and the plan share their names. Seven of these tests
+(``top_repair_refused``, ``top_repair_reserved_commit``,
+``top_repair_stale``, ``top_repair_timeout``, ``top_window_edges``,
+``top_window_edges_depth`` and ``top_traffic_l8``) were also run in their
+covered builds, which printed the same counts, and ``make coverage-report``
+on those seven gave the report described above. The long tests in the last
 column were run the same way through ``dv/run_tests.sh long``.
 
 ====================================== ========== ===================================
