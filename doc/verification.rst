@@ -464,50 +464,50 @@ hits is shown as not hit. The report fails when a point of the plan is
 counted by no test that ran, or when the bench counts a point that the plan
 does not list, so the two lists cannot drift apart.
 
-====================================== =======================================
-Cover point                            Counted when
-====================================== =======================================
-``group marker beat``                  The output's TVALID is low in the
-                                       group's marker beat
-``marker read, lane p aligned``,       In the group's marker beat at the
-``marker read, lane p not aligned``    output, by lane p's aligned bit on
-                                       ``lm_status``. The plan has one pair
-                                       for each of the physical lanes 0 to 8,
-                                       and a build counts its own lanes.
-``erased beat``                        Every erased output lane beat
-``pi step of +4 codes``,               A lane's ``pi_code`` moves by exactly
-``pi step of -4 codes``                +4 or -4 codes while the lane tracks
-                                       its signal: signal detect is high,
-                                       ``SOFT_RESET`` is clear, ``CDR_EN`` is
-                                       set, CDR lock is high on ``lm_status``
-                                       and the channel model has not cut the
-                                       lane to noise
-``remap request``                      A request is taken on ``lm_req``
-``remap response accepted``,           A response is taken that answers the
-``remap response refused``             request with accept or refusal
-``remap response stale``               A response is taken that answers no
-                                       outstanding request
-``remap request timed out``            A read of ``IRQ_STATUS`` shows bit 4
-                                       newly set while the last request taken
-                                       has had no answer
-``commit result 0`` to                 The first read of ``LANES_ACTIVE``
-``commit result 5``                    with the pending bit clear after a
-                                       ``COMMIT`` write gives that result
-``master handoff``                     The master flag on ``lm_status`` moves
-                                       from one lane to another
-``bank swap at a marker word``         A bank commit is seen complete
-                                       (``SWAP_PENDING`` clear) while the
-                                       lane's ADC word is within five beats of
-                                       a marker word
-``bank swap on a marker beat``         The five aimed swaps of
-                                       ``top_marker_on_swap`` are each done in
-                                       the first read after their commit, so
-                                       one of them has the marker's first ADC
-                                       word as its first word on the new bank
-``lane at deskew delay DMIN``,         A read of a lane's ``DESKEW`` gives
-``lane at deskew delay                 DMIN or DESKEW_DEPTH - 1 while the lane
-DESKEW_DEPTH - 1``                     is aligned on ``lm_status``
-====================================== =======================================
+========================================== =======================================
+Cover point                                Counted when
+========================================== =======================================
+``group marker beat``                      The output's TVALID is low in the
+                                           group's marker beat
+``marker read, lane p aligned``,           In the group's marker beat at the
+``marker read, lane p not aligned``        output, by lane p's aligned bit on
+                                           ``lm_status``. The plan has one pair
+                                           for each of the physical lanes 0 to 8,
+                                           and a build counts its own lanes.
+``erased beat``                            Every erased output lane beat
+``pi step of +4 codes``,                   A lane's ``pi_code`` moves by exactly
+``pi step of -4 codes``                    +4 or -4 codes while the lane tracks
+                                           its signal: signal detect is high,
+                                           ``SOFT_RESET`` is clear, ``CDR_EN`` is
+                                           set, CDR lock is high on ``lm_status``
+                                           and the channel model has not cut the
+                                           lane to noise
+``remap request``                          A request is taken on ``lm_req``
+``remap response accepted``,               A response is taken that answers the
+``remap response refused``                 request with accept or refusal
+``remap response stale``                   A response is taken that answers no
+                                           outstanding request
+``remap request timed out``                A read of ``IRQ_STATUS`` shows bit 4
+                                           newly set while the last request taken
+                                           has had no answer
+``commit result 0`` to                     The first read of ``LANES_ACTIVE``
+``commit result 5``                        with the pending bit clear after a
+                                           ``COMMIT`` write gives that result
+``master handoff``                         The master flag on ``lm_status`` moves
+                                           from one lane to another
+``bank swap at a marker word``             A bank commit is seen complete
+                                           (``SWAP_PENDING`` clear) while the
+                                           lane's ADC word is within five beats of
+                                           a marker word
+``bank swap on a marker beat``             The five aimed swaps of
+                                           ``top_marker_on_swap`` are each done in
+                                           the first read after their commit, so
+                                           one of them has the marker's first ADC
+                                           word as its first word on the new bank
+``lane at deskew delay DMIN``,             A read of a lane's ``DESKEW`` gives
+``lane at deskew delay DESKEW_DEPTH - 1``  DMIN or DESKEW_DEPTH - 1 while the lane
+                                           is aligned on ``lm_status``
+========================================== =======================================
 
 The phase-step points leave out a lane that does not track, because such a
 lane follows the common phase. They also leave out a lane before its CDR
