@@ -132,6 +132,10 @@ struct LaneFault {
   int64_t jump_beat = -1;
   int jump_ramp_beats = 0;
   double jump_ui = 0.0;
+  // A second ramp, added to the first, for a drift that turns back
+  int64_t return_beat = -1;
+  int return_ramp_beats = 0;
+  double return_ui = 0.0;
 };
 
 class Channel {

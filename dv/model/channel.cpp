@@ -20,6 +20,13 @@ double raised_cosine(double t, double beta) {
   return sinc * std::cos(kPi * beta * t) / (1.0 - x * x);
 }
 
+double ramp(int64_t beat, int64_t start, int ramp_beats, double ui) {
+  if (start < 0 || beat < start) return 0.0;
+  if (ramp_beats <= 0) return ui;
+  double progress = double(beat - start) / ramp_beats;
+  return ui * std::min(1.0, progress);
+}
+
 }  // namespace
 
 double sigma_from_snr_db(double snr_db) { return std::sqrt(5.0 / std::pow(10.0, snr_db / 10.0)); }
@@ -84,10 +91,8 @@ double Channel::pulse(double t) const {
 
 double Channel::phase_offset(int phys, int64_t beat) const {
   const LaneFault& f = faults_[phys];
-  if (f.jump_beat < 0 || beat < f.jump_beat) return 0.0;
-  if (f.jump_ramp_beats <= 0) return f.jump_ui;
-  double progress = double(beat - f.jump_beat) / f.jump_ramp_beats;
-  return f.jump_ui * std::min(1.0, progress);
+  return ramp(beat, f.jump_beat, f.jump_ramp_beats, f.jump_ui) +
+         ramp(beat, f.return_beat, f.return_ramp_beats, f.return_ui);
 }
 
 double Channel::sampling_position(int phys, int64_t beat, double phi_codes, int k) const {

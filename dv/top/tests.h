@@ -581,6 +581,162 @@ void test_phase_jump(Bench<Dut>& bench, const TestArgs& args) {
     if (bench.clean_streak(l) < cfg.marker_period * 2) bench.fail("lane %d disturbed by lane 0's phase jump", l);
 }
 
+// A payload lane's delay drifts under traffic and its clock recovery follows,
+// so its symbols stay where they were. The slow drift (+2 UI and back at a
+// quarter UI per marker period) moves the lane by 16 codes against the common
+// phase between two good markers, plus at most 7 codes of tracking error in
+// the jitter runs, so the phase watch stays under its 32 codes, the markers
+// stay good and the eye open, and no beat of any lane may be erased. The fast
+// drift (one UI over half a marker period) lies between two markers, so the
+// watch's sum reaches a whole UI and must fire. The lane is then erased until
+// it has locked on the next two good markers and rejoined at the group's read
+// of the second, at most 2 MARKER_PERIOD + 41 + DESKEW_DEPTH + 2 beats after
+// the drift ends.
+template <class Dut>
+void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  const bool fast = args.variant == "fast";
+  if (!link_up(bench, 60000)) return;
+
+  // Drift a mapped lane that is not the master. A walk of the master moves
+  // the common phase, and with it every other lane against the watch.
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  uint32_t master_status = bench.read(reg::MASTER_STATUS);
+  int master = (master_status & 0x10) ? int(master_status & 0xF) : -1;
+  int logical = -1;
+  for (int l = cfg.lanes - 1; l >= 0 && logical < 0; --l)
+    if (mapped_phys(map, l) != master) logical = l;
+  if (logical < 0) {
+    bench.fail("no mapped lane other than the master (MAP_ACTIVE 0x%08X, MASTER_STATUS 0x%08X)", map,
+               master_status);
+    return;
+  }
+  const int lane = mapped_phys(map, logical);
+  bench.note("drifting physical lane %d (logical %d), master %d", lane, logical, master);
+
+  // ADC beat in which the lane's next marker arrives
+  double position = bench.channel().sampling_position(lane, bench.cycle(), double(bench.pi_phase(lane)), 0);
+  int64_t partner_beat = int64_t(std::floor(position / cfg.p));
+  int64_t next_marker =
+      bench.cycle() + bench.partner().marker_at_or_before(partner_beat) + cfg.marker_period - partner_beat;
+
+  // Schedule
+  LaneFault& fault = bench.channel().fault(lane);
+  int64_t start, end, stop;
+  if (fast) {
+    start = next_marker + 200;
+    fault.jump_beat = start;
+    fault.jump_ramp_beats = cfg.marker_period / 2;
+    fault.jump_ui = 1.0;
+    end = start + fault.jump_ramp_beats;
+    stop = end + 4 * cfg.marker_period;
+  } else {
+    start = bench.cycle() + 100;
+    fault.jump_beat = start;
+    fault.jump_ramp_beats = 8 * cfg.marker_period;
+    fault.jump_ui = 2.0;
+    fault.return_beat = start + fault.jump_ramp_beats + cfg.marker_period;
+    fault.return_ramp_beats = fault.jump_ramp_beats;
+    fault.return_ui = -2.0;
+    end = fault.return_beat + fault.return_ramp_beats;
+    stop = end + cfg.marker_period;
+  }
+  const int64_t relock_bound = end + 2 * cfg.marker_period + 41 + cfg.deskew_depth + 2;
+
+  // Per-cycle record: erasures and marker lock of the drifting lane, and the
+  // largest movement against the common phase since the last marker, which
+  // is what the watch sums
+  auto relative = [&] { return bench.pi_phase(lane) - bench.ref_phase(); };
+  std::vector<int64_t> erased_before(cfg.lanes);
+  for (int l = 0; l < cfg.lanes; ++l) erased_before[l] = bench.erased_beats(l);
+  int64_t erased_seen = erased_before[logical];
+  int64_t first_erased = -1, last_erased = -1, first_fall = -1, falls = 0;
+  bool locked = bench.status(lane).marker_lock;
+  int64_t marker_seen = -1, snapshot = relative(), widest = 0;
+  bench.set_monitor([&] {
+    double now_position =
+        bench.channel().sampling_position(lane, bench.cycle(), double(bench.pi_phase(lane)), 0);
+    int64_t now_beat = int64_t(std::floor(now_position / cfg.p));
+    if (now_beat != marker_seen && bench.partner().is_marker(now_beat)) {
+      marker_seen = now_beat;
+      snapshot = relative();
+    }
+    widest = std::max<int64_t>(widest, std::llabs(relative() - snapshot));
+    if (bench.erased_beats(logical) != erased_seen) {
+      erased_seen = bench.erased_beats(logical);
+      if (first_erased < 0) first_erased = bench.cycle();
+      last_erased = bench.cycle();
+    }
+    bool now = bench.status(lane).marker_lock;
+    if (locked && !now) {
+      ++falls;
+      if (first_fall < 0) first_fall = bench.cycle();
+    }
+    locked = now;
+  });
+  struct MonitorOff {
+    Bench<Dut>& bench;
+    ~MonitorOff() { bench.set_monitor(nullptr); }
+  } monitor_off{bench};
+
+  // Lane phase against the common phase, which must follow the delay
+  auto check_follow = [&](const char* when, int64_t from, double ui) {
+    int64_t moved = relative() - from;
+    int64_t expected = std::llround(-64.0 * ui);
+    bench.note("lane %d moved %lld codes against the common phase %s (delay %+.1f UI)", lane, (long long)moved,
+               when, ui);
+    if (std::llabs(moved - expected) > 16)
+      bench.fail("lane %d moved %lld codes against the common phase %s, expected %lld", lane, (long long)moved, when,
+                 (long long)expected);
+  };
+  while (bench.cycle() < start) bench.step();
+  int64_t base = relative();
+
+  if (fast) {
+    // The watch must fire before the marker after the drift retakes its snapshot
+    while (bench.cycle() < next_marker + cfg.marker_period && first_fall < 0) bench.step();
+    if (first_fall < 0) {
+      bench.fail("lane %d kept its marker lock through a one-UI drift within one marker period", lane);
+    } else {
+      uint32_t status = bench.read(reg::lane(lane, reg::LANE_STATUS));
+      bench.note("lane %d lost marker lock %lld beats into the drift, LANE_STATUS 0x%05X", lane,
+                 (long long)(first_fall - start), status);
+      if (!(status & reg::ST_PHASE_ALARM)) bench.fail("lane %d lost marker lock without PHASE_ALARM", lane);
+    }
+    while (bench.cycle() < end + 500) bench.step();
+    check_follow("after the drift", base, 1.0);
+  } else {
+    while (bench.cycle() < fault.return_beat) bench.step();
+    check_follow("at the far end of the drift", base, 2.0);
+  }
+  while (bench.cycle() < stop) bench.step();
+  if (!fast) check_follow("back at the start", base, 0.0);
+
+  // Erasures
+  for (int l = 0; l < cfg.lanes; ++l) {
+    int64_t erased = bench.erased_beats(l) - erased_before[l];
+    if (l == logical) continue;
+    if (erased) bench.fail("lane %d erased %lld beats while physical lane %d drifted", l, (long long)erased, lane);
+  }
+  int64_t erased = bench.erased_beats(logical) - erased_before[logical];
+  bench.note("drifting lane: %lld erased beats, %lld marker lock losses, largest movement between two markers "
+             "%lld codes",
+             (long long)erased, (long long)falls, (long long)widest);
+  if (!fast) {
+    if (erased || falls) bench.fail("lane %d erased %lld beats and lost marker lock %lld times in a slow drift", lane,
+                                    (long long)erased, (long long)falls);
+  } else {
+    bench.note("first erased beat %lld and last %lld beats after the drift started, relock bound %lld beats after it",
+               (long long)(first_erased < 0 ? -1 : first_erased - start),
+               (long long)(last_erased < 0 ? -1 : last_erased - start), (long long)(relock_bound - start));
+    if (first_erased >= 0 && first_erased < start)
+      bench.fail("lane %d erased before its drift started", lane);
+    if (last_erased > relock_bound)
+      bench.fail("lane %d still erased %lld beats after the drift ended (bound %lld)", lane,
+                 (long long)(last_erased - end), (long long)(relock_bound - end));
+  }
+}
+
 // Every lane but one loses its signal
 template <class Dut>
 void test_one_lane_left(Bench<Dut>& bench, const TestArgs&) {
@@ -1825,6 +1981,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"planned_switch", test_planned_switch<Dut>},
       {"loss_of_signal", test_loss_of_signal<Dut>},
       {"phase_jump", test_phase_jump<Dut>},
+      {"skew_drift", test_skew_drift<Dut>},
       {"one_lane_left", test_one_lane_left<Dut>},
       {"master_fail_step", test_master_fail_step<Dut>},
       {"marker_on_swap", test_marker_on_swap<Dut>},
