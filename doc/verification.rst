@@ -222,6 +222,23 @@ top_loss_of_signal              ci              Loss of signal on lane 0 with si
 top_phase_jump,                 long, ci (step) One-UI phase jump on lane 0, ramped over 8 beats and as
 top_phase_jump_l4,                              a step
 top_phase_jump_step
+top_skew_drift,                 ci, long (l4)   After bring-up the delay of a mapped lane other than
+top_skew_drift_plus,                            the master drifts by +2 UI and back at a quarter UI per
+top_skew_drift_l4                               marker period, with the other lanes still, at 0 ppm and
+                                                at +200 ppm (``_plus``). Its clock recovery follows, so
+                                                its symbols do not move, and the watch's sum between
+                                                two good markers stays near 16 codes, under its 32. No
+                                                beat of any lane may be erased, the drifting lane keeps
+                                                its marker lock, and its phase against the common phase
+                                                must follow the delay within 16 codes
+top_skew_drift_fast,            ci, long (l4)   The same lane drifts by one UI over half a marker
+top_skew_drift_fast_l4                          period, placed between two markers, so its watch must
+                                                fire before the next one (marker lock lost with
+                                                PHASE_ALARM). Only that lane may be erased, and it must
+                                                be clean again within 2 MARKER_PERIOD + 41 +
+                                                DESKEW_DEPTH + 2 beats of the drift's end (lock on the
+                                                next two good markers, joined at the group's read of
+                                                the second)
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
                                                 its signal, with the master first moved onto the

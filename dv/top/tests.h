@@ -714,8 +714,8 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
 
   // Erasures
   for (int l = 0; l < cfg.lanes; ++l) {
-    int64_t erased = bench.erased_beats(l) - erased_before[l];
     if (l == logical) continue;
+    int64_t erased = bench.erased_beats(l) - erased_before[l];
     if (erased) bench.fail("lane %d erased %lld beats while physical lane %d drifted", l, (long long)erased, lane);
   }
   int64_t erased = bench.erased_beats(logical) - erased_before[logical];
