@@ -229,16 +229,20 @@ top_skew_drift_l4                               marker period, with the other la
                                                 its symbols do not move, and the watch's sum between
                                                 two good markers stays near 16 codes, under its 32. No
                                                 beat of any lane may be erased, the drifting lane keeps
-                                                its marker lock, and its phase against the common phase
+                                                its marker lock, and its phase against a still lane
                                                 must follow the delay within 16 codes
-top_skew_drift_fast,            ci, long (l4)   The same lane drifts by one UI over half a marker
-top_skew_drift_fast_l4                          period, placed between two markers, so its watch must
-                                                fire before the next one (marker lock lost with
-                                                PHASE_ALARM). Only that lane may be erased, and it must
-                                                be clean again within 2 MARKER_PERIOD + 41 +
-                                                DESKEW_DEPTH + 2 beats of the drift's end (lock on the
-                                                next two good markers, joined at the group's read of
-                                                the second)
+top_skew_drift_master           long            The same drift on the master lane. The common phase
+                                                follows it, so every other lane moves by about 16 codes
+                                                per marker period against its watch, and again no beat
+                                                of any lane may be erased
+top_skew_drift_fast,            ci, long (l4)   A mapped lane other than the master drifts by one UI
+top_skew_drift_fast_l4                          over half a marker period, placed between two markers,
+                                                so its watch must fire before the next one (marker lock
+                                                lost with PHASE_ALARM). Only that lane may be erased,
+                                                and it must be clean again once the group has read the
+                                                second marker after the alarm (lock on two good
+                                                markers), at most 41 + 1 + DESKEW_DEPTH - 1 + 2 beats
+                                                after that marker's ADC word
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
                                                 its signal, with the master first moved onto the

@@ -586,32 +586,38 @@ void test_phase_jump(Bench<Dut>& bench, const TestArgs& args) {
 // quarter UI per marker period) moves the lane by 16 codes against the common
 // phase between two good markers, plus at most 7 codes of tracking error in
 // the jitter runs, so the phase watch stays under its 32 codes, the markers
-// stay good and the eye open, and no beat of any lane may be erased. The fast
-// drift (one UI over half a marker period) lies between two markers, so the
-// watch's sum reaches a whole UI and must fire. The lane is then erased until
-// it has locked on the next two good markers and rejoined at the group's read
-// of the second, at most 2 MARKER_PERIOD + 41 + DESKEW_DEPTH + 2 beats after
-// the drift ends.
+// stay good and the eye open, and no beat of any lane may be erased. On the
+// master (variant master) the common phase follows the drift, so every other
+// lane moves by those 16 codes instead, and again nothing may be erased. The
+// fast drift (one UI over half a marker period) lies between two markers, so
+// the watch's sum reaches a whole UI and must fire. The lane is then erased
+// until it has locked on the next two good markers and rejoined at the
+// group's read of the second. That read comes at most 41 + 1 +
+// (DESKEW_DEPTH - 1) + 2 beats after the second marker's ADC word (data
+// path, aligner rotation, largest delay, read).
 template <class Dut>
 void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   const BuildConfig& cfg = bench.cfg();
   const bool fast = args.variant == "fast";
+  const bool on_master = args.variant == "master";
   if (!link_up(bench, 60000)) return;
 
-  // Drift a mapped lane that is not the master. A walk of the master moves
-  // the common phase, and with it every other lane against the watch.
+  // Drift a mapped lane that is not the master, unless the variant asks for
+  // the master. A fast walk of the master fires every other lane's watch, as
+  // the phase watch's rules say, so the fast drift stays off the master.
   uint32_t map = bench.read(reg::MAP_ACTIVE);
   uint32_t master_status = bench.read(reg::MASTER_STATUS);
   int master = (master_status & 0x10) ? int(master_status & 0xF) : -1;
   int logical = -1;
   for (int l = cfg.lanes - 1; l >= 0 && logical < 0; --l)
-    if (mapped_phys(map, l) != master) logical = l;
+    if ((mapped_phys(map, l) == master) == on_master) logical = l;
   if (logical < 0) {
-    bench.fail("no mapped lane other than the master (MAP_ACTIVE 0x%08X, MASTER_STATUS 0x%08X)", map,
-               master_status);
+    bench.fail("no mapped lane %s the master (MAP_ACTIVE 0x%08X, MASTER_STATUS 0x%08X)",
+               on_master ? "is" : "other than", map, master_status);
     return;
   }
   const int lane = mapped_phys(map, logical);
+  const int still = mapped_phys(map, logical == 0 ? 1 : 0);
   bench.note("drifting physical lane %d (logical %d), master %d", lane, logical, master);
 
   // ADC beat in which the lane's next marker arrives
@@ -641,27 +647,30 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
     end = fault.return_beat + fault.return_ramp_beats;
     stop = end + cfg.marker_period;
   }
-  const int64_t relock_bound = end + 2 * cfg.marker_period + 41 + cfg.deskew_depth + 2;
 
-  // Per-cycle record: erasures and marker lock of the drifting lane, and the
-  // largest movement against the common phase since the last marker, which
-  // is what the watch sums
-  auto relative = [&] { return bench.pi_phase(lane) - bench.ref_phase(); };
+  // Per-cycle record: erasures and marker lock of the drifting lane, and on
+  // every lane the largest movement against the common phase since its last
+  // marker, which is what its watch sums
+  const int phys = cfg.phys();
+  auto relative = [&](int p) { return bench.pi_phase(p) - bench.ref_phase(); };
   std::vector<int64_t> erased_before(cfg.lanes);
   for (int l = 0; l < cfg.lanes; ++l) erased_before[l] = bench.erased_beats(l);
   int64_t erased_seen = erased_before[logical];
   int64_t first_erased = -1, last_erased = -1, first_fall = -1, falls = 0;
   bool locked = bench.status(lane).marker_lock;
-  int64_t marker_seen = -1, snapshot = relative(), widest = 0;
+  std::vector<int64_t> marker_seen(phys, -1), snapshot(phys), widest(phys, 0), markers_after_fall;
+  for (int p = 0; p < phys; ++p) snapshot[p] = relative(p);
   bench.set_monitor([&] {
-    double now_position =
-        bench.channel().sampling_position(lane, bench.cycle(), double(bench.pi_phase(lane)), 0);
-    int64_t now_beat = int64_t(std::floor(now_position / cfg.p));
-    if (now_beat != marker_seen && bench.partner().is_marker(now_beat)) {
-      marker_seen = now_beat;
-      snapshot = relative();
+    for (int p = 0; p < phys; ++p) {
+      double now_position = bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+      int64_t now_beat = int64_t(std::floor(now_position / cfg.p));
+      if (now_beat != marker_seen[p] && bench.partner().is_marker(now_beat)) {
+        marker_seen[p] = now_beat;
+        snapshot[p] = relative(p);
+        if (p == lane && first_fall >= 0) markers_after_fall.push_back(bench.cycle());
+      }
+      widest[p] = std::max<int64_t>(widest[p], std::llabs(relative(p) - snapshot[p]));
     }
-    widest = std::max<int64_t>(widest, std::llabs(relative() - snapshot));
     if (bench.erased_beats(logical) != erased_seen) {
       erased_seen = bench.erased_beats(logical);
       if (first_erased < 0) first_erased = bench.cycle();
@@ -679,18 +688,19 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
     ~MonitorOff() { bench.set_monitor(nullptr); }
   } monitor_off{bench};
 
-  // Lane phase against the common phase, which must follow the delay
+  // The lane's phase against a still lane must follow the delay
+  auto apart = [&] { return bench.pi_phase(lane) - bench.pi_phase(still); };
   auto check_follow = [&](const char* when, int64_t from, double ui) {
-    int64_t moved = relative() - from;
+    int64_t moved = apart() - from;
     int64_t expected = std::llround(-64.0 * ui);
-    bench.note("lane %d moved %lld codes against the common phase %s (delay %+.1f UI)", lane, (long long)moved,
-               when, ui);
+    bench.note("lane %d moved %lld codes against lane %d %s (delay %+.1f UI)", lane, (long long)moved, still, when,
+               ui);
     if (std::llabs(moved - expected) > 16)
-      bench.fail("lane %d moved %lld codes against the common phase %s, expected %lld", lane, (long long)moved, when,
+      bench.fail("lane %d moved %lld codes against lane %d %s, expected %lld", lane, (long long)moved, still, when,
                  (long long)expected);
   };
   while (bench.cycle() < start) bench.step();
-  int64_t base = relative();
+  int64_t base = apart();
 
   if (fast) {
     // The watch must fire before the marker after the drift retakes its snapshot
@@ -719,21 +729,30 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
     if (erased) bench.fail("lane %d erased %lld beats while physical lane %d drifted", l, (long long)erased, lane);
   }
   int64_t erased = bench.erased_beats(logical) - erased_before[logical];
-  bench.note("drifting lane: %lld erased beats, %lld marker lock losses, largest movement between two markers "
-             "%lld codes",
-             (long long)erased, (long long)falls, (long long)widest);
+  int64_t widest_other = 0;
+  for (int p = 0; p < phys; ++p)
+    if (p != lane) widest_other = std::max(widest_other, widest[p]);
+  bench.note("drifting lane: %lld erased beats, %lld marker lock losses, largest movement against the common phase "
+             "between two markers %lld codes (other lanes %lld)",
+             (long long)erased, (long long)falls, (long long)widest[lane], (long long)widest_other);
   if (!fast) {
     if (erased || falls) bench.fail("lane %d erased %lld beats and lost marker lock %lld times in a slow drift", lane,
                                     (long long)erased, (long long)falls);
-  } else {
-    bench.note("first erased beat %lld and last %lld beats after the drift started, relock bound %lld beats after it",
+  } else if (first_fall >= 0) {
+    if (markers_after_fall.size() < 2) {
+      bench.fail("fewer than two markers reached lane %d after its watch fired", lane);
+      return;
+    }
+    int64_t relock_bound = markers_after_fall[1] + 41 + cfg.deskew_depth + 2;
+    bench.note("first erased beat %lld and last %lld beats after the drift started, second marker after the alarm "
+               "%lld, relock bound %lld",
                (long long)(first_erased < 0 ? -1 : first_erased - start),
-               (long long)(last_erased < 0 ? -1 : last_erased - start), (long long)(relock_bound - start));
-    if (first_erased >= 0 && first_erased < start)
-      bench.fail("lane %d erased before its drift started", lane);
+               (long long)(last_erased < 0 ? -1 : last_erased - start), (long long)(markers_after_fall[1] - start),
+               (long long)(relock_bound - start));
+    if (first_erased >= 0 && first_erased < start) bench.fail("lane %d erased before its drift started", lane);
     if (last_erased > relock_bound)
-      bench.fail("lane %d still erased %lld beats after the drift ended (bound %lld)", lane,
-                 (long long)(last_erased - end), (long long)(relock_bound - end));
+      bench.fail("lane %d still erased %lld beats after its second marker after the alarm (bound %lld)", lane,
+                 (long long)(last_erased - markers_after_fall[1]), (long long)(relock_bound - markers_after_fall[1]));
   }
 }
 
