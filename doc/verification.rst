@@ -238,11 +238,15 @@ top_skew_drift_master           long            The same drift on the master lan
 top_skew_drift_fast,            ci, long (l4)   A mapped lane other than the master drifts by one UI
 top_skew_drift_fast_l4                          over half a marker period, placed between two markers,
                                                 so its watch must fire before the next one (marker lock
-                                                lost with PHASE_ALARM). Only that lane may be erased,
-                                                and it must be clean again once the group has read the
-                                                second marker after the alarm (lock on two good
-                                                markers), at most 41 + 1 + DESKEW_DEPTH - 1 + 2 beats
-                                                after that marker's ADC word
+                                                lost with PHASE_ALARM). Only that lane may be erased.
+                                                No alarm can come once a marker has passed after the
+                                                drift, so the lane must be clean again once the group
+                                                has read the second marker after the drift, at most 41
+                                                + 1 + DESKEW_DEPTH - 1 + 2 beats after that marker's
+                                                ADC word
+top_skew_drift_straddle         long            The same drift centred on a marker, so that the watch
+                                                sees half a UI on each side, right at its limit. The
+                                                lane may be erased or not, under the same bound
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
                                                 its signal, with the master first moved onto the

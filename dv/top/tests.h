@@ -591,14 +591,18 @@ void test_phase_jump(Bench<Dut>& bench, const TestArgs& args) {
 // lane moves by those 16 codes instead, and again nothing may be erased. The
 // fast drift (one UI over half a marker period) lies between two markers, so
 // the watch's sum reaches a whole UI and must fire. The lane is then erased
-// until it has locked on the next two good markers and rejoined at the
-// group's read of the second. That read comes at most 41 + 1 +
-// (DESKEW_DEPTH - 1) + 2 beats after the second marker's ADC word (data
-// path, aligner rotation, largest delay, read).
+// until it has locked on two good markers and rejoined at the group's read
+// of the second. No alarm can come once a marker has passed after the drift,
+// so that read comes at the latest for the second marker after the drift,
+// 41 + 1 + (DESKEW_DEPTH - 1) + 2 beats after its ADC word (data path,
+// aligner rotation, largest delay, read). Centred on a marker (variant
+// fast_straddle), the drift gives the watch half a UI on each side, right at
+// its limit, so the lane may be erased or not, and the same bound holds.
 template <class Dut>
 void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   const BuildConfig& cfg = bench.cfg();
-  const bool fast = args.variant == "fast";
+  const bool straddle = args.variant == "fast_straddle";
+  const bool fast = args.variant == "fast" || straddle;
   const bool on_master = args.variant == "master";
   if (!link_up(bench, 60000)) return;
 
@@ -630,7 +634,7 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   LaneFault& fault = bench.channel().fault(lane);
   int64_t start, end, stop;
   if (fast) {
-    start = next_marker + 200;
+    start = straddle ? next_marker + cfg.marker_period - cfg.marker_period / 4 : next_marker + 200;
     fault.jump_beat = start;
     fault.jump_ramp_beats = cfg.marker_period / 2;
     fault.jump_ui = 1.0;
@@ -658,7 +662,7 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   int64_t erased_seen = erased_before[logical];
   int64_t first_erased = -1, last_erased = -1, first_fall = -1, falls = 0;
   bool locked = bench.status(lane).marker_lock;
-  std::vector<int64_t> marker_seen(phys, -1), snapshot(phys), widest(phys, 0), markers_after_fall;
+  std::vector<int64_t> marker_seen(phys, -1), snapshot(phys), widest(phys, 0), markers_after_end;
   for (int p = 0; p < phys; ++p) snapshot[p] = relative(p);
   bench.set_monitor([&] {
     for (int p = 0; p < phys; ++p) {
@@ -667,7 +671,7 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
       if (now_beat != marker_seen[p] && bench.partner().is_marker(now_beat)) {
         marker_seen[p] = now_beat;
         snapshot[p] = relative(p);
-        if (p == lane && first_fall >= 0) markers_after_fall.push_back(bench.cycle());
+        if (p == lane && bench.cycle() > end) markers_after_end.push_back(bench.cycle());
       }
       widest[p] = std::max<int64_t>(widest[p], std::llabs(relative(p) - snapshot[p]));
     }
@@ -702,7 +706,7 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   while (bench.cycle() < start) bench.step();
   int64_t base = apart();
 
-  if (fast) {
+  if (fast && !straddle) {
     // The watch must fire before the marker after the drift retakes its snapshot
     while (bench.cycle() < next_marker + cfg.marker_period && first_fall < 0) bench.step();
     if (first_fall < 0) {
@@ -713,6 +717,8 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
                  (long long)(first_fall - start), status);
       if (!(status & reg::ST_PHASE_ALARM)) bench.fail("lane %d lost marker lock without PHASE_ALARM", lane);
     }
+  }
+  if (fast) {
     while (bench.cycle() < end + 500) bench.step();
     check_follow("after the drift", base, 1.0);
   } else {
@@ -735,24 +741,30 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   bench.note("drifting lane: %lld erased beats, %lld marker lock losses, largest movement against the common phase "
              "between two markers %lld codes (other lanes %lld)",
              (long long)erased, (long long)falls, (long long)widest[lane], (long long)widest_other);
-  if (!fast) {
-    if (erased || falls) bench.fail("lane %d erased %lld beats and lost marker lock %lld times in a slow drift", lane,
-                                    (long long)erased, (long long)falls);
-  } else if (first_fall >= 0) {
-    if (markers_after_fall.size() < 2) {
-      bench.fail("fewer than two markers reached lane %d after its watch fired", lane);
+  if (!fast || falls == 0) {
+    if (erased || falls)
+      bench.fail("lane %d erased %lld beats and lost marker lock %lld times %s", lane, (long long)erased,
+                 (long long)falls, fast ? "with no marker lock loss" : "in a slow drift");
+    if (straddle) bench.note("lane %d's watch did not fire", lane);
+  } else {
+    // Between two markers the drift ends before the hunt's candidate, so the
+    // watch fires once
+    if (!straddle && falls != 1) bench.fail("lane %d lost marker lock %lld times", lane, (long long)falls);
+    if (markers_after_end.size() < 2) {
+      bench.fail("fewer than two markers reached lane %d after its drift", lane);
       return;
     }
-    int64_t relock_bound = markers_after_fall[1] + 41 + cfg.deskew_depth + 2;
-    bench.note("first erased beat %lld and last %lld beats after the drift started, second marker after the alarm "
+    int64_t second = markers_after_end[1];
+    int64_t relock_bound = second + 41 + cfg.deskew_depth + 2;
+    bench.note("first erased beat %lld and last %lld beats after the drift started, second marker after the drift "
                "%lld, relock bound %lld",
                (long long)(first_erased < 0 ? -1 : first_erased - start),
-               (long long)(last_erased < 0 ? -1 : last_erased - start), (long long)(markers_after_fall[1] - start),
+               (long long)(last_erased < 0 ? -1 : last_erased - start), (long long)(second - start),
                (long long)(relock_bound - start));
     if (first_erased >= 0 && first_erased < start) bench.fail("lane %d erased before its drift started", lane);
     if (last_erased > relock_bound)
-      bench.fail("lane %d still erased %lld beats after its second marker after the alarm (bound %lld)", lane,
-                 (long long)(last_erased - markers_after_fall[1]), (long long)(relock_bound - markers_after_fall[1]));
+      bench.fail("lane %d still erased %lld beats after the second marker after its drift (bound %lld)", lane,
+                 (long long)(last_erased - second), (long long)(relock_bound - second));
   }
 }
 
