@@ -241,9 +241,10 @@ top_skew_drift_fast_l4                          over half a marker period, place
                                                 lost with PHASE_ALARM). Only that lane may be erased.
                                                 No alarm can come once a marker has passed after the
                                                 drift, so the lane must be clean again once the group
-                                                has read the second marker after the drift, at most 41
-                                                + 1 + DESKEW_DEPTH - 1 + 2 beats after that marker's
-                                                ADC word
+                                                has read the second marker after the drift, at most
+                                                DESKEW_DEPTH + 43 beats after that marker's ADC word
+                                                (data path 41, aligner 1, read 2 and the largest delay,
+                                                DESKEW_DEPTH - 1)
 top_skew_drift_straddle         long            The same drift centred on a marker, so that the watch
                                                 sees half a UI on each side, right at its limit. The
                                                 lane may be erased or not, under the same bound
