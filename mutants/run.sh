@@ -129,12 +129,18 @@ EOF
   local result
   result=$(verdict "$dest")
 
-  # A survivor with an equivalence proof is proved against an unmutated copy
+  # A survivor with an equivalence proof is proved against an unmutated copy,
+  # by eqy or, for a proof that needs a relation eqy cannot state, by SymbiYosys
   local proof=mutants/proofs/$id.eqy
+  local -a prover=(eqy -f -d proof proof.eqy)
+  if [[ -f mutants/proofs/$id.sby ]]; then
+    proof=mutants/proofs/$id.sby
+    prover=(sby -f --prefix proof proof.sby)
+  fi
   if [[ ${result%%|*} == survived && -f $proof ]]; then
     if copy_design "$work/$id-gold" &&
-      sed -e "s#@GOLD@#$root/$work/$id-gold#g" -e "s#@GATE@#$root/$dest#g" "$proof" >"$dest/proof.eqy" &&
-      (cd "$dest" && timeout -k 10 "${PROOF_TIMEOUT:-1800}" eqy -f -d proof proof.eqy) >"$dest/proof.log" 2>&1 &&
+      sed -e "s#@GOLD@#$root/$work/$id-gold#g" -e "s#@GATE@#$root/$dest#g" "$proof" >"$dest/${prover[-1]}" &&
+      (cd "$dest" && timeout -k 10 "${PROOF_TIMEOUT:-1800}" "${prover[@]}") >"$dest/proof.log" 2>&1 &&
       grep -q 'DONE (PASS, rc=0)' "$dest/proof.log"; then
       result="equivalent|proved by $proof"
     else
