@@ -4,10 +4,12 @@
 // block's metrics lie within one branch range above a base that the harness
 // tracks. The step contracts are assumed here and proved by the lemma tasks.
 module mlse_offset #(
-    parameter int unsigned ERR_MAG_W = 6,
-    parameter int unsigned BLOCK     = ajr_pkg::AJR_CFG_DEFAULT.MLSE_BLOCK,
-    parameter int unsigned OVERLAP   = ajr_pkg::AJR_CFG_DEFAULT.MLSE_OVERLAP,
-    parameter int unsigned PER_STAGE = ajr_pkg::AJR_CFG_DEFAULT.ACS_PER_STAGE
+    parameter int unsigned ERR_MAG_W  = 6,
+    parameter int unsigned BLOCK      = ajr_pkg::AJR_CFG_DEFAULT.MLSE_BLOCK,
+    parameter int unsigned OVERLAP    = ajr_pkg::AJR_CFG_DEFAULT.MLSE_OVERLAP,
+    parameter int unsigned PER_STAGE  = ajr_pkg::AJR_CFG_DEFAULT.ACS_PER_STAGE,
+    parameter int unsigned CHECK_FROM = 0,
+    parameter int unsigned CHECK_TO   = (BLOCK + 2 * OVERLAP) / PER_STAGE
 ) (
     input logic clk,
     input logic rst_n,
@@ -169,23 +171,40 @@ module mlse_offset #(
     end
   end
 
-  // Stage relation
+  // Stage relation. A run can check a range of stages and take the stage
+  // before it as given, when a run that checks that stage proves it.
+  logic [STAGES:0] related;
+
   for (genvar stage = 0; stage <= STAGES; stage++) begin : g_check
     always_comb begin
-      if (seen[stage]) begin
-        assert (u_moved.stage_path[stage] == u_gold.stage_path[stage]);
-        for (int level = 0; level < NUM_LEVELS; level++) begin
-          assert (METRIC_W'(u_gold.stage_metric[stage][level] - base[stage]) <= SPREAD);
-          assert (u_moved.stage_metric[stage][level] ==
-                  METRIC_W'(u_gold.stage_metric[stage][level] + offset));
+      related[stage] = u_moved.stage_path[stage] == u_gold.stage_path[stage];
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        if (METRIC_W'(u_gold.stage_metric[stage][level] - base[stage]) > SPREAD) begin
+          related[stage] = 1'b0;
         end
+        if (u_moved.stage_metric[stage][level] !=
+            METRIC_W'(u_gold.stage_metric[stage][level] + offset)) begin
+          related[stage] = 1'b0;
+        end
+      end
+    end
+
+    if (stage >= CHECK_FROM && stage <= CHECK_TO) begin : g_assert
+      always_comb begin
+        if (seen[stage]) assert (related[stage]);
+      end
+    end else if (stage + 1 == CHECK_FROM) begin : g_given
+      always_comb begin
+        if (seen[stage]) assume (related[stage]);
       end
     end
   end
 
   // The outputs
-  always_comb begin
-    if (seen[STAGES+1]) assert (moved_decision == decision);
+  if (CHECK_TO == STAGES) begin : g_output
+    always_comb begin
+      if (seen[STAGES+1]) assert (moved_decision == decision);
+    end
   end
 
 endmodule
