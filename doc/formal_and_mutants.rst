@@ -280,8 +280,11 @@ lists every unit, since the ci tests of each now pass on the committed design.
 
 A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
 16 minutes on the final design with other jobs beside it. Of the 30 rows,
-24 are killed, 3 are proved equivalent (below), 2 are waived and 1 survives
-as a known survivor. The test ``dv/csr/mutant_csr_lanes.test`` was added for
+24 were killed, 3 proved equivalent (below), 2 waived and 1 (``m19``) left
+as a known survivor. The proof of ``m19`` came later and ran with the MLSE
+rows alone (``mutants/run.sh mlse``, one mutant at a time, 2 minutes), which
+gave ``m19`` as equivalent and ``m32`` and ``m33`` as killed. So 24 rows are
+killed, 4 are proved equivalent and 2 are waived. The test ``dv/csr/mutant_csr_lanes.test`` was added for
 two earlier survivors that routed one lane's CSR field to the next lane, the
 top-level register test loads a bank through the shadow and reads it back
 from the active bank, which kills ``m20``, and the clock-recovery unit test
@@ -312,7 +315,8 @@ Row     Change                      Why no test kills it
 ======= =========================== ==================================================
 
 All six look equivalent to the design by the reasoning in the table, so no
-test can kill them. Three of them are proved equivalent by eqy.
+test can kill them. Three of them are proved equivalent by eqy, and ``m19``
+by SymbiYosys.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -329,6 +333,12 @@ as a free input and loses the fact that it is reset, so it cannot be
 proved. As a check that a proof can fail, the same flow does not prove the
 killed mutant ``m10``.
 
+eqy matches signals of the two copies as equal, and ``m19`` keeps no
+metric equal to the design's, so its proof is a SymbiYosys file,
+``mutants/proofs/m19.sby``, with the same ``@GOLD@`` and ``@GATE@``
+placeholders. The runner runs every task of such a file, and the row is
+``equivalent`` only if every task passes.
+
 ======= ============================================= ================
 Row     Proof                                         Result
 ======= ============================================= ================
@@ -336,26 +346,9 @@ Row     Proof                                         Result
         unmatched
 ``m07`` ``ajr_lane_mgr``, ``in_reset`` unmatched      proved
 ``m36`` ``ajr_freq_share``, ``lowest`` unmatched      proved
-``m19`` none                                          not proved
+``m19`` ``ajr_mlse_block``, miter of the two copies,   proved
+        metrics related by the start offset (below)
 ======= ============================================= ================
-
-We believe ``m19`` cannot be seen at an output, but have not proved it. The block
-has no feedback, every state starts from the constant, and a compare of two
-wrapped metrics looks only at their difference, so the mutant moves every
-path metric by the same amount and changes no decision, as long as exactly
-one candidate wins each compare. That holds while the four metrics of a
-step lie within one largest branch metric of each other, which
-``a_winner_onehot`` checks in simulation. We split the proof into one
-add-compare-select step and the final choice of the best state, at the
-shipped widths, with SymbiYosys and yices. That a step picks the same
-survivors and the same best state when its four metrics, lying within one
-largest branch metric of each other, are all moved by any common offset
-closed at once. That a step keeps its outputs within one largest branch
-metric of the lowest input, which makes the winner unique and lets the
-minimum move with the offset, had not closed after 10 minutes, at the
-shipped 6-bit error magnitude and at 3 bits alike. An earlier attempt over
-a four-step block with 3-bit errors ran past 15 minutes. None of these
-checks is part of the project, and the row stays a known survivor.
 
 Before the runner's line-finding rule changed, ``m09`` ran as the reset
 value of ``dwell`` and survived. That fault cannot be seen either, because
@@ -371,8 +364,122 @@ longer a row, so nothing in the project depends on it.
 The sign-off rules allow two waived survivors. ``m27`` and ``m31`` are
 waived in the table, because each is the same circuit by inspection (a cast
 whose extra bits are cut off again, and a default that no path reads).
-``m19`` is marked "known survivor" in the table: ``make mutants`` reports
-it and does not fail on it, and it stands in the README's known-issues list
-as an unmet sign-off rule. Any other survivor fails the run. Four of the six
-survivors change a reset value or a default that is overwritten before use,
-so later draws leave such lines out (see "Drawing").
+Any other survivor fails the run, unless the table marks it as a known
+survivor. No row is marked so now. Four of the six survivors change a reset
+value or a default that is overwritten before use, so later draws leave such
+lines out (see "Drawing").
+
+MLSE start metric
+^^^^^^^^^^^^^^^^^
+
+``m19`` starts the four states of a block at all ones instead of zero. The
+block has no feedback, and each compare in ``ajr_mlse_min4`` takes the sign
+of the wrapped difference of two candidates, so moving the four metrics of
+a step by one common amount changes no winner. The winning candidate moves
+by the same amount, so the next stage again holds the design's metrics plus
+that amount, with the same survivors. This needs exactly one winner per
+state, because the minimum is an OR of the winning candidates, and that in
+turn needs the four metrics of every step to lie within one branch range
+(4,095 at the shipped 6-bit error magnitude) of each other.
+
+The proof is split into three contracts about single steps and a miter of
+two whole blocks that assumes them. Each contract is written once, as a
+module with a ``PROVE`` parameter in ``formal/``, which asserts it in its
+own task and assumes it in the miter, so the text that is used is the text
+that is proved. All tasks are proved by k-induction of depth 1 (the three
+contract tasks are combinational).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 14 16
+
+   * - Task
+     - Property
+     - Engine
+     - Run time
+   * - ``window``
+     - An add-compare-select step whose four metrics lie between 0 and
+       4,095 gives every state one winner, and its outputs lie between the
+       lowest input and 4,095 above it.
+     - bitwuzla
+     - 6 s
+   * - ``shift``
+     - Two steps with the same branch metrics whose metrics differ by one
+       common offset pick the same winners and survivors, and a state with
+       one winner moves its output by the offset. Two final minimums whose
+       candidates differ by one offset pick the same winner.
+     - yices
+     - 3 s
+   * - ``step``
+     - The window contract seen from any base B. If the four metrics lie
+       within 4,095 above B, every state has one winner and the outputs lie
+       within 4,095 above B plus the lowest of the four distances. Proved
+       from ``window`` and ``shift``, which it assumes.
+     - bitwuzla
+     - 7 s
+   * - ``block``, ``block_pair``
+     - Miter of the design's ``ajr_mlse_block`` and the mutated copy's, fed
+       the same samples, tags, expected levels, valid and reset. At every
+       stage loaded since the start, the copy's four metrics are the
+       design's plus the common start offset, the survivors are equal, and
+       the design's metrics lie within 4,095 above a base that the harness
+       carries along (each step adds the lowest distance). The decisions
+       are equal from the cycle after the last stage has been loaded. The
+       start offset is read from the two copies' stage 0, and all four
+       states must share it. Assumes ``step`` on every step of the design,
+       and ``shift`` between each pair of steps and between the two final
+       minimums.
+     - yices
+     - 31 s, 22 s
+
+The miter takes only ``rtl/ajr_mlse_block.sv`` from the mutated copy,
+through a library and a configuration (``formal/mlse_offset_cfg.sv``), and
+every other file from the design, since ``m19`` changes only that file. The
+block has no reset on its sample lines and branch-metric registers, so the
+miter assumes that both copies power up with the same contents there, and
+the script merges these identical registers of the two copies into one. The
+metric, survivor and decision registers power up free. Along the way the
+miter shows that the design's metrics stay within the window at every
+loaded stage, so every step has one winner per state, which is what
+``a_winner_onehot`` checks in simulation. The runner starts the five tasks
+side by side. The run times in the table are from the run of the MLSE rows
+given under "Results", in which the five took 32 s together.
+
+The contract tasks run at the shipped widths (12-bit branch metrics, 14-bit
+path metrics). The block tasks run with 4 decided steps and 2 overlap steps
+on each side, with one step per stage (``block``) and two (``block_pair``),
+where the shipped block has 16, 8 and one step per stage. This covers the
+shipped block because the relation at stage s + 1 follows from the relation
+at stage s and the contracts alone, for any branch metrics, and the only
+part of a stage that depends on its place in the block is the survivor
+column that it writes, which is the same in both copies. A longer block
+repeats the same stage.
+
+The file also holds four tasks, ``shipped1`` to ``shipped4``, that run the
+miter at the shipped size and that the runner leaves out for their run
+time. Each checks a range of stages (0 to 8, 9 to 16, 17 to 24, and 25 to
+32 with the decisions) and assumes the relation at the stage before its
+range, which the task before proves. Run by hand in the copy that the runner
+leaves for ``m19``, two at a time (``sby -j 2 -f --prefix shipped proof.sby
+shipped1 shipped2 shipped3 shipped4``), the four passed in 330 s. As a single
+task over all 33 stages, the miter was stopped after 9 minutes in its
+induction step. In earlier runs at 4, 8 and 16 steps, the induction step had
+taken 3, 9 and 60 s.
+
+As a check that the proof can fail, a copy of the block in which a decided
+step writes level + 1 instead of level into its survivor column is not
+proved (the induction fails, and a bounded run of 12 cycles shows the
+survivors differing), and the ``window`` task fails at once when its window
+is made twice as wide.
+
+Several direct forms did not close. One step with its base free, proved
+without the split into ``window`` and ``shift``, was stopped after 4
+minutes with yices and with bitwuzla at the shipped widths. With the four
+metrics related pairwise instead of by a base, bitwuzla needed 72 s at 3-bit
+errors and yices was stopped after 2 minutes. The engines differ by task:
+yices was stopped after 5 minutes on ``step`` and bitwuzla after 6 minutes
+on ``shift``. In the miter, a check that the two copies' sample lines agree
+once filled, without the merge, was stopped after 2 to 3 minutes even at 4
+steps, because the solver must show for every step that two equal inputs
+give two equal squares. Earlier attempts, one step with an offset lemma and
+a four-step block at 3-bit errors, had run past 10 and 15 minutes.
