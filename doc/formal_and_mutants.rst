@@ -461,7 +461,8 @@ time. Each checks a range of stages (0 to 8, 9 to 16, 17 to 24, and 25 to
 32 with the decisions) and assumes the relation at the stage before its
 range, which the task before proves. Run by hand in the copy that the runner
 leaves for ``m19``, two at a time (``sby -j 2 -f --prefix shipped proof.sby
-shipped1 shipped2 shipped3 shipped4``), the four passed in 330 s. As a single
+shipped1 shipped2 shipped3 shipped4``) after the run of the MLSE rows, the
+four passed in 270 s. As a single
 task over all 33 stages, the miter was stopped after 9 minutes in its
 induction step. In earlier runs at 4, 8 and 16 steps, the induction step had
 taken 3, 9 and 60 s.
