@@ -177,7 +177,10 @@ Tests
 -----
 
 Every test is a ``.test`` file in ``dv/top`` run by ``dv/run_tests.sh``.
-Seeds are fixed in the files. The bench brings the link up as software
+Seeds are fixed in the files. A test with a ``KNOWN_ISSUE`` line that fails
+its checks is reported as a known issue and does not fail the run, but one
+that fails to build, times out or crashes (exit code 128 or more) fails it
+all the same. The bench brings the link up as software
 would: it sets each lane's AGC target for 16 LSB per level unit, loads the
 MMSE taps of the channel into the shadow bank through ``BANK_CTRL``, and sets
 ``BOND_EN`` and ``FREQ_SHARE_EN``.

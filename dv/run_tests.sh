@@ -102,7 +102,9 @@ run_one() {
   # The build pass of a covered run only makes the shared build
   ((build_only)) && return
 
-  if [[ $verdict == FAIL && -n ${cfg[KNOWN_ISSUE]:-} ]]; then
+  # A known issue excuses a test that ran and failed its checks, never one
+  # that could not be built or run to a verdict
+  if [[ $verdict == FAIL && -n ${cfg[KNOWN_ISSUE]:-} ]] && [[ ! $reason =~ ^(build|timed\ out|exit\ code\ 1[2-9][0-9]|exit\ code\ 2[0-9][0-9]|no\ coverage) ]]; then
     verdict=KNOWN
     reason="$reason; known issue: ${cfg[KNOWN_ISSUE]}"
   elif [[ $verdict == PASS && -n ${cfg[KNOWN_ISSUE]:-} ]]; then
