@@ -251,6 +251,15 @@ top_skew_drift_fast_l4                          over half a marker period, place
 top_skew_drift_straddle         long            The same drift centred on a marker, so that the watch
                                                 sees half a UI on each side, right at its limit. The
                                                 lane may be erased or not, under the same bound
+top_phase_step_quarter,         ci, long (l4)   The phase of a payload lane that is not the master
+top_phase_step_quarter_l4                       steps by +0.25 UI (16 codes) and, three marker periods
+                                                later, by -0.25 UI. Its code must move 16 codes down
+                                                and then 16 up (a higher phase samples later), with a
+                                                step of exactly -4 and one of +4 codes while the lane
+                                                is CDR-locked. The other lanes are never erased, and
+                                                the stepped lane is clean again within 2 marker
+                                                periods plus its delay plus 61 beats (K = 8) or 59
+                                                (K = 16) of each step
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
                                                 its signal, with the master first moved onto the

@@ -768,6 +768,139 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   }
 }
 
+// Fractional phase step of +0.25 UI on one payload lane, and -0.25 UI some
+// marker periods later, on a locked lane
+template <class Dut>
+void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+
+  // Step a payload lane that is not the master, so the common phase does not
+  // follow it
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  uint32_t master_status = bench.read(reg::MASTER_STATUS);
+  int master = (master_status & 0x10) ? int(master_status & 0xF) : -1;
+  int logical = cfg.lanes - 1;
+  while (logical > 0 && mapped_phys(map, logical) == master) --logical;
+  int lane = mapped_phys(map, logical);
+  int delay = int(bench.read(reg::lane(lane, reg::DESKEW)) & 0xFF);
+
+  // Bound on the last erased beat after a step: closed eye, the first marker
+  // of the restarted hunt, its confirming marker one period later, the data
+  // path to the deskew buffer and the group's read of that marker. The 8
+  // beats cover the crossbar and output registers, which no rule gives.
+  const int k = cfg.k;
+  const int window = std::max(2, (32 + k - 1) / k);
+  const int closed_eye = 3 + window + 2 + 1;
+  const int64_t bound = closed_eye + 2 * int64_t(cfg.marker_period) + 41 + delay + 2 + 8;
+  bench.note("stepping physical lane %d (logical %d), master %d, DESKEW %d, K %d, recovery bound %lld beats",
+             lane, logical, master, delay, k, (long long)bound);
+
+  std::vector<int64_t> erased_before(cfg.lanes);
+  for (int l = 0; l < cfg.lanes; ++l) erased_before[l] = bench.erased_beats(l);
+
+  // Per-beat record of the stepped lane
+  struct Window {
+    int plus4 = 0, minus4 = 0, largest = 0;
+    int64_t last_erased = -1, erased = 0;
+    int cdr_drops = 0, marker_drops = 0;
+  };
+  Window windows[2];
+  int current = -1;
+  int64_t last_phase = bench.pi_phase(lane);
+  int64_t erased_seen = bench.erased_beats(logical);
+  LaneStatus last_status = bench.status(lane);
+  // The monitor holds references to this frame, so it goes before they do
+  struct MonitorGuard {
+    Bench<Dut>& bench;
+    ~MonitorGuard() { bench.set_monitor(nullptr); }
+  } guard{bench};
+  bench.set_monitor([&] {
+    int64_t phase = bench.pi_phase(lane);
+    int step = int(phase - last_phase);
+    last_phase = phase;
+    LaneStatus s = bench.status(lane);
+    if (current >= 0) {
+      Window& w = windows[current];
+      w.largest = std::max(w.largest, std::abs(step));
+      if (s.signal_detect && s.cdr_lock) {
+        if (step == 4) ++w.plus4;
+        if (step == -4) ++w.minus4;
+      }
+      if (bench.erased_beats(logical) != erased_seen) {
+        w.erased += bench.erased_beats(logical) - erased_seen;
+        w.last_erased = bench.cycle();
+      }
+      if (last_status.cdr_lock && !s.cdr_lock) ++w.cdr_drops;
+      if (last_status.marker_lock && !s.marker_lock) ++w.marker_drops;
+    }
+    erased_seen = bench.erased_beats(logical);
+    last_status = s;
+  });
+
+  // Mean phase code of the lane over `beats`
+  auto mean_phase = [&](int beats) {
+    double sum = 0.0;
+    for (int i = 0; i < beats; ++i) {
+      bench.step();
+      sum += double(bench.pi_phase(lane));
+    }
+    return sum / beats;
+  };
+
+  // A +0.25 UI offset makes the lane sample 0.25 UI later in the partner's
+  // stream. A higher phase samples later, so the loop must take 16 codes off
+  // the phase: the code moves down first, and up again after the -0.25 UI step.
+  const double step_ui[2] = {0.25, -0.25};
+  const int want_codes[2] = {-16, 16};
+  LaneFault& fault = bench.channel().fault(lane);
+  for (int i = 0; i < 2; ++i) {
+    double before = mean_phase(512);
+    int64_t at = bench.cycle() + 1;
+    bench.run(1);
+    // The offset changes in the word sampled at `at`, as a step
+    if (i == 0) {
+      fault.jump_beat = at;
+      fault.jump_ramp_beats = 0;
+      fault.jump_ui = step_ui[0];
+    } else {
+      fault.jump_ui += step_ui[1];
+    }
+    current = i;
+    bench.run(2000);
+    double after = mean_phase(512);
+    bench.run(3 * int64_t(cfg.marker_period) - 2512);
+    const Window& w = windows[i];
+    double moved = after - before;
+    bench.note("step %+.2f UI at beat %lld: phase moved %+.2f codes (expected %+d), %d steps of +4 and %d of -4 "
+               "codes while CDR-locked, largest step %d, %lld beats erased, last erased %lld beats after the step, "
+               "%d CDR lock drops, %d marker lock drops",
+               step_ui[i], (long long)at, moved, want_codes[i], w.plus4, w.minus4, w.largest, (long long)w.erased,
+               (long long)(w.last_erased < 0 ? -1 : w.last_erased - at), w.cdr_drops, w.marker_drops);
+    if (std::fabs(moved - want_codes[i]) > 4.0)
+      bench.fail("step %+.2f UI: lane %d phase moved %+.2f codes, expected %+d within 4", step_ui[i], lane, moved,
+                 want_codes[i]);
+    if (want_codes[i] < 0 && w.minus4 == 0)
+      bench.fail("step %+.2f UI: no step of exactly -4 codes on locked lane %d", step_ui[i], lane);
+    if (want_codes[i] > 0 && w.plus4 == 0)
+      bench.fail("step %+.2f UI: no step of exactly +4 codes on locked lane %d", step_ui[i], lane);
+    if (w.last_erased >= 0 && w.last_erased - at > bound)
+      bench.fail("step %+.2f UI: lane %d erased %lld beats after the step, beyond the bound of %lld", step_ui[i],
+                 logical, (long long)(w.last_erased - at), (long long)bound);
+    if (bench.clean_streak(logical) < 1000) bench.fail("lane %d not clean at the end of the step", logical);
+  }
+  current = -1;
+
+  std::string erased;
+  for (int l = 0; l < cfg.lanes; ++l)
+    erased += " " + std::to_string(l) + ":" + std::to_string(bench.erased_beats(l) - erased_before[l]);
+  bench.note("erased beats per logical lane since the first step:%s", erased.c_str());
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (l != logical && bench.erased_beats(l) != erased_before[l])
+      bench.fail("lane %d erased %lld beats by another lane's phase step", l,
+                 (long long)(bench.erased_beats(l) - erased_before[l]));
+}
+
 // Every lane but one loses its signal
 template <class Dut>
 void test_one_lane_left(Bench<Dut>& bench, const TestArgs&) {
@@ -2013,6 +2146,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"loss_of_signal", test_loss_of_signal<Dut>},
       {"phase_jump", test_phase_jump<Dut>},
       {"skew_drift", test_skew_drift<Dut>},
+      {"phase_step", test_phase_step<Dut>},
       {"one_lane_left", test_one_lane_left<Dut>},
       {"master_fail_step", test_master_fail_step<Dut>},
       {"marker_on_swap", test_marker_on_swap<Dut>},
