@@ -1,6 +1,7 @@
 // APB4 register block: global page, one page per physical lane, counters and interrupts.
-// Every transfer takes one wait state. The first access cycle decodes the address, performs
-// a write and registers the read data and error, and the second cycle completes the transfer.
+// Every transfer takes one wait state. The setup phase registers the request with its decode,
+// the first access cycle performs a write and registers the read data and error, and the second
+// cycle completes the transfer.
 // Per-lane counters and interrupt status live here, fed by one-cycle event pulses.
 module ajr_csr #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
@@ -83,6 +84,10 @@ module ajr_csr #(
   localparam logic [8:0] L_DESKEW = 9'h0E4;
   localparam logic [8:0] L_HUNT = 9'h0E8;
 
+  // Words of the global page up to the last eye bin, and of a lane page
+  localparam int unsigned GLOB_WORDS = (int'(G_EYE_BIN) >> 2) + EYE_BINS;
+  localparam int unsigned LANE_WORDS = (int'(L_HUNT) >> 2) + 1;
+
   // Reset values
   localparam logic [31:0] CTRL_RESET = 32'h0;
   localparam logic [31:0] FREQ_CTRL_RESET = 32'h0000_080F;
@@ -161,17 +166,273 @@ module ajr_csr #(
     return merged;
   endfunction
 
-  // Request capture. The request is registered in the setup phase, so the
-  // decode in the access phase starts from flops instead of from the pins.
-  // A transfer whose setup phase fell in reset is captured in its first
-  // access cycle and takes one more wait state.
+  // Access kind of each word
+  function automatic access_e glob_kind(logic [11:0] offset);
+    unique case (offset)
+      G_CTRL, G_MAP_SHADOW, G_LANES_SHADOW, G_COMMIT, G_IRQ_STATUS, G_IRQ_ENABLE, G_FREQ_CTRL,
+      G_REPAIR_TIMEOUT, G_HEALTH_MSE, G_HEALTH_CFG, G_REPAIR_RELEASE, G_EYE_CTRL, G_EYE_WINDOW,
+      G_REPAIR_HOLDOFF, G_ACQ_TIMEOUT:
+      return ACCESS_OK;
+      G_ID, G_BUILD, G_MAP_ACTIVE, G_LANES_ACTIVE, G_GROUP_STATUS, G_FREQ_STATUS, G_MASTER_STATUS,
+      G_REPAIR_STATUS, G_RSP_DROPPED, G_EYE_STATUS:
+      return ACCESS_READ_ONLY;
+      default: begin
+        if (offset >= G_EYE_BIN && offset < G_EYE_BIN + 12'(4 * EYE_BINS)) begin
+          return ACCESS_READ_ONLY;
+        end
+        return ACCESS_UNMAPPED;
+      end
+    endcase
+  endfunction
+
+  function automatic access_e lane_kind(logic [8:0] offset);
+    unique case (offset)
+      L_CTRL, L_FE_OFFSET, L_FE_TRIM, L_AGC_CFG, L_CDR_CFG, L_BANK_CTRL, L_SHADOW_ALPHA,
+      L_SHADOW_LEVELS, L_ADAPT_CFG, L_CNT_CTRL:
+      return ACCESS_OK;
+      L_STATUS, L_AGC_GAIN, L_CDR_STATUS, L_ACTIVE_ALPHA, L_ACTIVE_LEVELS, L_MSE, L_DESKEW, L_HUNT:
+      return ACCESS_READ_ONLY;
+      default: begin
+        if (offset >= L_SHADOW_TAP && offset < L_SHADOW_TAP + 9'(4 * CFG.NUM_TAPS)) begin
+          return ACCESS_OK;
+        end
+        if ((offset >= L_ACTIVE_TAP && offset < L_ACTIVE_TAP + 9'(4 * CFG.NUM_TAPS)) ||
+            (offset >= L_CNT_BASE && offset < L_CNT_BASE + 9'(4 * NUM_COUNTERS))) begin
+          return ACCESS_READ_ONLY;
+        end
+        return ACCESS_UNMAPPED;
+      end
+    endcase
+  endfunction
+
+  // Read value of every word. Unlisted words and bits read as zero.
+  logic [GLOB_WORDS-1:0][31:0] glob_words;
+  logic [NUM_PHYS-1:0][LANE_WORDS-1:0][31:0] lane_words;
+
+  always_comb begin
+    glob_words = '0;
+    glob_words[G_ID[11:2]] = ID_VALUE;
+    glob_words[G_BUILD[11:2]][3:0] = 4'(CFG.NUM_LANES);
+    glob_words[G_BUILD[11:2]][15:8] = 8'(CFG.P);
+    glob_words[G_BUILD[11:2]][20:16] = 5'(CFG.NUM_TAPS);
+    glob_words[G_BUILD[11:2]][27:24] = 4'(CFG.NUM_PRE);
+    glob_words[G_CTRL[11:2]] = glob_regs.ctrl;
+    glob_words[G_MAP_SHADOW[11:2]] = glob_regs.map_shadow;
+    glob_words[G_LANES_SHADOW[11:2]] = glob_regs.lanes_shadow;
+    glob_words[G_MAP_ACTIVE[11:2]] = glob_stat.map_active;
+    glob_words[G_LANES_ACTIVE[11:2]][3:0] = glob_stat.lanes_active;
+    glob_words[G_LANES_ACTIVE[11:2]][8] = glob_stat.commit_pending;
+    glob_words[G_LANES_ACTIVE[11:2]][18:16] = glob_stat.commit_result;
+    glob_words[G_IRQ_STATUS[11:2]] = 32'(irq_status);
+    glob_words[G_IRQ_ENABLE[11:2]] = glob_regs.irq_enable;
+    glob_words[G_GROUP_STATUS[11:2]][0] = glob_stat.group_up;
+    glob_words[G_GROUP_STATUS[11:2]][23:12] = glob_stat.read_phase;
+    glob_words[G_GROUP_STATUS[11:2]][31:24] = glob_stat.expected_seq;
+    glob_words[G_FREQ_STATUS[11:2]][STEP_W-1:0] = glob_stat.freq;
+    glob_words[G_FREQ_CTRL[11:2]] = glob_regs.freq_ctrl;
+    glob_words[G_MASTER_STATUS[11:2]][3:0] = glob_stat.master;
+    glob_words[G_MASTER_STATUS[11:2]][4] = glob_stat.master_valid;
+    glob_words[G_MASTER_STATUS[11:2]][5] = glob_stat.freq_valid;
+    glob_words[G_REPAIR_STATUS[11:2]][0] = glob_stat.repair_outstanding;
+    glob_words[G_REPAIR_STATUS[11:2]][1] = glob_stat.repair_pending;
+    glob_words[G_REPAIR_STATUS[11:2]][6:4] = glob_stat.repair_req.logical;
+    glob_words[G_REPAIR_STATUS[11:2]][11:8] = glob_stat.repair_req.failed_phys;
+    glob_words[G_REPAIR_STATUS[11:2]][15:12] = glob_stat.repair_req.spare_phys;
+    glob_words[G_REPAIR_TIMEOUT[11:2]] = glob_regs.repair_timeout;
+    glob_words[G_HEALTH_MSE[11:2]] = glob_regs.health_mse;
+    glob_words[G_HEALTH_CFG[11:2]] = glob_regs.health_cfg;
+    glob_words[G_RSP_DROPPED[11:2]][CNT_W-1:0] = glob_stat.rsp_dropped;
+    glob_words[G_EYE_CTRL[11:2]] = glob_regs.eye_ctrl;
+    glob_words[G_EYE_WINDOW[11:2]] = glob_regs.eye_window;
+    glob_words[G_EYE_STATUS[11:2]][0] = glob_stat.eye_busy;
+    glob_words[G_EYE_STATUS[11:2]][1] = glob_stat.eye_done;
+    glob_words[G_REPAIR_HOLDOFF[11:2]] = glob_regs.repair_holdoff;
+    glob_words[G_ACQ_TIMEOUT[11:2]] = glob_regs.acq_timeout;
+    for (int i = 0; i < int'(EYE_BINS); i++) begin
+      glob_words[int'(G_EYE_BIN[11:2])+i][EYE_CNT_W-1:0] = glob_stat.eye_bins[i];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PHYS; p++) begin : g_lane_words
+    always_comb begin
+      lane_words[p] = '0;
+      lane_words[p][L_CTRL[8:2]] = lane_regs[p].ctrl;
+      lane_words[p][L_STATUS[8:2]][0] = lane_stat[p].signal_detect;
+      lane_words[p][L_STATUS[8:2]][1] = lane_stat[p].cdr_lock;
+      lane_words[p][L_STATUS[8:2]][2] = lane_stat[p].marker_lock;
+      lane_words[p][L_STATUS[8:2]][3] = lane_stat[p].aligned && lane_stat[p].marker_lock;
+      lane_words[p][L_STATUS[8:2]][4] = lane_stat[p].failed;
+      lane_words[p][L_STATUS[8:2]][5] = lane_stat[p].master;
+      lane_words[p][L_STATUS[8:2]][6] = lane_stat[p].good;
+      lane_words[p][L_STATUS[8:2]][7] = lane_stat[p].skew_error;
+      lane_words[p][L_STATUS[8:2]][8] = lane_stat[p].reserved;
+      lane_words[p][L_STATUS[8:2]][11:9] = lane_stat[p].train_state;
+      lane_words[p][L_STATUS[8:2]][15:12] = lane_stat[p].marker_id;
+      lane_words[p][L_STATUS[8:2]][16] = lane_stat[p].phase_alarm;
+      lane_words[p][L_STATUS[8:2]][17] = lane_stat[p].quality_alarm;
+      lane_words[p][L_STATUS[8:2]][18] = lane_stat[p].acq_failed;
+      lane_words[p][L_FE_OFFSET[8:2]] = lane_regs[p].fe_offset;
+      lane_words[p][L_FE_TRIM[8:2]] = lane_regs[p].fe_trim;
+      lane_words[p][L_AGC_CFG[8:2]] = lane_regs[p].agc_cfg;
+      lane_words[p][L_AGC_GAIN[8:2]][GAIN_W-1:0] = lane_stat[p].agc_gain;
+      lane_words[p][L_CDR_CFG[8:2]] = lane_regs[p].cdr_cfg;
+      lane_words[p][L_CDR_STATUS[8:2]][PI_W-1:0] = lane_stat[p].pi_code;
+      lane_words[p][L_CDR_STATUS[8:2]][31:8] = lane_stat[p].integrator;
+      lane_words[p][L_BANK_CTRL[8:2]][0] = lane_regs[p].bank_ctrl[0];
+      lane_words[p][L_BANK_CTRL[8:2]][8] = lane_stat[p].active_sel;
+      lane_words[p][L_BANK_CTRL[8:2]][9] = lane_stat[p].swap_pending;
+      lane_words[p][L_SHADOW_ALPHA[8:2]][ALPHA_W-1:0] = lane_stat[p].shadow.alpha;
+      lane_words[p][L_SHADOW_LEVELS[8:2]] = lane_stat[p].shadow.levels;
+      lane_words[p][L_ACTIVE_ALPHA[8:2]][ALPHA_W-1:0] = lane_stat[p].active.alpha;
+      lane_words[p][L_ACTIVE_LEVELS[8:2]] = lane_stat[p].active.levels;
+      lane_words[p][L_ADAPT_CFG[8:2]] = lane_regs[p].adapt_cfg;
+      lane_words[p][L_MSE[8:2]][MSE_W-1:0] = lane_stat[p].mse;
+      lane_words[p][L_DESKEW[8:2]][7:0] = lane_stat[p].deskew_delay;
+      lane_words[p][L_HUNT[8:2]][3:0] = lane_stat[p].hunt_id;
+      lane_words[p][L_HUNT[8:2]][4] = lane_stat[p].hunt_id_valid;
+      for (int i = 0; i < int'(CFG.NUM_TAPS); i++) begin
+        lane_words[p][int'(L_SHADOW_TAP[8:2])+i][TAP_W-1:0] = lane_stat[p].shadow.taps[i];
+        lane_words[p][int'(L_ACTIVE_TAP[8:2])+i][TAP_W-1:0] = lane_stat[p].active.taps[i];
+      end
+      for (int c = 0; c < int'(NUM_COUNTERS); c++) begin
+        lane_words[p][int'(L_CNT_BASE[8:2])+c][CNT_W-1:0] = counters[p][c];
+      end
+    end
+  end
+
+  // Request decode
+  typedef struct packed {
+    logic ctrl;
+    logic map_shadow;
+    logic lanes_shadow;
+    logic commit;
+    logic irq_status;
+    logic irq_enable;
+    logic freq_ctrl;
+    logic repair_timeout;
+    logic health_mse;
+    logic health_cfg;
+    logic repair_release;
+    logic eye_ctrl;
+    logic eye_window;
+    logic repair_holdoff;
+    logic acq_timeout;
+  } glob_write_t;
+
+  typedef struct packed {
+    logic ctrl;
+    logic fe_offset;
+    logic fe_trim;
+    logic agc_cfg;
+    logic cdr_cfg;
+    logic bank_ctrl;
+    logic shadow_alpha;
+    logic shadow_levels;
+    logic adapt_cfg;
+    logic cnt_ctrl;
+    logic shadow_tap;
+  } lane_write_t;
+
+  typedef struct packed {
+    logic [GLOB_WORDS-1:0] glob_read;
+    logic [LANE_WORDS-1:0] lane_read;
+    logic [NUM_PHYS-1:0]   lane;
+    glob_write_t           glob_write;
+    lane_write_t           lane_write;
+    logic [3:0]            tap_index;
+    logic                  error;
+  } decode_t;
+
+  function automatic decode_t decode(logic [APB_ADDR_W-1:0] address, logic write_request);
+    decode_t result;
+    logic [11:0] glob_offset;
+    logic [8:0] lane_offset;
+    logic glob_space;
+    logic lane_exists;
+    access_e kind;
+    logic read;
+    logic write;
+
+    glob_offset = {address[11:2], 2'b00};
+    lane_offset = {address[LANE_PAGE_W-1:2], 2'b00};
+    glob_space = address < LANE_BASE;
+    result = '0;
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      result.lane[p] = address[APB_ADDR_W-1:LANE_PAGE_W] ==
+          (APB_ADDR_W - LANE_PAGE_W)'((int'(LANE_BASE) >> LANE_PAGE_W) + p);
+    end
+    lane_exists = |result.lane;
+
+    if (glob_space) begin
+      kind = glob_kind(glob_offset);
+    end else if (lane_exists) begin
+      kind = lane_kind(lane_offset);
+    end else begin
+      kind = ACCESS_UNMAPPED;
+    end
+    result.error = (kind == ACCESS_UNMAPPED) || (write_request && kind == ACCESS_READ_ONLY);
+
+    // The selects leave the kind out, so that its decode stays off their path. An unmapped
+    // word reads as zero anyway, every word given a write select is writable, and the lane
+    // select of the page qualifies both.
+    read = !write_request;
+    write = write_request;
+
+    // Reads
+    for (int w = 0; w < int'(GLOB_WORDS); w++) begin
+      result.glob_read[w] = read && glob_space && address[11:2] == 10'(w);
+    end
+    for (int w = 0; w < int'(LANE_WORDS); w++) begin
+      result.lane_read[w] = read && address[LANE_PAGE_W-1:2] == 7'(w);
+    end
+
+    // Writes
+    result.glob_write.ctrl = write && glob_space && glob_offset == G_CTRL;
+    result.glob_write.map_shadow = write && glob_space && glob_offset == G_MAP_SHADOW;
+    result.glob_write.lanes_shadow = write && glob_space && glob_offset == G_LANES_SHADOW;
+    result.glob_write.commit = write && glob_space && glob_offset == G_COMMIT;
+    result.glob_write.irq_status = write && glob_space && glob_offset == G_IRQ_STATUS;
+    result.glob_write.irq_enable = write && glob_space && glob_offset == G_IRQ_ENABLE;
+    result.glob_write.freq_ctrl = write && glob_space && glob_offset == G_FREQ_CTRL;
+    result.glob_write.repair_timeout = write && glob_space && glob_offset == G_REPAIR_TIMEOUT;
+    result.glob_write.health_mse = write && glob_space && glob_offset == G_HEALTH_MSE;
+    result.glob_write.health_cfg = write && glob_space && glob_offset == G_HEALTH_CFG;
+    result.glob_write.repair_release = write && glob_space && glob_offset == G_REPAIR_RELEASE;
+    result.glob_write.eye_ctrl = write && glob_space && glob_offset == G_EYE_CTRL;
+    result.glob_write.eye_window = write && glob_space && glob_offset == G_EYE_WINDOW;
+    result.glob_write.repair_holdoff = write && glob_space && glob_offset == G_REPAIR_HOLDOFF;
+    result.glob_write.acq_timeout = write && glob_space && glob_offset == G_ACQ_TIMEOUT;
+
+    result.lane_write.ctrl = write && lane_offset == L_CTRL;
+    result.lane_write.fe_offset = write && lane_offset == L_FE_OFFSET;
+    result.lane_write.fe_trim = write && lane_offset == L_FE_TRIM;
+    result.lane_write.agc_cfg = write && lane_offset == L_AGC_CFG;
+    result.lane_write.cdr_cfg = write && lane_offset == L_CDR_CFG;
+    result.lane_write.bank_ctrl = write && lane_offset == L_BANK_CTRL;
+    result.lane_write.shadow_alpha = write && lane_offset == L_SHADOW_ALPHA;
+    result.lane_write.shadow_levels = write && lane_offset == L_SHADOW_LEVELS;
+    result.lane_write.adapt_cfg = write && lane_offset == L_ADAPT_CFG;
+    result.lane_write.cnt_ctrl = write && lane_offset == L_CNT_CTRL;
+    result.lane_write.shadow_tap = write && lane_offset >= L_SHADOW_TAP &&
+        lane_offset < L_SHADOW_TAP + 9'(4 * CFG.NUM_TAPS);
+    result.tap_index = lane_offset[5:2];
+    return result;
+  endfunction
+
+  // Request capture. The request and its decode are registered in the setup
+  // phase, so the access cycle starts from one-hot word and lane selects in
+  // flops and only gates the selected words onto the read data. Until a
+  // transfer is captured they load in every cycle, which keeps psel off
+  // their enable, and nothing reads them before the access. A transfer whose
+  // setup phase fell in reset is captured in its first access cycle and
+  // takes one more wait state.
   // PPROT is accepted and ignored
   /* verilator lint_off UNUSEDSIGNAL */
   apb_req_t req_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  decode_t decode_q;
   logic captured;
   logic access;
-  logic write_access;
   logic pready_q;
   logic [31:0] prdata_q;
   logic pslverr_q;
@@ -179,273 +440,48 @@ module ajr_csr #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= '0;
+      decode_q <= '0;
       captured <= 1'b0;
     end else if (pready_q) begin
       captured <= 1'b0;
-    end else if (apb_req.psel && !captured) begin
+    end else if (!captured) begin
       req_q <= apb_req;
-      captured <= 1'b1;
+      decode_q <= decode(apb_req.paddr, apb_req.pwrite);
+      captured <= apb_req.psel;
     end
   end
 
   assign access = apb_req.psel && apb_req.penable && captured && !pready_q;
-  assign write_access = access && req_q.pwrite;
 
-  // Address decode
-  logic in_lane_space;
-  // Byte lanes within a word are not decoded
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [APB_ADDR_W-1:0] lane_relative;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [3:0] lane_index;
-  logic [8:0] lane_offset;
-  logic [11:0] glob_offset;
-  logic lane_exists;
-
-  assign in_lane_space = req_q.paddr >= LANE_BASE;
-  assign lane_relative = req_q.paddr - LANE_BASE;
-  assign lane_index = lane_relative[LANE_PAGE_W+:4];
-  assign lane_offset = {lane_relative[LANE_PAGE_W-1:2], 2'b00};
-  assign glob_offset = {req_q.paddr[11:2], 2'b00};
-  assign lane_exists = in_lane_space &&
-      (lane_relative[APB_ADDR_W-1:LANE_PAGE_W] < (APB_ADDR_W - LANE_PAGE_W)'(NUM_PHYS));
-
-  // Global read mux
-  logic [31:0] glob_rdata;
-  access_e glob_access;
+  // Read data, the OR of the selected words
+  logic [31:0] read_data;
 
   always_comb begin
-    glob_rdata  = '0;
-    glob_access = ACCESS_OK;
-    unique case (glob_offset)
-      G_ID: begin
-        glob_rdata  = ID_VALUE;
-        glob_access = ACCESS_READ_ONLY;
+    read_data = '0;
+    for (int w = 0; w < int'(GLOB_WORDS); w++) begin
+      if (decode_q.glob_read[w]) begin
+        read_data |= glob_words[w];
       end
-      G_BUILD: begin
-        glob_rdata[3:0] = 4'(CFG.NUM_LANES);
-        glob_rdata[15:8] = 8'(CFG.P);
-        glob_rdata[20:16] = 5'(CFG.NUM_TAPS);
-        glob_rdata[27:24] = 4'(CFG.NUM_PRE);
-        glob_access = ACCESS_READ_ONLY;
-      end
-      G_CTRL: glob_rdata = glob_regs.ctrl;
-      G_MAP_SHADOW: glob_rdata = glob_regs.map_shadow;
-      G_LANES_SHADOW: glob_rdata = glob_regs.lanes_shadow;
-      G_COMMIT: glob_rdata = '0;
-      G_MAP_ACTIVE: begin
-        glob_rdata  = glob_stat.map_active;
-        glob_access = ACCESS_READ_ONLY;
-      end
-      G_LANES_ACTIVE: begin
-        glob_rdata[3:0] = glob_stat.lanes_active;
-        glob_rdata[8] = glob_stat.commit_pending;
-        glob_rdata[18:16] = glob_stat.commit_result;
-        glob_access = ACCESS_READ_ONLY;
-      end
-      G_IRQ_STATUS: glob_rdata = 32'(irq_status);
-      G_IRQ_ENABLE: glob_rdata = glob_regs.irq_enable;
-      G_GROUP_STATUS: begin
-        glob_rdata[0] = glob_stat.group_up;
-        glob_rdata[23:12] = glob_stat.read_phase;
-        glob_rdata[31:24] = glob_stat.expected_seq;
-        glob_access = ACCESS_READ_ONLY;
-      end
-      G_FREQ_STATUS: begin
-        glob_rdata = 32'(signed'(glob_stat.freq));
-        glob_rdata[31:STEP_W] = '0;
-        glob_access = ACCESS_READ_ONLY;
-      end
-      G_FREQ_CTRL: glob_rdata = glob_regs.freq_ctrl;
-      G_MASTER_STATUS: begin
-        glob_rdata[3:0] = glob_stat.master;
-        glob_rdata[4] = glob_stat.master_valid;
-        glob_rdata[5] = glob_stat.freq_valid;
-        glob_access = ACCESS_READ_ONLY;
-      end
-      G_REPAIR_STATUS: begin
-        glob_rdata[0] = glob_stat.repair_outstanding;
-        glob_rdata[1] = glob_stat.repair_pending;
-        glob_rdata[6:4] = glob_stat.repair_req.logical;
-        glob_rdata[11:8] = glob_stat.repair_req.failed_phys;
-        glob_rdata[15:12] = glob_stat.repair_req.spare_phys;
-        glob_access = ACCESS_READ_ONLY;
-      end
-      G_REPAIR_TIMEOUT: glob_rdata = glob_regs.repair_timeout;
-      G_HEALTH_MSE: glob_rdata = glob_regs.health_mse;
-      G_HEALTH_CFG: glob_rdata = glob_regs.health_cfg;
-      G_RSP_DROPPED: begin
-        glob_rdata[CNT_W-1:0] = glob_stat.rsp_dropped;
-        glob_access = ACCESS_READ_ONLY;
-      end
-      G_REPAIR_RELEASE: glob_rdata = '0;
-      G_EYE_CTRL: glob_rdata = glob_regs.eye_ctrl;
-      G_EYE_WINDOW: glob_rdata = glob_regs.eye_window;
-      G_EYE_STATUS: begin
-        glob_rdata[0] = glob_stat.eye_busy;
-        glob_rdata[1] = glob_stat.eye_done;
-        glob_access   = ACCESS_READ_ONLY;
-      end
-      G_REPAIR_HOLDOFF: glob_rdata = glob_regs.repair_holdoff;
-      G_ACQ_TIMEOUT: glob_rdata = glob_regs.acq_timeout;
-      default: begin
-        if (glob_offset >= G_EYE_BIN && glob_offset < G_EYE_BIN + 12'(4 * EYE_BINS)) begin
-          glob_rdata  = 32'(glob_stat.eye_bins[glob_offset[7:2]]);
-          glob_access = ACCESS_READ_ONLY;
-        end else begin
-          glob_access = ACCESS_UNMAPPED;
+    end
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      for (int w = 0; w < int'(LANE_WORDS); w++) begin
+        if (decode_q.lane[p] && decode_q.lane_read[w]) begin
+          read_data |= lane_words[p][w];
         end
       end
-    endcase
-  end
-
-  // Lane read mux
-  logic [31:0] lane_rdata;
-  access_e lane_access;
-
-  logic [3:0] tap_index;
-
-  assign tap_index = lane_offset[5:2];
-
-  always_comb begin
-    ajr_lane_stat_t stat;
-    lane_regs_t regs;
-    stat = lane_stat[0];
-    regs = lane_regs[0];
-    for (int p = 0; p < int'(NUM_PHYS); p++) begin
-      if (lane_index == 4'(p)) begin
-        stat = lane_stat[p];
-        regs = lane_regs[p];
-      end
-    end
-    lane_rdata  = '0;
-    lane_access = ACCESS_OK;
-    unique case (lane_offset)
-      L_CTRL: lane_rdata = regs.ctrl;
-      L_STATUS: begin
-        lane_rdata[0] = stat.signal_detect;
-        lane_rdata[1] = stat.cdr_lock;
-        lane_rdata[2] = stat.marker_lock;
-        lane_rdata[3] = stat.aligned && stat.marker_lock;
-        lane_rdata[4] = stat.failed;
-        lane_rdata[5] = stat.master;
-        lane_rdata[6] = stat.good;
-        lane_rdata[7] = stat.skew_error;
-        lane_rdata[8] = stat.reserved;
-        lane_rdata[11:9] = stat.train_state;
-        lane_rdata[15:12] = stat.marker_id;
-        lane_rdata[16] = stat.phase_alarm;
-        lane_rdata[17] = stat.quality_alarm;
-        lane_rdata[18] = stat.acq_failed;
-        lane_access = ACCESS_READ_ONLY;
-      end
-      L_FE_OFFSET: lane_rdata = regs.fe_offset;
-      L_FE_TRIM: lane_rdata = regs.fe_trim;
-      L_AGC_CFG: lane_rdata = regs.agc_cfg;
-      L_AGC_GAIN: begin
-        lane_rdata[GAIN_W-1:0] = stat.agc_gain;
-        lane_access = ACCESS_READ_ONLY;
-      end
-      L_CDR_CFG: lane_rdata = regs.cdr_cfg;
-      L_CDR_STATUS: begin
-        lane_rdata[PI_W-1:0] = stat.pi_code;
-        lane_rdata[31:8] = stat.integrator;
-        lane_access = ACCESS_READ_ONLY;
-      end
-      L_BANK_CTRL: begin
-        lane_rdata[0] = regs.bank_ctrl[0];
-        lane_rdata[8] = stat.active_sel;
-        lane_rdata[9] = stat.swap_pending;
-      end
-      L_SHADOW_ALPHA: lane_rdata[ALPHA_W-1:0] = stat.shadow.alpha;
-      L_SHADOW_LEVELS: lane_rdata = stat.shadow.levels;
-      L_ACTIVE_ALPHA: begin
-        lane_rdata[ALPHA_W-1:0] = stat.active.alpha;
-        lane_access = ACCESS_READ_ONLY;
-      end
-      L_ACTIVE_LEVELS: begin
-        lane_rdata  = stat.active.levels;
-        lane_access = ACCESS_READ_ONLY;
-      end
-      L_ADAPT_CFG: lane_rdata = regs.adapt_cfg;
-      L_CNT_CTRL: lane_rdata = '0;
-      L_MSE: begin
-        lane_rdata[MSE_W-1:0] = stat.mse;
-        lane_access = ACCESS_READ_ONLY;
-      end
-      L_DESKEW: begin
-        lane_rdata[7:0] = stat.deskew_delay;
-        lane_access = ACCESS_READ_ONLY;
-      end
-      L_HUNT: begin
-        lane_rdata[3:0] = stat.hunt_id;
-        lane_rdata[4] = stat.hunt_id_valid;
-        lane_access = ACCESS_READ_ONLY;
-      end
-      default: begin
-        if (lane_offset >= L_SHADOW_TAP && lane_offset < L_SHADOW_TAP + 9'(4 * CFG.NUM_TAPS)) begin
-          lane_rdata[TAP_W-1:0] = stat.shadow.taps[tap_index];
-        end else if (lane_offset >= L_ACTIVE_TAP &&
-                     lane_offset < L_ACTIVE_TAP + 9'(4 * CFG.NUM_TAPS)) begin
-          lane_rdata[TAP_W-1:0] = stat.active.taps[tap_index];
-          lane_access = ACCESS_READ_ONLY;
-        end else if (lane_offset >= L_CNT_BASE &&
-                     lane_offset < L_CNT_BASE + 9'(4 * NUM_COUNTERS)) begin
-          lane_rdata[CNT_W-1:0] = counters_of_lane(lane_index, 3'(lane_offset[4:2]));
-          lane_access = ACCESS_READ_ONLY;
-        end else begin
-          lane_access = ACCESS_UNMAPPED;
-        end
-      end
-    endcase
-  end
-
-  function automatic logic [CNT_W-1:0] counters_of_lane(logic [3:0] lane, logic [2:0] index);
-    logic [CNT_W-1:0] value;
-    value = '0;
-    for (int p = 0; p < int'(NUM_PHYS); p++) begin
-      for (int c = 0; c < int'(NUM_COUNTERS); c++) begin
-        if (lane == 4'(p) && index == 3'(c)) value = counters[p][c];
-      end
-    end
-    return value;
-  endfunction
-
-  // Response of this access
-  logic [31:0] access_rdata;
-  access_e access_kind;
-  logic access_error;
-
-  always_comb begin
-    if (!in_lane_space) begin
-      access_rdata = glob_rdata;
-      access_kind  = glob_access;
-    end else if (lane_exists) begin
-      access_rdata = lane_rdata;
-      access_kind  = lane_access;
-    end else begin
-      access_rdata = '0;
-      access_kind  = ACCESS_UNMAPPED;
     end
   end
 
-  assign access_error = (access_kind == ACCESS_UNMAPPED) ||
-      (req_q.pwrite && access_kind == ACCESS_READ_ONLY);
-
+  // Response of this access. Writes and errors select no word, so they read zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready_q  <= 1'b0;
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q <= access;
-      if (access) begin
-        prdata_q  <= (req_q.pwrite || access_error) ? '0 : access_rdata;
-        pslverr_q <= access_error;
-      end else begin
-        prdata_q  <= '0;
-        pslverr_q <= 1'b0;
-      end
+      pready_q  <= access;
+      prdata_q  <= access ? read_data : '0;
+      pslverr_q <= access && decode_q.error;
     end
   end
 
@@ -457,17 +493,18 @@ module ajr_csr #(
   end
 
   // Register writes
-  logic glob_write;
-  logic [NUM_PHYS-1:0] lane_write;
+  glob_write_t glob_write;
+  logic [NUM_PHYS-1:0] lane_access;
+  lane_write_t [NUM_PHYS-1:0] lane_write;
 
-  assign glob_write = write_access && !in_lane_space && !access_error;
+  assign glob_write = access ? decode_q.glob_write : '0;
 
   always_comb begin
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
-      lane_write[p] = write_access && lane_exists && !access_error && lane_index == 4'(p);
+      lane_access[p] = access && decode_q.lane[p];
+      lane_write[p]  = lane_access[p] ? decode_q.lane_write : '0;
     end
   end
-
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,54 +522,50 @@ module ajr_csr #(
       glob_regs.acq_timeout <= ACQ_TIMEOUT_RESET;
     end else begin
       glob_regs.eye_ctrl[0] <= 1'b0;
-      if (glob_write) begin
-        unique case (glob_offset)
-          G_CTRL:
-          glob_regs.ctrl <= merge_strobes(glob_regs.ctrl, req_q.pwdata, req_q.pstrb) & 32'h7;
-          G_MAP_SHADOW:
-          glob_regs.map_shadow <= merge_strobes(glob_regs.map_shadow, req_q.pwdata, req_q.pstrb);
-          G_LANES_SHADOW:
-          glob_regs.lanes_shadow <= merge_strobes(
-              glob_regs.lanes_shadow, req_q.pwdata, req_q.pstrb
-          ) & 32'hF;
-          G_IRQ_ENABLE:
-          glob_regs.irq_enable <= merge_strobes(
-              glob_regs.irq_enable, req_q.pwdata, req_q.pstrb
-          ) & 32'((1 << NUM_IRQ) - 1);
-          G_FREQ_CTRL:
-          glob_regs.freq_ctrl <= merge_strobes(
-              glob_regs.freq_ctrl, req_q.pwdata, req_q.pstrb
-          ) & 32'h0F0F;
-          G_REPAIR_TIMEOUT:
-          glob_regs.repair_timeout <= merge_strobes(
-              glob_regs.repair_timeout, req_q.pwdata, req_q.pstrb
-          ) & 32'hFFFF;
-          G_HEALTH_MSE:
-          glob_regs.health_mse <= merge_strobes(
-              glob_regs.health_mse, req_q.pwdata, req_q.pstrb
-          ) & 32'hFFFF;
-          G_HEALTH_CFG:
-          glob_regs.health_cfg <= merge_strobes(
-              glob_regs.health_cfg, req_q.pwdata, req_q.pstrb
-          ) & 32'hFF0F_0F0F;
-          G_EYE_CTRL:
-          glob_regs.eye_ctrl <= merge_strobes(
-              glob_regs.eye_ctrl, req_q.pwdata, req_q.pstrb
-          ) & 32'hF1;
-          G_EYE_WINDOW:
-          glob_regs.eye_window <= merge_strobes(
-              glob_regs.eye_window, req_q.pwdata, req_q.pstrb
-          ) & 32'hFFFF;
-          G_REPAIR_HOLDOFF:
-          glob_regs.repair_holdoff <= merge_strobes(
-              glob_regs.repair_holdoff, req_q.pwdata, req_q.pstrb
-          ) & 32'hFFFF;
-          G_ACQ_TIMEOUT:
-          glob_regs.acq_timeout <= merge_strobes(
-              glob_regs.acq_timeout, req_q.pwdata, req_q.pstrb
-          ) & 32'hFFFF;
-          default: ;
-        endcase
+      if (glob_write.ctrl) begin
+        glob_regs.ctrl <= merge_strobes(glob_regs.ctrl, req_q.pwdata, req_q.pstrb) & 32'h7;
+      end
+      if (glob_write.map_shadow) begin
+        glob_regs.map_shadow <= merge_strobes(glob_regs.map_shadow, req_q.pwdata, req_q.pstrb);
+      end
+      if (glob_write.lanes_shadow) begin
+        glob_regs.lanes_shadow <= merge_strobes(glob_regs.lanes_shadow, req_q.pwdata, req_q.pstrb) &
+            32'hF;
+      end
+      if (glob_write.irq_enable) begin
+        glob_regs.irq_enable <= merge_strobes(glob_regs.irq_enable, req_q.pwdata, req_q.pstrb) &
+            32'((1 << NUM_IRQ) - 1);
+      end
+      if (glob_write.freq_ctrl) begin
+        glob_regs.freq_ctrl <= merge_strobes(glob_regs.freq_ctrl, req_q.pwdata, req_q.pstrb) &
+            32'h0F0F;
+      end
+      if (glob_write.repair_timeout) begin
+        glob_regs.repair_timeout <=
+            merge_strobes(glob_regs.repair_timeout, req_q.pwdata, req_q.pstrb) & 32'hFFFF;
+      end
+      if (glob_write.health_mse) begin
+        glob_regs.health_mse <= merge_strobes(glob_regs.health_mse, req_q.pwdata, req_q.pstrb) &
+            32'hFFFF;
+      end
+      if (glob_write.health_cfg) begin
+        glob_regs.health_cfg <= merge_strobes(glob_regs.health_cfg, req_q.pwdata, req_q.pstrb) &
+            32'hFF0F_0F0F;
+      end
+      if (glob_write.eye_ctrl) begin
+        glob_regs.eye_ctrl <= merge_strobes(glob_regs.eye_ctrl, req_q.pwdata, req_q.pstrb) & 32'hF1;
+      end
+      if (glob_write.eye_window) begin
+        glob_regs.eye_window <= merge_strobes(glob_regs.eye_window, req_q.pwdata, req_q.pstrb) &
+            32'hFFFF;
+      end
+      if (glob_write.repair_holdoff) begin
+        glob_regs.repair_holdoff <=
+            merge_strobes(glob_regs.repair_holdoff, req_q.pwdata, req_q.pstrb) & 32'hFFFF;
+      end
+      if (glob_write.acq_timeout) begin
+        glob_regs.acq_timeout <= merge_strobes(glob_regs.acq_timeout, req_q.pwdata, req_q.pstrb) &
+            32'hFFFF;
       end
     end
   end
@@ -546,18 +579,40 @@ module ajr_csr #(
       commit_pulse  <= 1'b0;
       release_pulse <= 1'b0;
     end else begin
-      commit_pulse <= glob_write && glob_offset == G_COMMIT && req_q.pstrb[0] && req_q.pwdata[0];
-      release_pulse <= glob_write && glob_offset == G_REPAIR_RELEASE && req_q.pstrb[0] &&
-          req_q.pwdata[0];
+      commit_pulse  <= glob_write.commit && req_q.pstrb[0] && req_q.pwdata[0];
+      release_pulse <= glob_write.repair_release && req_q.pstrb[0] && req_q.pwdata[0];
     end
   end
-
   // Lane registers
   ajr_bank_wr_t [NUM_PHYS-1:0] bank_wr;
   logic [NUM_PHYS-1:0] bank_commit;
   logic [NUM_PHYS-1:0] cnt_clear;
 
   for (genvar p = 0; p < NUM_PHYS; p++) begin : g_lane_regs
+    // Bank write of this access, formed from the captured request and gated last
+    ajr_bank_wr_t bank_wr_next;
+
+    always_comb begin
+      bank_wr_next = '0;
+      if (decode_q.lane_write.shadow_alpha) begin
+        bank_wr_next.valid = req_q.pstrb[0];
+        bank_wr_next.kind = BANK_WR_ALPHA;
+        bank_wr_next.data =
+            merge_strobes(32'(lane_stat[p].shadow.alpha), req_q.pwdata, req_q.pstrb);
+      end
+      if (decode_q.lane_write.shadow_levels) begin
+        bank_wr_next.valid = |req_q.pstrb;
+        bank_wr_next.kind  = BANK_WR_LEVELS;
+        bank_wr_next.data  = merge_strobes(lane_stat[p].shadow.levels, req_q.pwdata, req_q.pstrb);
+      end
+      if (decode_q.lane_write.shadow_tap) begin
+        bank_wr_next.valid = req_q.pstrb[0];
+        bank_wr_next.kind  = BANK_WR_TAP;
+        bank_wr_next.index = decode_q.tap_index;
+        bank_wr_next.data  = 32'(req_q.pwdata[TAP_W-1:0]);
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lane_regs[p].ctrl <= LANE_CTRL_RESET;
@@ -571,68 +626,37 @@ module ajr_csr #(
         bank_commit[p] <= 1'b0;
         cnt_clear[p] <= 1'b0;
       end else begin
-        bank_wr[p] <= '0;
-        bank_commit[p] <= 1'b0;
-        cnt_clear[p] <= 1'b0;
-        if (lane_write[p]) begin
-          unique case (lane_offset)
-            L_CTRL:
-            lane_regs[p].ctrl <= merge_strobes(
-                lane_regs[p].ctrl, req_q.pwdata, req_q.pstrb
-            ) & 32'h3F;
-            L_FE_OFFSET:
-            lane_regs[p].fe_offset <= merge_strobes(
-                lane_regs[p].fe_offset, req_q.pwdata, req_q.pstrb
-            ) & 32'hFF;
-            L_FE_TRIM:
-            lane_regs[p].fe_trim <= merge_strobes(
-                lane_regs[p].fe_trim, req_q.pwdata, req_q.pstrb
-            ) & 32'hFF;
-            L_AGC_CFG:
-            lane_regs[p].agc_cfg <= merge_strobes(
-                lane_regs[p].agc_cfg, req_q.pwdata, req_q.pstrb
-            ) & 32'h0FFF;
-            L_CDR_CFG:
-            lane_regs[p].cdr_cfg <= merge_strobes(
-                lane_regs[p].cdr_cfg, req_q.pwdata, req_q.pstrb
-            ) & 32'h00FF_0F0F;
-            L_BANK_CTRL: begin
-              lane_regs[p].bank_ctrl <= merge_strobes(
-                  lane_regs[p].bank_ctrl, req_q.pwdata, req_q.pstrb
-              ) & 32'h1;
-              bank_commit[p] <= req_q.pstrb[0] && req_q.pwdata[1];
-            end
-            L_SHADOW_ALPHA: begin
-              bank_wr[p].valid <= req_q.pstrb[0];
-              bank_wr[p].kind <= BANK_WR_ALPHA;
-              bank_wr[p].index <= '0;
-              bank_wr[p].data <= merge_strobes(
-                  32'(lane_stat[p].shadow.alpha), req_q.pwdata, req_q.pstrb
-              );
-            end
-            L_SHADOW_LEVELS: begin
-              bank_wr[p].valid <= |req_q.pstrb;
-              bank_wr[p].kind <= BANK_WR_LEVELS;
-              bank_wr[p].index <= '0;
-              bank_wr[p].data <= merge_strobes(
-                  lane_stat[p].shadow.levels, req_q.pwdata, req_q.pstrb
-              );
-            end
-            L_ADAPT_CFG:
-            lane_regs[p].adapt_cfg <= merge_strobes(
-                lane_regs[p].adapt_cfg, req_q.pwdata, req_q.pstrb
-            ) & 32'hFFFF_000F;
-            L_CNT_CTRL: cnt_clear[p] <= req_q.pstrb[0] && req_q.pwdata[0];
-            default: begin
-              if (lane_offset >= L_SHADOW_TAP &&
-                  lane_offset < L_SHADOW_TAP + 9'(4 * CFG.NUM_TAPS)) begin
-                bank_wr[p].valid <= req_q.pstrb[0];
-                bank_wr[p].kind  <= BANK_WR_TAP;
-                bank_wr[p].index <= tap_index;
-                bank_wr[p].data  <= 32'(req_q.pwdata[TAP_W-1:0]);
-              end
-            end
-          endcase
+        bank_wr[p] <= lane_access[p] ? bank_wr_next : '0;
+        bank_commit[p] <= lane_access[p] && decode_q.lane_write.bank_ctrl && req_q.pstrb[0] &&
+            req_q.pwdata[1];
+        cnt_clear[p] <= lane_access[p] && decode_q.lane_write.cnt_ctrl && req_q.pstrb[0] &&
+            req_q.pwdata[0];
+        if (lane_write[p].ctrl) begin
+          lane_regs[p].ctrl <= merge_strobes(lane_regs[p].ctrl, req_q.pwdata, req_q.pstrb) & 32'h3F;
+        end
+        if (lane_write[p].fe_offset) begin
+          lane_regs[p].fe_offset <=
+              merge_strobes(lane_regs[p].fe_offset, req_q.pwdata, req_q.pstrb) & 32'hFF;
+        end
+        if (lane_write[p].fe_trim) begin
+          lane_regs[p].fe_trim <= merge_strobes(lane_regs[p].fe_trim, req_q.pwdata, req_q.pstrb) &
+              32'hFF;
+        end
+        if (lane_write[p].agc_cfg) begin
+          lane_regs[p].agc_cfg <= merge_strobes(lane_regs[p].agc_cfg, req_q.pwdata, req_q.pstrb) &
+              32'h0FFF;
+        end
+        if (lane_write[p].cdr_cfg) begin
+          lane_regs[p].cdr_cfg <= merge_strobes(lane_regs[p].cdr_cfg, req_q.pwdata, req_q.pstrb) &
+              32'h00FF_0F0F;
+        end
+        if (lane_write[p].bank_ctrl) begin
+          lane_regs[p].bank_ctrl <=
+              merge_strobes(lane_regs[p].bank_ctrl, req_q.pwdata, req_q.pstrb) & 32'h1;
+        end
+        if (lane_write[p].adapt_cfg) begin
+          lane_regs[p].adapt_cfg <=
+              merge_strobes(lane_regs[p].adapt_cfg, req_q.pwdata, req_q.pstrb) & 32'hFFFF_000F;
         end
       end
     end
@@ -712,7 +736,7 @@ module ajr_csr #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign irq_clear_word = merge_strobes('0, req_q.pwdata, req_q.pstrb);
-  assign irq_clear = (glob_write && glob_offset == G_IRQ_STATUS) ? irq_clear_word[NUM_IRQ-1:0] : '0;
+  assign irq_clear = glob_write.irq_status ? irq_clear_word[NUM_IRQ-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

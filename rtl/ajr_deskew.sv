@@ -60,16 +60,22 @@ module ajr_deskew #(
 
   logic [COUNT_W-1:0] write_count;
   logic [COUNT_W-1:0] phase_ref;
-  logic [COUNT_W-1:0] join_phase;
+  logic [COUNT_W-1:0] shown_phase;
+  logic [SEQ_W-1:0] expected_count;
+  logic [SEQ_W-1:0] shown_seq;
+  logic [COUNT_W-1:0] join_distance;
+  logic [COUNT_W-1:0] distance_next;
+  logic [DELAY_W-1:0] join_delay;
+  logic join_in_range;
   logic [IDLE_W-1:0] idle_count;
-  logic [NUM_PHYS-1:0] marker_write;
+  logic [NUM_PHYS-1:0] marker_ready;
+  logic [NUM_PHYS-1:0] form_ready;
   logic [NUM_PHYS-1:0] founders;
+  logic [NUM_PHYS-1:0] first_founder;
   logic [SEQ_W-1:0] founder_seq;
   logic form;
-  logic join_open;
   logic read_load;
   logic take_down;
-  logic group_clear;
   logic any_group_lane_aligned;
 
   // Common write count
@@ -82,56 +88,94 @@ module ajr_deskew #(
   end
 
   // Forming the group
-  assign founders = marker_write & group_lanes;
-  assign form = bond_en && !group_up && (|founders);
+  // The lanes' good states come late, so they enter the form signal last
+  assign form_ready = (bond_en && !group_up) ? (marker_ready & group_lanes) : '0;
+  assign form = |(form_ready & wr_good);
+  assign founders = marker_ready & group_lanes & wr_good;
 
+  // The lowest-numbered founder gives the count
   always_comb begin
     founder_seq = '0;
-    for (int p = NUM_PHYS - 1; p >= 0; p--) begin
-      if (founders[p]) begin
-        founder_seq = wr_seq[p];
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      first_founder[p] = founders[p];
+      for (int q = 0; q < p; q++) begin
+        first_founder[p] &= !founders[q];
       end
+      founder_seq |= first_founder[p] ? wr_seq[p] : '0;
     end
   end
 
-  assign join_open = group_up || form;
-  assign join_phase = group_up ? phase_ref : write_count + COUNT_W'(FORM_DELAY);
+  // Joining delay, the same for every lane. The founders' marker write is
+  // read FORM_DELAY beats later, and a lane that writes a marker while the
+  // group is up waits until the phase comes round. The distance from the
+  // write count to the read phase and its window check are registered a
+  // beat ahead: the phase is fixed while the group is up, so the distance
+  // counts down, and a group that forms starts one below FORM_DELAY.
+  assign distance_next = group_up ? join_distance - COUNT_W'(1) : COUNT_W'(FORM_DELAY - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_distance <= '0;
+      join_in_range <= 1'b0;
+    end else begin
+      join_distance <= distance_next;
+      join_in_range <= (distance_next >= COUNT_W'(CFG.DMIN)) &&
+          (distance_next <= COUNT_W'(CFG.DESKEW_DEPTH - 1));
+    end
+  end
+
+  assign join_delay = group_up ? DELAY_W'(join_distance) : DELAY_W'(FORM_DELAY);
 
   // Marker reads and take-down
   assign read_load = group_up && (write_count == phase_ref + CHECK_LAG);
   assign any_group_lane_aligned = |(aligned & group_lanes);
   assign take_down = group_up && (!bond_en || (idle_count == IDLE_W'(IDLE_LIMIT - 1)));
-  assign group_clear = take_down || !group_up;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_up <= 1'b0;
-      phase_ref <= '0;
-      expected_seq <= '0;
       idle_count <= '0;
       marker_beat <= 1'b0;
       group_down <= 1'b0;
     end else begin
       marker_beat <= read_load && !take_down;
       group_down  <= take_down;
+      // The idle count is zero whenever the group is down
       if (take_down) begin
         group_up   <= 1'b0;
         idle_count <= '0;
       end else if (form) begin
         group_up <= 1'b1;
-        phase_ref <= join_phase;
-        expected_seq <= founder_seq;
-        idle_count <= '0;
       end else if (group_up) begin
         idle_count <= any_group_lane_aligned ? '0 : idle_count + IDLE_W'(1);
-        if (marker_beat) begin
-          expected_seq <= expected_seq + SEQ_W'(1);
-        end
       end
     end
   end
 
-  assign read_phase = MARKER_PHASE_W'(phase_ref);
+  // Read phase and expected count. While the group is down they follow the
+  // write count and the founders every beat, so they hold the right values
+  // once the group forms and the form signal, which comes late from the
+  // lanes' good states, only reaches group_up and the lanes. Software sees
+  // the values of the last group while the group is down.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_ref <= '0;
+      expected_count <= '0;
+      shown_phase <= '0;
+      shown_seq <= '0;
+    end else if (!group_up) begin
+      phase_ref <= write_count + COUNT_W'(FORM_DELAY);
+      expected_count <= founder_seq;
+    end else if (take_down) begin
+      shown_phase <= phase_ref;
+      shown_seq   <= expected_count;
+    end else if (marker_beat) begin
+      expected_count <= expected_count + SEQ_W'(1);
+    end
+  end
+
+  assign read_phase   = MARKER_PHASE_W'(group_up ? phase_ref : shown_phase);
+  assign expected_seq = group_up ? expected_count : shown_seq;
 
   // Lanes
   for (genvar p = 0; p < NUM_PHYS; p++) begin : g_lane
@@ -140,12 +184,14 @@ module ajr_deskew #(
     ) u_lane (
         .clk           (clk),
         .rst_n         (rst_n),
-        .write_count   (write_count),
-        .join_open     (join_open),
-        .join_phase    (join_phase),
-        .group_clear   (group_clear && !form),
+        .write_count   (write_count[DELAY_W:0]),
+        .group_up      (group_up),
+        .take_down     (take_down),
+        .form          (form),
+        .join_delay    (join_delay),
+        .join_in_range (join_in_range),
         .marker_check  (marker_beat),
-        .expected_seq  (expected_seq),
+        .expected_seq  (expected_count),
         .wr_valid      (wr_valid[p]),
         .wr_data       (wr_data[p]),
         .wr_marker     (wr_marker[p]),
@@ -157,7 +203,7 @@ module ajr_deskew #(
         .rd_marker     (rd_marker[p]),
         .rd_seq        (rd_seq[p]),
         .rd_good       (rd_good[p]),
-        .marker_write  (marker_write[p]),
+        .marker_ready  (marker_ready[p]),
         .aligned       (aligned[p]),
         .skew_error    (skew_error[p]),
         .delay         (delay[p]),
@@ -191,6 +237,19 @@ module ajr_deskew #(
 
   down_after_idle :
   assert property (@(posedge clk) disable iff (!rst_n) group_down |-> !group_up);
+
+  distance_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) group_up |->
+      join_distance == phase_ref - write_count && join_in_range == (
+      join_distance >= COUNT_W'(CFG.DMIN) && join_distance <= COUNT_W'(CFG.DESKEW_DEPTH - 1)));
+
+  idle_count_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !group_up |-> idle_count == '0);
+
+  one_first_founder :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      first_founder
+  ) && ((|founders) == (|first_founder)));
 `endif
 
 endmodule

@@ -11,17 +11,18 @@
 // when the lane's marker at the read before was good.
 module ajr_deskew_lane #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
-    localparam int unsigned COUNT_W = $clog2(CFG.MARKER_PERIOD),
     localparam int unsigned DELAY_W = $clog2(CFG.DESKEW_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Common timing
-    input logic [       COUNT_W-1:0] write_count,
-    input logic                      join_open,
-    input logic [       COUNT_W-1:0] join_phase,
-    input logic                      group_clear,
+    // Common timing, with the low bits of the write count
+    input logic [         DELAY_W:0] write_count,
+    input logic                      group_up,
+    input logic                      take_down,
+    input logic                      form,
+    input logic [       DELAY_W-1:0] join_delay,
+    input logic                      join_in_range,
     input logic                      marker_check,
     input logic [ajr_pkg::SEQ_W-1:0] expected_seq,
 
@@ -41,7 +42,7 @@ module ajr_deskew_lane #(
     output logic                                          rd_good,
 
     // State and events
-    output logic               marker_write,
+    output logic               marker_ready,
     output logic               aligned,
     output logic               skew_error,
     output logic [DELAY_W-1:0] delay,
@@ -104,12 +105,14 @@ module ajr_deskew_lane #(
 
   logic rd_marker_good;
   logic last_marker_good;
-  logic [COUNT_W-1:0] join_delay;
-  logic join_in_range;
+  logic join_ready;
+  logic join_now;
+  logic skew_miss;
   logic marker_ok;
 
   // Write side
-  assign marker_write = wr_valid && wr_marker && wr_marker_good && wr_good && !lane_reset;
+  // A good marker written in this beat, before the lane's good state
+  assign marker_ready = wr_valid && wr_marker && wr_marker_good && !lane_reset;
 
   always_comb begin
     write_entry.data = wr_data;
@@ -209,25 +212,39 @@ module ajr_deskew_lane #(
     rd_seq  <= read_entry.seq;
   end
 
-  // Joining and the group marker check
-  assign join_delay = join_phase - write_count;
-  assign join_in_range = (join_delay >= COUNT_W'(CFG.DMIN)) &&
-      (join_delay <= COUNT_W'(CFG.DESKEW_DEPTH - 1));
+  // Joining and the group marker check. The lane's good state and the
+  // group's form signal arrive late in the beat, so each passes one gate
+  // (join_now) on its way to the state. While the group is down every lane
+  // is idle and only the founders' marker write can move it.
+  assign join_ready = marker_ready && (!group_up || (!take_down && (state == ST_IDLE) && join_in_range));
+  assign join_now = wr_good && join_ready && (group_up || form);
+  assign skew_miss = wr_good && marker_ready && group_up && !take_down && (state == ST_IDLE) &&
+      !join_in_range;
   assign marker_ok = rd_marker && (rd_marker_good ? (rd_seq == expected_seq) :
       ((state == ST_ALIGNED) && last_marker_good));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= ST_IDLE;
       delay <= '0;
+    end else if (join_now) begin
+      delay <= join_delay;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
       last_marker_good <= 1'b0;
       skew_error <= 1'b0;
       align_drop <= 1'b0;
       skew_event <= 1'b0;
     end else begin
       align_drop <= 1'b0;
-      skew_event <= 1'b0;
-      if (group_clear) begin
+      skew_event <= skew_miss;
+      if (!group_up) begin
+        state <= join_now ? ST_PENDING : ST_IDLE;
+        skew_error <= 1'b0;
+      end else if (take_down) begin
         state <= ST_IDLE;
         skew_error <= 1'b0;
       end else if (lane_reset) begin
@@ -242,15 +259,11 @@ module ajr_deskew_lane #(
           state <= ST_IDLE;
           align_drop <= 1'b1;
         end
-      end else if ((state == ST_IDLE) && join_open && marker_write) begin
-        if (join_in_range) begin
-          state <= ST_PENDING;
-          delay <= DELAY_W'(join_delay);
-          skew_error <= 1'b0;
-        end else begin
-          skew_error <= 1'b1;
-          skew_event <= 1'b1;
-        end
+      end else if (join_now) begin
+        state <= ST_PENDING;
+        skew_error <= 1'b0;
+      end else if (skew_miss) begin
+        skew_error <= 1'b1;
       end
     end
   end
@@ -282,8 +295,8 @@ module ajr_deskew_lane #(
 
   damaged_marker_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (marker_check && (state != ST_IDLE) && !group_clear && !lane_reset && !rd_marker_good &&
-       !last_marker_good) |=> (state == ST_IDLE));
+      (marker_check && (state != ST_IDLE) && group_up && !take_down && !lane_reset &&
+       !rd_marker_good && !last_marker_good) |=> (state == ST_IDLE));
 
   // The RAM output is undefined except right after a read
   aligned_reads_fresh :
@@ -304,9 +317,13 @@ module ajr_deskew_lane #(
 
   delay_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((state != ST_IDLE) && !group_clear && !lane_reset) |=> $stable(
+      ((state != ST_IDLE) && group_up && !take_down && !lane_reset) |=> $stable(
       delay
   ));
+
+  idle_without_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !group_up |-> (state == ST_IDLE) && !skew_error);
 
   aligned_after_check :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -107,6 +107,8 @@ module tb_deskew #(
   int cycle = 0;
   int errors = 0;
   int phase_ref = -1;
+  int last_phase = 0;
+  int last_seq = 0;
   int reads_checked = 0;
   int groups_formed = 0;
   int downs = 0;
@@ -146,11 +148,17 @@ module tb_deskew #(
     drops += $countones(align_drop);
     for (int p = 0; p < NUM_PHYS; p++) lane_drops[p] += int'(align_drop[p]);
     skews += $countones(skew_event);
+    // While the group is down the status keeps the last group's phase and count
     if (!group_up) begin
       if (aligned != '0) fail("lane aligned without a group");
+      if (int'(read_phase) != last_phase || int'(expected_seq) != last_seq)
+        fail($sformatf("group status %0d and %0d while down, expected %0d and %0d", read_phase,
+                       expected_seq, last_phase, last_seq));
       phase_ref = -1;
       return;
     end
+    last_phase = int'(read_phase);
+    last_seq   = int'(expected_seq);
     if (phase_ref < 0) return;
     if (int'(read_phase) != phase_ref)
       fail($sformatf("read phase %0d, expected %0d", read_phase, phase_ref));
