@@ -81,8 +81,8 @@ restructuring and the lane manager before the repair-time fix.
 Unit                 Slack (ps) a8833cd     End point
 ==================== ========== =========== ================================================================================
 (top)                +1556      +1560       ``lm_status[53]``
-u_csr                -249       +454        ``u_csr.prdata_q[26]$_DFF_PN0_/D``
-u_deskew             -52        +19         ``u_deskew.g_lane[8].u_lane.delay[3]$_DFFE_PN0P_/D``
+u_csr                +1100      +454        ``u_csr.prdata_q[2]$_DFF_PN0_/D``
+u_deskew             +623       +19         ``u_deskew.g_lane[1].u_lane.state[1]$_DFFE_PN0P_/D``
 u_eye_hist           +1260      +930        ``u_eye_hist.hits[136]$_DFF_P_/D``
 u_freq_share         +696       +767        ``u_freq_share.common_step[0]$_DFF_PN0_/D``
 u_lane               +904       +1146       ``g_lane[1].u_lane/good_q$_DFF_PN0_/D``
@@ -100,14 +100,12 @@ u_reset_sync         +2869      +2869       ``u_reset_sync.sync_q[1]$_DFF_PN0_/D
 u_xbar               +106       +396        ``u_xbar.m_axis_tdata[1469]$_DFF_PN0_/D``
 ==================== ========== =========== ================================================================================
 
-Four units miss the clock before repair, so ``make synth`` fails: clock
-recovery (-265 ps at ``phase``), the timing branch (-188 ps at its entry
-stage, ``values``), the register block (-249 ps at its read data) and the
-deskew buffer (-52 ps). The register block and the deskew buffer met the
-clock in the run on a8833cd, and their RTL has not changed since, so their
-misses are the spread of area recovery between runs (a figure moves by 100
-to 200 ps from one run to the next, see "Reading the figures"), and the
-register block's read multiplexer has less margin than that spread. By the
+The rows of the register block and the deskew buffer come from a later
+run, on commit fdd1a93, after the two units were restructured (section
+"Register block and deskew buffer" below). In the run on 5b7ef6a they
+missed the clock by 249 ps and 52 ps. Two units miss the clock before
+repair, so ``make synth`` fails: clock recovery (-265 ps at ``phase``) and
+the timing branch (-188 ps at its entry stage, ``values``). By the
 layout estimate the build misses the clock by 79 ps, on the path from the
 lane's ``adc_valid`` to ``healthy``. Synthesis's note on the estimate says
 that a higher effort or a speed goal meets such a miss two times in three,
@@ -127,8 +125,9 @@ full 1.0 ns input delay. In the shipped build the restructuring did not
 show as a gain: clock recovery went from -156 ps to -265 ps and the timing
 branch from -153 ps to -188 ps. A run between the two, on the timing
 branch's new text and an earlier clock recovery, gave -102 ps and -289 ps.
-The best figures of the two units in any full run are therefore -102 ps for
-the timing branch and -156 ps for clock recovery.
+The best figures of the two units in any full run were therefore -102 ps for
+the timing branch and -156 ps for clock recovery, until the run on fdd1a93,
+with the same text of both, gave the timing branch -76 ps.
 
 One lane
 --------
@@ -271,6 +270,64 @@ synthesized alone still shows -155 ps at the closed-eye limit, because its
 thresholds are then ports with the full 1.0 ns input delay. In the lane the
 limit starts at the threshold register and the average, and the lane run
 below gives the health monitor +282 ps, at the limit from the average.
+
+Register block and deskew buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Alone, the register block and the deskew buffer met the clock with 895 ps
+and 814 ps to spare, but in the shipped build they swung between a pass and
+a miss from one run to the next. In a build of this size synthesis leaves
+wide fan-out trees to the layout, so the figure before repair charges a net
+that drives many gates in full, and both units had several such nets in
+series on their worst paths. A hand synthesis of the 8 + 1 lane build at
+P = 32 with the lane kept showed the paths. In the register block it ran
+from the captured address through the decode and the read multiplexer into
+``prdata_q``. In the deskew buffer it started in the lane manager, reached
+the deskew unit through the lane's good state (``hold_failed`` lowers it),
+and ran through the group's form signal and its fan-out into every lane's
+``delay`` and ``state``.
+
+The register block now decodes a request while it is taken in the setup
+phase. One-hot selects of the lane, the word read and the register written
+are registered with the request, together with the error. The access cycle
+only ORs the selected words onto the read data and gates each write with the
+access as its last step, and a lane's bank write is formed from the captured
+request before that gate. The transfer keeps its one wait state, the read
+data are still those of the first access cycle, and writes still land at its
+end, so nothing changes at the ports.
+
+The deskew unit forms the joining distance and its window check once for
+all lanes instead of in every lane, and registers them a beat ahead. Since
+the read phase is fixed while the group is up, the distance only counts
+down. While the group is down, the read phase and the expected count follow
+the write count and the lowest-numbered founder every beat, and
+``GROUP_STATUS`` shows the values of the last group from separate
+registers. The form signal therefore only reaches ``group_up`` and the
+lanes, and in each lane it and the lane's good state pass one gate on their
+way to the state and the delay. The deskew testbench checks that the group
+status holds while the group is down.
+
+Each unit alone (``make synth SYNTH_TOP=ajr_csr SYNTH_KEEP=
+SYNTH_SCRIPT=tools/synth_groups.tcl``, and ``SYNTH_TOP=ajr_deskew``), and
+the shipped build (``make synth``), gave these slacks before repair:
+
+================ ========== ========= ============ ============
+Unit             Alone,     Alone,    Shipped,     Shipped,
+                 before     after     5b7ef6a      fdd1a93
+================ ========== ========= ============ ============
+Register block   +895       +1,225    -249         +1,100
+Deskew buffer    +814       +1,140    -52          +623
+================ ========== ========= ============ ============
+
+The register block grows from 2,143 to 2,302 registers alone, and the
+deskew buffer from 9,201 to 9,234. The shipped run on fdd1a93 took 14
+minutes on four threads beside other jobs, with 812 s of CPU time and a
+peak of 6.8 GB by synthesis's own count (9.9 GB resident by the system's
+count). It still failed, on clock recovery
+(-248 ps), the timing branch (-76 ps) and the layout estimate (-46 ps, again
+``adc_valid`` to ``healthy``). In the same run the lane manager, whose RTL
+did not change, fell from +414 ps to +22 ps at ``u_repair.keep``. That is
+more than the spread given above, and its cause was not looked into.
 
 Detector steps per stage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,10 +510,10 @@ top's netlist is not laid out.
 Known limits
 ------------
 
-* Clock recovery (-265 ps), the timing branch (-188 ps), the register
-  block (-249 ps) and the deskew buffer (-52 ps) miss the clock before
-  repair in the last full run, so ``make synth`` fails. The best figures of
-  the timing branch and clock recovery in any full run are -102 ps and
+* Clock recovery (-265 ps) and the timing branch (-188 ps) miss the clock
+  before repair in the run on 5b7ef6a, and -248 ps and -76 ps in the run on
+  fdd1a93, so ``make synth`` fails. The best figures of
+  the timing branch and clock recovery in any full run are -76 ps and
   -156 ps.
 * The shipped build misses the layout estimate by 79 ps on the path from
   the lane's ``adc_valid`` to ``healthy``. A higher synthesis effort was not
