@@ -426,6 +426,32 @@ void test_reset_edges(Harness& h) {
   h.dut.penable = 0;
   h.dut.rst_n = 1;
   h.expect_read(AJR_CTRL, AJR_CTRL_RESET, "CTRL after reset in the first cycle");
+
+  // A read whose setup phase falls in reset is taken in its first access
+  // cycle and completes with one more wait state
+  h.dut.rst_n = 0;
+  h.dut.psel = 1;
+  h.dut.penable = 0;
+  h.dut.pwrite = 0;
+  h.dut.paddr = AJR_ID;
+  h.tick();
+  h.dut.rst_n = 1;
+  h.dut.penable = 1;
+  unsigned waits = 0;
+  for (;;) {
+    h.dut.eval();
+    if (h.dut.pready || waits > 4) break;
+    h.tick();
+    waits++;
+  }
+  h.check(waits == 2, "wait states after a setup phase in reset", waits, 2);
+  h.check(h.dut.prdata == AJR_ID_VALUE, "ID after a setup phase in reset", h.dut.prdata,
+          AJR_ID_VALUE);
+  h.check(!h.dut.pslverr, "error after a setup phase in reset", h.dut.pslverr, 0);
+  h.tick();
+  h.dut.psel = 0;
+  h.dut.penable = 0;
+  h.expect_read(AJR_ID, AJR_ID_VALUE, "ID after the transfer across reset");
 }
 
 }  // namespace
