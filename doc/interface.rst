@@ -140,8 +140,8 @@ fast partner must be sampled earlier and earlier).
 The PHY retimes each lane's ADC word into ``clk`` through a FIFO that absorbs a
 drift of ±32 UI (2,048 codes) between that lane's phase and the common phase,
 the unwrapped phase of ``ref_pi_code``. Both phases are zero after ``rst_n``.
-Before the common frequency is valid the common phase follows the
-lowest-numbered tracking lane, so the other lanes that acquire on their own
+Before the common frequency is valid the common phase follows one tracking
+lane ("Frequency sharing"), so the other lanes that acquire on their own
 differ from it by their skew and their own slips during acquisition, lanes
 that are not tracking advance by exactly the common step, and the PHY
 re-centres its FIFO until ``MASTER_STATUS.F_VALID`` is set. From then on the
@@ -561,8 +561,12 @@ while F is valid clears its integrator and uses F at once.
 
 The common step, which moves ``ref_pi_code`` and every lane that is not
 tracking, is the master's total step when a master exists, and F when none
-does, except that before F is valid it is the step of the lowest-numbered
-tracking lane. The common phase therefore follows the live lanes without drift, and a
+does, except that before F is valid it is the total step of the
+lowest-numbered tracking lane whose phase watch is armed (the lane has taken
+a good marker while tracking, with no phase alarm since), or of the
+lowest-numbered tracking lane while no watch is armed. A lane that has not
+yet found its markers is thus never the reference for a watch that compares.
+The common phase therefore follows the live lanes without drift, and a
 dark spare, steered onto the common phase while F is valid ("Clocking and the
 PHY contract"), keeps its place in the deskew window however long it waits.
 

@@ -220,9 +220,10 @@ monitor fails it and the lane manager repairs it. Every lane therefore stays
 within 1,536 codes plus the few codes of the steps in flight of the common
 phase once F is valid.
 
-Before F is valid the common phase follows a lane that is still acquiring
-(the lowest-numbered tracking lane), so neither steering nor recentring
-applies, and a lane that does not track moves by exactly the common step.
+Before F is valid the common phase follows a lane that may still be
+acquiring (a tracking lane, see the frequency sharing rules), so neither
+steering nor recentring applies, and a lane that does not track moves by
+exactly the common step.
 
 Acquisition
 ~~~~~~~~~~~

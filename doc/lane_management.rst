@@ -288,12 +288,17 @@ What the watch measures and what it does not:
   only if its eye closes. While there is no master (no healthy lane, which
   only happens before the first CDR lock or when every lane is down), the
   common step is F, or before F is valid the step of the lowest-numbered
-  tracking lane, which is still acquiring itself. An armed lane may then
-  drift against it and alarm, which restarts its hunt. Such a lane is not
-  healthy, so it is not good, and the alarm costs at most one extra marker
-  period of lock time. In the shipped build's jitter run one of nine lanes
-  alarmed this way, at beat 4,256 of its cold start, long before the group
-  formed; the two-lane runs showed no change in bring-up time.
+  armed lane ("Common step and reference phase"). That lane watches itself
+  as a master does, and every other armed lane is compared with a lane that
+  has found its markers too. Only while no watch is armed does the common
+  phase follow a lane that may still be pulling in, and then no watch
+  compares. When the common phase followed the lowest-numbered tracking lane
+  instead, lane 5 of ``top_all_lanes_skew_short`` with seed 8 took a good
+  marker 60 beats after it began tracking and alarmed 322 beats later, as
+  lane 0 pulled in, 171 beats before F became valid. With the armed lane
+  followed it kept that marker and locked on the next one (hand runs). An
+  armed lane that is not healthy is not good, so such an alarm costs lock
+  time and never a wrong beat.
 * When a master loses its signal, its fast quality detector drops within a
   few beats (dead input or closed eye), and its quality alarm takes it out
   of the election until it has relocked, so the common phase follows
@@ -576,13 +581,30 @@ Common step and reference phase
 ``common_step`` is registered and clamped to ±4 codes. It is the master's
 total step while the master is a candidate. Without one it is F while F is
 valid, and before F is valid it is the total step of the lowest-numbered
-tracking lane (F when no lane tracks). Before the first lock every lane that
-acquires follows the same partner, so a common phase that follows one of
-them keeps the others within their skew and their own acquisition slips of
-it. A common phase that stood still would leave every lane 2 codes further
-away per beat at 200 ppm until the first lock. The reference
-phase accumulator adds ``common_step`` in every beat, and ``ref_pi_code`` is
-its integer part modulo 64. Only ``rst_n`` resets the accumulator.
+tracking lane whose phase watch is armed (``watch_armed``), or of the
+lowest-numbered tracking lane when no tracking lane is armed (F when no lane
+tracks). Before the first lock every lane that acquires follows the same
+partner, so a common phase that follows one of them keeps the others within
+their skew and their own acquisition slips of it. A common phase that stood
+still would leave every lane 2 codes further away per beat at 200 ppm until
+the first lock.
+
+We prefer an armed lane because a lane that is still pulling in moves the
+reference under every armed watch. A lane arms at a good marker, when its
+phase sits near the eye centre, and stays armed only while its phase holds
+within half a UI of the reference, so it follows the partner as closely as
+the lanes it is compared with. The choice is made again in every beat, and
+a change of lane adds no step of its own, because the common step is always
+one lane's step and the reference phase only sums it. A lane that is
+followed from its snapshot on sees the previous lane's steps for two more
+beats, so its sum is its own last two steps less two steps of that lane, at
+most 16 codes against the limit of 32. In the unit test, where the lane
+followed before pulls in at 5 codes per beat against it, the sum stays
+within 10.4 codes.
+
+The reference phase accumulator adds ``common_step`` in every beat, and
+``ref_pi_code`` is its integer part modulo 64. Only ``rst_n`` resets the
+accumulator.
 
 Synthesis
 ---------
@@ -631,6 +653,8 @@ ajr_health     quality_alarm      out  A fast-detector drop took the locked
 ajr_health     acq_failed         out  Failed by the acquisition timeout
 ajr_lane       closed_thresh,     in   Passed to the health monitor from
                acq_timeout             the register block
+ajr_lane       watch_armed        out  The phase watch is armed
+ajr_freq_share watch_armed        in   Per lane, the phase watch is armed
 ajr_lane_mgr   lane_reset         in   Soft reset of each lane
 ajr_lane_mgr   repair_release     in   Pulse that releases the held lanes
 ajr_lane_mgr   repair_holdoff     in   Beats from a refusal to the next
@@ -651,9 +675,10 @@ The phase watch (``ajr_phase_watch``, a unit of its own in every lane) takes
 ``CFG``, ``clk``, ``rst_n`` and ``soft_reset``, the clock recovery's
 ``tracking`` and ``step``, the ``common_step``, and the marker unit's
 ``good_marker`` and ``locked_next`` (as ``marker_lock``), which is the lock
-one cycle ahead. It gives ``alarm``, one cycle, which restarts the hunt, and
+one cycle ahead. It gives ``alarm``, one cycle, which restarts the hunt,
 ``alarm_held``, from the alarm until the cycle in which the marker lock
-rises again.
+rises again, and ``armed``, which the lane passes to frequency sharing as
+``watch_armed``.
 
 Verification
 ------------
@@ -691,13 +716,16 @@ phase_watch      ci    A steady walk alarming in the exact beat, the common
                        they may not take, soft reset, the held alarm until
                        the marker lock rises, and 300,000 random beats with
                        walks, snapshots, tracking changes and resets against
-                       the model
+                       the model, which checks ``alarm``, ``alarm_held`` and
+                       ``armed`` in every beat
 freq_share       ci    Election with and without a preferred master, a master
                        failure during a step of 2.048 codes per beat (F holds
                        for 64 beats and then settles within 512 of the new
-                       frequency), the transfer clamp and the limit of F,
-                       expiry after 8,192 dark beats, and 300,000 random beats
-                       against the model
+                       frequency), the common phase before F is valid
+                       following an armed lane while a lower lane pulls in
+                       (that lane's watch sum stays within 16 codes), the
+                       transfer clamp and the limit of F, expiry after 8,192
+                       dark beats, and 300,000 random beats against the model
 freq_share_l1    ci    The same in the 1 + 1 build, without the election case
 lane_mgr         ci    Commits and every rejection reason, repairs that are
                        accepted, refused, delayed or left to time out, an

@@ -1602,7 +1602,12 @@ Case V16: three lanes of the shipped build do not lock at 0 ppm
   170 beats before F became valid, while the common phase still followed
   lane 0 as it pulled in, and every lane ran clean only 13,054 beats after
   bring-up. The same seed on the design before the fix left lanes 0, 2
-  and 4 unlocked near -0.35 UI and failed at the watchdog.
+  and 4 unlocked near -0.35 UI and failed at the watchdog. On 7b47983,
+  where the held alarms end as the lock rises, seed 8 still gave lane 5
+  that alarm but ran clean 8,958 beats after bring-up. With the common
+  phase following an armed lane before F is valid, lane 5 took no alarm
+  and locked on its second marker, and every lane ran clean 9,004 beats
+  after bring-up (hand runs).
 
   On d4eb7c5 ``top_ser`` (seed 21, shipped build, 0 ppm, brought up at
   25.68 dB, 6 dB above its measuring point) shows the same. Lanes 4 and 5

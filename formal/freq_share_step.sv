@@ -11,7 +11,8 @@ module freq_share_step #(
     input logic [NUM_LANES:0] healthy,
     input logic [NUM_LANES:0] tracking,
     input logic signed [NUM_LANES:0][ajr_pkg::INTEG_W-1:0] integrator,
-    input logic signed [NUM_LANES:0][ajr_pkg::STEP_W-1:0] step
+    input logic signed [NUM_LANES:0][ajr_pkg::STEP_W-1:0] step,
+    input logic [NUM_LANES:0] watch_armed
 );
 
   import ajr_pkg::*;
@@ -46,6 +47,7 @@ module freq_share_step #(
       .tracking      (tracking),
       .integrator    (integrator),
       .step          (step),
+      .watch_armed   (watch_armed),
       .freq          (freq),
       .freq_valid    (freq_valid),
       .transfer      (transfer),

@@ -4,8 +4,8 @@
 // lane's total frequency moves. When the master's health drops the transfer
 // stops in that beat and only resumes from the new master after a settle
 // delay, so F never jumps. The common step (the master's step, or F without a
-// master, or before F is valid the lowest tracking lane's step) also drives the
-// reference phase accumulator.
+// master, or before F is valid the step of the lowest tracking lane that has
+// taken a good marker) also drives the reference phase accumulator.
 module ajr_freq_share #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned NUM_PHYS = ajr_pkg::ajr_num_phys(CFG)
@@ -21,6 +21,7 @@ module ajr_freq_share #(
     input logic        [NUM_PHYS-1:0]                       tracking,
     input logic signed [NUM_PHYS-1:0][ajr_pkg::INTEG_W-1:0] integrator,
     input logic signed [NUM_PHYS-1:0][ ajr_pkg::STEP_W-1:0] step,
+    input logic        [NUM_PHYS-1:0]                       watch_armed,
 
     output logic signed [ajr_pkg::STEP_W-1:0] freq,
     output logic                              freq_valid,
@@ -224,27 +225,36 @@ module ajr_freq_share #(
   logic signed [STEP_W-1:0] step_source;
   logic signed [STEP_W-1:0] step_next;
   logic        [STEP_W-1:0] ref_phase;
-  logic                     first_valid;
-  logic        [PHYS_W-1:0] first_tracking;
+  logic        [ SLOTS-1:0] tracking_all;
+  logic        [ SLOTS-1:0] marked_all;
+  logic        [ SLOTS-1:0] follow_set;
+  logic                     follow_valid;
+  logic        [PHYS_W-1:0] follow;
+
+  assign tracking_all = SLOTS'(tracking);
+  assign marked_all   = SLOTS'(tracking & watch_armed);
+
+  // Before F is valid the common phase follows a tracking lane, so the lanes that acquire on
+  // their own stay near it. We take the lowest one that holds a good marker, because a lane that
+  // is still pulling in drags the reference, and with it the phase watch of every armed lane.
+  assign follow_set   = (|marked_all) ? marked_all : tracking_all;
 
   always_comb begin
-    first_valid = 1'b0;
-    first_tracking = '0;
+    follow_valid = 1'b0;
+    follow = '0;
     for (int p = NUM_PHYS - 1; p >= 0; p--) begin
-      if (tracking[p]) begin
-        first_valid = 1'b1;
-        first_tracking = PHYS_W'(p);
+      if (follow_set[p]) begin
+        follow_valid = 1'b1;
+        follow = PHYS_W'(p);
       end
     end
   end
 
-  // Before F is valid the common phase follows the lowest tracking lane, so the lanes that
-  // acquire on their own do not drift away from it while no lane is locked
   always_comb begin
     if (keep) begin
       step_source = step_all[master];
-    end else if (!freq_valid && first_valid) begin
-      step_source = step_all[first_tracking];
+    end else if (!freq_valid && follow_valid) begin
+      step_source = step_all[follow];
     end else begin
       step_source = freq;
     end
@@ -300,6 +310,16 @@ module ajr_freq_share #(
   )) <= PI_W'(4) || PI_W'(ref_pi_code - $past(
       ref_pi_code
   )) >= PI_W'(64 - 4));
+
+  a_follows_tracking_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) follow_valid |-> tracking_all[follow]);
+
+  a_follows_marked_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) (|marked_all) |-> marked_all[follow]);
+
+  a_follows_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_valid |-> (follow_set & ((SLOTS'(1) << follow) - SLOTS'(1))) == '0);
 
   a_common_step_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)

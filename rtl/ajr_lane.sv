@@ -34,6 +34,7 @@ module ajr_lane #(
     output logic signed [ajr_pkg::INTEG_W-1:0] integrator,
     output logic                               tracking,
     output logic                               healthy,
+    output logic                               watch_armed,
 
     // Lane manager
     input logic                          mapped,
@@ -322,6 +323,7 @@ module ajr_lane #(
       // The held alarm ends in the cycle the lock shows, so the lane is good at its confirming
       // marker and joins the group there rather than one marker period later
       .marker_lock(marker_lock_next),
+      .armed(watch_armed),
       .alarm(phase_alarm),
       .alarm_held(phase_alarm_held)
   );

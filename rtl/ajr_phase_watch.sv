@@ -25,6 +25,7 @@ module ajr_phase_watch #(
     input logic                              good_marker,
     input logic                              marker_lock,
 
+    output logic armed,
     output logic alarm,
     output logic alarm_held
 );
@@ -50,7 +51,6 @@ module ajr_phase_watch #(
     end
   end
 
-  logic                     armed;
   logic signed [DIFF_W-1:0] diff;
   logic signed [DIFF_W-1:0] diff_next;
   logic                     over;

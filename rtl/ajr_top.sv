@@ -107,6 +107,7 @@ module ajr_top #(
   logic signed [NUM_PHYS-1:0][INTEG_W-1:0] lane_integrator;
   logic [NUM_PHYS-1:0] lane_tracking;
   logic [NUM_PHYS-1:0] lane_healthy;
+  logic [NUM_PHYS-1:0] lane_watch_armed;
   logic [NUM_PHYS-1:0] hunt_restart;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] hunt_id;
   logic [NUM_PHYS-1:0] hunt_id_valid;
@@ -151,6 +152,7 @@ module ajr_top #(
         .integrator(lane_integrator[p]),
         .tracking(lane_tracking[p]),
         .healthy(lane_healthy[p]),
+        .watch_armed(lane_watch_armed[p]),
         .mapped(mapped[p]),
         .hold_failed(hold_failed[p]),
         .hunt_restart(hunt_restart[p]),
@@ -199,6 +201,7 @@ module ajr_top #(
       .tracking(lane_tracking),
       .integrator(lane_integrator),
       .step(lane_step),
+      .watch_armed(lane_watch_armed),
       .freq(freq),
       .freq_valid(freq_valid),
       .transfer(transfer),

@@ -25,6 +25,7 @@ module tb_freq_share #(
   logic [NUM_PHYS-1:0] tracking = '0;
   logic signed [NUM_PHYS-1:0][INTEG_W-1:0] integrator = '0;
   logic signed [NUM_PHYS-1:0][STEP_W-1:0] step = '0;
+  logic [NUM_PHYS-1:0] watch_armed = '0;
   logic signed [STEP_W-1:0] freq;
   logic freq_valid;
   logic signed [STEP_W-1:0] transfer;
@@ -46,6 +47,7 @@ module tb_freq_share #(
       .tracking(tracking),
       .integrator(integrator),
       .step(step),
+      .watch_armed(watch_armed),
       .freq(freq),
       .freq_valid(freq_valid),
       .transfer(transfer),
@@ -158,7 +160,9 @@ module tb_freq_share #(
       fail($sformatf("ref_pi_code %0d, model %0d", ref_pi_code, (m_phase >> STEP_FRAC) & 63));
   endfunction
 
-  function automatic int lowest_tracking();
+  // Before F is valid: the lowest tracking lane with a good marker, else the lowest tracking lane
+  function automatic int followed_lane();
+    for (int p = 0; p < int'(NUM_PHYS); p++) if (tracking[p] && watch_armed[p]) return p;
     for (int p = 0; p < int'(NUM_PHYS); p++) if (tracking[p]) return p;
     return 0;
   endfunction
@@ -202,7 +206,7 @@ module tb_freq_share #(
     m_phase = m_phase + m_common;
     if (keep) m_common = clamp(int'($signed(step[m_master])), FOUR_CODES);
     else if (!m_freq_valid && |tracking)
-      m_common = clamp(int'($signed(step[lowest_tracking()])), FOUR_CODES);
+      m_common = clamp(int'($signed(step[followed_lane()])), FOUR_CODES);
     else m_common = clamp(m_freq, FOUR_CODES);
 
     // Common frequency and expiry
@@ -230,9 +234,12 @@ module tb_freq_share #(
   int true_freq  [NUM_PHYS];
   int plant_integ[NUM_PHYS];
 
+  bit hand_steps = 0;
+
   function automatic void plant_drive();
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
       integrator[p] = INTEG_W'(plant_integ[p]);
+      if (hand_steps) continue;
       step[p] = STEP_W'(clamp(int'(freq) + plant_integ[p] + rand_range(-300, 300), FOUR_CODES));
       // Out-of-range steps now and then, which the common step must clamp
       if (rand_range(0, 499) == 0)
@@ -254,6 +261,7 @@ module tb_freq_share #(
 
   int seen_freq;
   int seen_transfer;
+  int seen_common;
 
   task automatic beat();
     @(negedge clk);
@@ -262,6 +270,7 @@ module tb_freq_share #(
     if (model_on) model_check();
     seen_freq = int'(freq);
     seen_transfer = int'(transfer);
+    seen_common = int'(common_step);
     @(posedge clk);
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog at cycle %0d", cycle);
@@ -319,6 +328,82 @@ module tb_freq_share #(
     if (master_valid) fail("a lane that is not tracking stayed master");
     tracking = '1;
     pref_master = PHYS_NONE;
+  endtask
+
+  // The phase watch of a lane sums its own step minus the common step of the beat before. Before
+  // F is valid and without a master, that sum must stay small for a lane with a good marker
+  // while a lower lane is still pulling in, because the common phase follows the marked lane.
+  int watch_sum;
+  int watch_common_q;
+  int watch_worst;
+
+  task automatic watch_beats(int n, int lane, int partner_step, int pulling_step, bit check);
+    bit reported = 0;
+    for (int b = 0; b < n; b++) begin
+      for (int p = 0; p < int'(NUM_PHYS); p++)
+        step[p] = STEP_W'(partner_step + rand_range(-2000, 2000));
+      step[0] = STEP_W'(pulling_step);
+      beat();
+      watch_sum += int'($signed(step[lane])) - watch_common_q;
+      watch_common_q = seen_common;
+      if (!check) continue;
+      if (watch_sum > watch_worst) watch_worst = watch_sum;
+      if (-watch_sum > watch_worst) watch_worst = -watch_sum;
+      if (!reported && (watch_sum > 16 * ONE_CODE || watch_sum < -16 * ONE_CODE)) begin
+        fail($sformatf("lane %0d moved %0d LSB against the common phase", lane, watch_sum));
+        reported = 1;
+      end
+    end
+  endtask
+
+  task automatic case_follow_marked();
+    int marked;
+    int partner_step;
+    $display("case: before F is valid the common phase follows a lane with a good marker");
+    reset_all();
+    marked = NUM_PHYS - 1;
+    partner_step = -134218;
+    healthy = '0;
+    tracking = '1;
+    watch_armed = '0;
+    pref_master = PHYS_NONE;
+    hand_steps = 1;
+    watch_sum = 0;
+    watch_common_q = 0;
+    watch_worst = 0;
+
+    // Lane 0 pulls in at 3 codes per beat against the partner, the others follow the partner
+    watch_beats(20, marked, partner_step, 3 * ONE_CODE, 0);
+    if (int'(common_step) != 3 * ONE_CODE) fail("common step does not follow lane 0 before any marker");
+
+    // The highest lane takes a good marker, and its watch starts from zero
+    watch_armed[marked] = 1'b1;
+    watch_sum = 0;
+    watch_beats(500, marked, partner_step, 3 * ONE_CODE, 1);
+    if (freq_valid || master_valid) fail("F valid or a master during the case");
+
+    // A lower lane takes a good marker too, and the common phase moves over to it
+    if (NUM_PHYS > 2) begin
+      watch_armed[1] = 1'b1;
+      watch_beats(500, marked, partner_step, 3 * ONE_CODE, 1);
+    end
+
+    // With no good marker left the common phase follows lane 0 again
+    watch_armed = '0;
+    watch_beats(4, marked, partner_step, 3 * ONE_CODE, 0);
+    if (int'(common_step) != 3 * ONE_CODE) fail("common step does not return to lane 0");
+
+    // A healthy lane is master, whatever the markers say
+    watch_armed[marked] = 1'b1;
+    healthy[0] = 1'b1;
+    beats(3);
+    if (!master_valid || master != 0) fail("lane 0 not master once healthy");
+    if (int'(common_step) != 3 * ONE_CODE) fail("common step does not follow the master");
+    $display("  the marked lane's watch moved at most %0.2f codes (limit 16)",
+             real'(watch_worst) / real'(ONE_CODE));
+    hand_steps = 0;
+    watch_armed = '0;
+    healthy = '0;
   endtask
 
   task automatic case_handoff_during_step();
@@ -398,8 +483,8 @@ module tb_freq_share #(
     beat();
     #1;
     if (freq_valid || freq != 0) fail("F not cleared after 8,192 dark beats");
-    // Without F the common step follows the lowest tracking lane (checked against the model
-    // in every beat), and F when no lane tracks
+    // Without F the common step follows a tracking lane (checked against the model in every
+    // beat), and F when no lane tracks
     tracking = '0;
     beat();
     beat();
@@ -414,6 +499,7 @@ module tb_freq_share #(
     for (int b = 0; b < int'(RANDOM_BEATS); b++) begin
       if (rand_range(0, 199) == 0) healthy[rand_range(0, NUM_PHYS-1)] ^= 1'b1;
       if (rand_range(0, 399) == 0) tracking[rand_range(0, NUM_PHYS-1)] ^= 1'b1;
+      if (rand_range(0, 299) == 0) watch_armed[rand_range(0, NUM_PHYS-1)] ^= 1'b1;
       if (rand_range(0, 4999) == 0) healthy = '0;
       if (rand_range(0, 999) == 0)
         pref_master = (rand_range(0, 3) == 0) ? PHYS_NONE : 4'(rand_range(0, 15));
@@ -445,6 +531,7 @@ module tb_freq_share #(
     rst_n = 1;
     model_on = 1;
     case_election();
+    case_follow_marked();
     case_handoff_during_step();
     case_clamp();
     case_expiry();

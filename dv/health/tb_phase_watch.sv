@@ -22,6 +22,7 @@ module tb_phase_watch #(
   logic signed [STEP_W-1:0] common_step = '0;
   logic                     good_marker = 1'b0;
   logic                     marker_lock = 1'b0;
+  logic                     armed;
   logic                     alarm;
   logic                     alarm_held;
 
@@ -36,6 +37,7 @@ module tb_phase_watch #(
       .common_step(common_step),
       .good_marker(good_marker),
       .marker_lock(marker_lock),
+      .armed(armed),
       .alarm(alarm),
       .alarm_held(alarm_held)
   );
@@ -129,6 +131,7 @@ module tb_phase_watch #(
       if (!rst_n) model_reset();
       else model_step();
       #1;
+      if (armed !== m_armed) fail($sformatf("armed %b, model %b", armed, m_armed));
       if (alarm !== m_alarm) fail($sformatf("alarm %b, model %b", alarm, m_alarm));
       if (alarm_held !== m_held) fail($sformatf("alarm_held %b, model %b", alarm_held, m_held));
       if (alarm) alarms++;
@@ -349,7 +352,8 @@ module tb_phase_watch #(
       if (rand_range(0, 49999) == 0) begin
         #2 rst_n = 0;
         #1;
-        if (alarm !== 1'b0 || alarm_held !== 1'b0) fail("outputs not at their reset values during reset");
+        if (armed !== 1'b0 || alarm !== 1'b0 || alarm_held !== 1'b0)
+          fail("outputs not at their reset values during reset");
         tick(2);
         rst_n = 1;
       end
