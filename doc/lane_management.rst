@@ -619,13 +619,16 @@ units in the chip. The layout estimate of the lane manager's
 ``hold_failed`` output is +3 ps under those constraints, the smallest
 margin of the three units. The lane manager's row was measured again after
 the hold-off, the cancel, the soft-reset rule and ``group_lanes`` were
-added, and the other two rows are older.
+added, and the frequency-sharing row after the common step came to follow
+an armed lane, which took its ``common_step`` end point from +1,084 ps to
++956 ps. The health monitor's row is older.
 
 ============== ====== ========= ============ ===========================
 Unit           Cells  Registers Slack (ps)   Worst path
 ============== ====== ========= ============ ===========================
 ajr_health     2,247  325       +1,007       MSE accumulator to ``mse``
-ajr_freq_share 774    101       +368         ``healthy`` to ``freq``
+ajr_freq_share 832    101       +539         ``tracking`` to
+                                                ``transfer``
 ajr_lane_mgr   2,984  332       +86          lane status to the kept
                                                 repair need (``keep``)
 ============== ====== ========= ============ ===========================

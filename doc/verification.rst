@@ -1635,3 +1635,10 @@ Not yet checked
   tests.
 * A stated tolerance for lanes that are not tracking. The bench bounds
   them by the PHY's 2,048 codes until the interface chapter gives one.
+* A top-level check that no lane takes a phase alarm before F is valid.
+  The rule that the common phase follows an armed lane is tested in the
+  frequency-sharing unit test only. The bench has no argument that fails on
+  ``LANE_STATUS.PHASE_ALARM`` during bring-up, and with seed 8 of
+  ``top_all_lanes_skew_short`` every lane runs clean within 46 beats of the
+  same time with and without the rule, so a bound on bring-up beats does
+  not tell them apart.
