@@ -296,7 +296,12 @@ What the watch measures and what it does not:
   instead, lane 5 of ``top_all_lanes_skew_short`` with seed 8 took a good
   marker 60 beats after it began tracking and alarmed 322 beats later, as
   lane 0 pulled in, 171 beats before F became valid. With the armed lane
-  followed it kept that marker and locked on the next one (hand runs). An
+  followed it kept that marker and locked on the next one (hand runs). A
+  lane that is still trying a wrong frequency can arm too, on a marker taken
+  as its phase sweeps through the eye, and the lanes compared with it then
+  alarm as before. In ``top_lock_time`` (+200 ppm) lane 3 armed that way in
+  the beat in which lane 7 armed on the right frequency, and lane 7 alarmed
+  11 beats later (the earlier rule gave lane 7 that alarm and one more). An
   armed lane that is not healthy is not good, so such an alarm costs lock
   time and never a wrong beat.
 * When a master loses its signal, its fast quality detector drops within a
@@ -592,8 +597,10 @@ the first lock.
 We prefer an armed lane because a lane that is still pulling in moves the
 reference under every armed watch. A lane arms at a good marker, when its
 phase sits near the eye centre, and stays armed only while its phase holds
-within half a UI of the reference, so it follows the partner as closely as
-the lanes it is compared with. The choice is made again in every beat, and
+within half a UI of the reference. That makes it a better reference than a
+lane that has no marker yet, though not a locked one, because a lane on a
+wrong trial frequency can take a marker as its phase sweeps through the eye
+("Phase watch"). The choice is made again in every beat, and
 a change of lane adds no step of its own, because the common step is always
 one lane's step and the reference phase only sums it. A lane that is
 followed from its snapshot on sees the previous lane's steps for two more
