@@ -275,7 +275,11 @@ table since, as the rules allow: ``m21``, ``m24`` and ``m26`` do not build
 accepted until the runner began to compile every mutant on its own first),
 and the lines of ``m28`` and ``m30`` are gone after the register block began
 to register its request. One row left earlier because its line was rewritten.
-Later draws added ``m31`` to ``m36`` in their place. ``mutants/units.txt``
+Later draws added ``m31`` to ``m36`` in their place. The lines of ``m01``,
+``m17`` (register block) and ``m16`` (deskew buffer) went when the register
+block came to decode its request in the setup phase and the deskew buffer
+to form the joining delay once for all lanes, and a draw from that commit
+added ``m37`` to ``m39``. ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
 A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
