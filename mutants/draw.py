@@ -25,6 +25,7 @@ UNITS = [
     (r"ajr_freq_share\.sv", "freq_share", "freq_share*"),
     (r"ajr_frontend\.sv", "frontend", "frontend_*"),
     (r"ajr_health\.sv", "health", "health*"),
+    (r"ajr_phase_watch\.sv", "health", "phase_watch"),
     (r"ajr_lane_mgr(_\w+)?\.sv", "lane_mgr", "lane_mgr*"),
     (r"ajr_lane\.sv", "top", "top_one_lane"),
     (r"ajr_marker(_\w+)?\.sv", "marker", "marker_*"),
