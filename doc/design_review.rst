@@ -493,6 +493,34 @@ so.
      - ``timing_zero_ppm_seeded`` (fails without the fix),
        ``timing_zero_ppm_cold``, ``cdr_*`` (the hold against the model),
        ``top_all_lanes_skew_short`` passes
+   * - V17
+     - Before F was valid the common phase followed the lowest tracking
+       lane, even while that lane was still pulling in, so a lane that had
+       already taken a good marker saw its phase move against the
+       reference and took a false phase alarm. In
+       ``top_all_lanes_skew_short`` with seed 8, lane 5 alarmed 171 beats
+       before F became valid while lane 0 pulled in.
+     - Low
+     - Before F is valid and without a master the common phase follows the
+       lowest tracking lane whose phase watch is armed, and the lowest
+       tracking lane only while no watch is armed. The watch's own rules
+       are unchanged, so every lane that delivers unflagged words is
+       watched as before. A lane that arms on a marker swept through the
+       eye can still be followed while it pulls in (README, known issues).
+     - ``freq_share`` (an armed lane above a lane pulling in at 5 codes a
+       beat, which fails on a copy with the old rule), ``phase_watch``,
+       ``top_all_lanes_skew_short`` with seed 8 by hand (no alarm). No
+       top-level test fails without the fix: open
+   * - V18
+     - A locked lane whose phase steps by 0.25 UI and, three marker periods
+       later, back by -0.25 UI can slip on the second step: the code first
+       moves the wrong way, CDR lock drops and the lane locks again 2 to 5
+       UI away. It is erased throughout, so no wrong word leaves, but it
+       joins one marker period late.
+     - Medium
+     - None yet. The cause in clock recovery has not been found, and the
+       step is followed when it comes 12,800 beats later.
+     - ``top_phase_step_quarter`` and ``_l4`` (known issues)
    * - T1
      - The frequency-sharing unit missed the clock before repair (-112 ps
        at ``freq``). The lanes' health reaches the transfer gate late in
@@ -569,3 +597,20 @@ so.
        a lane that has failed while it holds the lane, until the hold
        ends.
      - ``top_soft_reset_failed``
+   * - T5
+     - In the shipped build the register block (-249 ps) and the deskew
+       buffer (-52 ps) missed the clock before repair, while each alone had
+       more than 800 ps to spare. Their worst paths ran through nets of wide
+       fan-out that synthesis leaves unbuffered: the register block's
+       address decode into the read multiplexer, and the group's form
+       signal into every deskew lane's delay and state.
+     - Medium
+     - The register block decodes the address in the setup phase and keeps
+       one-hot selects with the request, so the access cycle only ORs the
+       selected words. The deskew buffer forms the joining distance and its
+       window check once for all lanes, a beat ahead, as a count-down, and
+       the form signal only reaches ``group_up`` and the lanes' gates.
+     - ``csr_*`` (with a new case of a setup phase in reset), ``bond_*``,
+       ``deskew_window``, the top-level ci tests, the long repair and
+       dark-spare runs on the 2 + 1 and four-lane builds, ``make synth``
+       (+1,100 ps and +623 ps)
