@@ -395,6 +395,9 @@ before the first shifted beat of that lane leaves the block:
   from the locked position ("Marker lock"), or, if that marker is damaged,
   until the group's marker read after it. Beats of that lane written before
   then leave unflagged and shifted. This is a known issue of the block.
+  Such a step reaches the block as one symbol lost or repeated in an
+  otherwise normal signal, and payload beats carry no redundancy, so only
+  the next marker can show it.
 
 The closed-eye check compares the lane with its own average, so its
 false-alarm behaviour does not depend on the SNR. In normal traffic on the
