@@ -1045,12 +1045,13 @@ Two findings about the existing tests:
   the master in the same way, and both fail when the lane they fail carries
   no logical lane.
 
-Runs on the design as it stands
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Runs on the RTL of 5b7ef6a
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The randomized reconfiguration runs were repeated on commit 5b7ef6a, whose
-RTL is that of the design as it stands, three at a time at a load average
-of 5 to 20:
+The RTL of commit 5b7ef6a stood until the register block, the deskew
+buffer and the common phase before F is valid were changed (cases T5 and
+V17 of the design review). The randomized reconfiguration runs were
+repeated on it, three at a time at a load average of 5 to 20:
 
 ===================== ======== ======== =============================================
 Test                  Build    Run time State
@@ -1099,6 +1100,38 @@ top_master_fail_step_low_snr_shipped  shipped  532 s    Passes: master lane 2 (l
 ===================================== ======== ======== ========================================
 
 The first three are in the ci suite and the last in the long suite.
+
+The four-lane data-integrity runs and two shipped-build runs were made on
+commit 7b47983, with the same RTL, through ``dv/run_tests.sh long`` at a
+load average of 5 to 15:
+
+======================= ======== ======== ==========================================
+Test                    Build    Run time State
+======================= ======== ======== ==========================================
+top_dark_spare_l4       p64_l4   2,053 s  Passes: spare dark for 330,000 beats at
+                                          +200 ppm, repair in 8,243 beats, 0 of
+                                          8.76·10^7 payload symbols wrong, worst
+                                          drift of a lane not tracking 0 codes
+top_dark_spare_minus_l4 p64_l4   2,078 s  Passes: the same at -200 ppm, repair in
+                                          8,243 beats, 0 of 8.76·10^7 wrong
+top_repair_200_l4       p64_l4   5,534 s  Passes: 200 events (74 repairs, 31 planned
+                                          switches, 36 bank loads, 27 handoffs, 32
+                                          count changes), 0 of 1.84·10^8 payload
+                                          symbols wrong, worst repair 8,797 beats,
+                                          worst drift of a lane not tracking 488
+                                          codes
+top_ser                 shipped  1,424 s  Passes: RTL SER 4.06e-5 over 2.56·10^7
+                                          symbols at 19.68 dB, model SER 1e-4 at
+                                          19.38 dB
+top_all_lanes_skew      shipped  488 s    Passes: every lane clean 8,982 beats after
+                                          bring-up, 0 of 9,613,920 payload symbols
+                                          wrong
+======================= ======== ======== ==========================================
+
+The two dark-spare runs printed the same bring-up, request and repair
+figures at the two offsets and seeds. Their events fall on marker
+boundaries, but why every figure matched was not looked into. ``top_jitter_low_snr`` was started beside them and stopped
+before its end to free the machine.
 
 Runs on c09d374
 ~~~~~~~~~~~~~~~
