@@ -344,7 +344,7 @@ Layout
 
 ``make pnr`` lays the design out unit by unit. A block is laid out whole
 only up to 40,000 cells, and the shipped build (12.4 million cells), one
-lane (1.4 million) and even the one-lane top at P = 32 (621,779 cells in
+lane (1.4 million) and even the one-lane top at P = 32 (674,307 cells in
 synthesis) are far past that. Each unit is synthesized alone and laid out
 by the stock OpenROAD flow from ``syn/config.mk`` and ``syn/ajr_top.sdc``,
 with the slow corner (WC) and the fast corner (BC) both timed after
@@ -364,7 +364,7 @@ ajr_mlse         shipped                  987,490
 ajr_slicer       shipped                  292,417
 ajr_slicer       P = 32, 8 taps           64,267
 ajr_ffe          shipped                  267,051
-ajr_top_p32_l1   one lane, P = 32, 8 taps 621,779
+ajr_top_p32_l1   one lane, P = 32, 8 taps 674,307
 ================ ======================== ==================
 
 The deskew lane carries the SRAM macros of the deskew buffer (eleven
@@ -398,19 +398,19 @@ its minimum and its maximum delay.
 Unit              Size                Cells  Macros WC setup WC hold BC setup BC hold Unrouted DRC Equivalence
 ================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
 ajr_lane_mgr      shipped             3,992  0      +194.4   +10.1   +620.8   +7.4    0        0   proved
-ajr_freq_share    shipped             1,596  0      +647.5   +67.6   +838.3   +10.1   0        0   proved
+ajr_freq_share    shipped             1,610  0      +635.5   +68.8   +831.7   +10.6   0        0   proved
 ajr_health        shipped             5,604  0      +407.9   +25.4   +1,259.2 +39.2   0        0   proved
 ajr_marker        shipped             14,043 0      +671.3   +20.3   +847.1   +7.8    0        0   proved
 ajr_cdr           shipped             11,337 0      +109.7   +13.2   +1,101.9 +37.9   0        0   proved
 ajr_xbar          shipped             42,163 0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   proved
-ajr_csr           shipped             30,254 0      +1,136.0 +80.8   +1,614.0 +47.6   0        0   proved
+ajr_csr           shipped             30,400 0      +1,240.7 +86.6   +1,669.3 +45.1   0        0   proved
 ajr_adapt         shipped             11,613 0      +943.3   +25.2   +1,519.1 +19.2   0        0   proved
 ajr_frontend      shipped             41,175 0      +898.0   +71.5   +1,491.4 +33.0   0        0   proved
-ajr_deskew_lane   shipped             8,775  11     +769.0   +32.6   +896.2   +15.5   0        0   proved
+ajr_deskew_lane   shipped             7,604  11     +851.9   +20.9   +933.6   +25.4   0        0   proved
 ajr_eye_hist      shipped             32,143 0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
 ajr_ffe_p32       P = 32, 8 taps      40,731 0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
 ajr_slicer_p16    P = 16, 8 taps      39,254 0      +339.7   +38.3   +1,199.7 +22.9   0        0   proved
-ajr_deskew_p32_l2 2 + 1 lanes, P = 32 6,694  9      +1,529.2 +23.1   +1,783.9 +21.3   0        0   proved
+ajr_deskew_p32_l2 2 + 1 lanes, P = 32 7,171  9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   proved
 ================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
 
 Cells are counted after layout, with tap cells and the buffers of the
@@ -421,14 +421,17 @@ buffers. Each routed netlist is proved equal to the RTL of its unit with
 registers free (mode replace), so a register that layout copies or merges
 still passes. A net counts as routed when it carries a wire.
 
-The seven units whose RTL changed in the last round (the lane manager,
-frequency sharing, the health monitor, the marker unit, clock recovery, the
-register block and the timing branch) were laid out again on the design as
-it stands (commit 5b7ef6a, whose RTL of the first four equals that of
-commit eb777a6, where they ran), in two runs of ``make pnr`` with
-``PNR_UNITS`` set to them. The other seven rows were measured on the RTL of
-commit d4eb7c5, and their RTL has not changed since, apart from the
-crossbar's new assertions, which synthesis does not read. Before that, the
+The register block, frequency sharing, the deskew lane and the two-lane
+deskew buffer were laid out again on the design as it stands, after the
+register block's decode, the deskew buffer's joining distance and the
+common phase before F is valid were changed, in one run of ``make pnr``
+with ``PNR_UNITS`` set to those four. The lane manager, the health
+monitor, the marker unit, clock recovery and the timing branch were laid
+out on commit 5b7ef6a (whose RTL of the first three equals that of commit
+eb777a6, where they ran), and their RTL has not changed since. The other
+five rows were measured on the RTL of commit d4eb7c5, and their RTL has not
+changed since, apart from the crossbar's new assertions, which synthesis
+does not read. Before that, the
 table was gathered in one ``make pnr`` over the first thirteen units,
 a second run over the four units that had failed in it, after their
 settings were changed (the settings of the other nine did not change), and
@@ -455,7 +458,7 @@ register starts unknown, and the test checks that ``fe_valid``,
 every output sample against its model over 8,811 beats.
 
 The one-lane top at P = 32 (``gates-top``, ``ajr_top_p32_l1``) is
-synthesized whole, to 621,779 cells with 72,726 registers and six SRAM
+synthesized whole, to 674,307 cells with 70,944 registers and six SRAM
 macros, and runs twice:
 
 1. From unknown state, in four states (``dv/gates/tb_top_reset.sv``). Every
@@ -522,7 +525,7 @@ Known limits
   closed-eye limit, because its thresholds are then ports with the full
   input delay. In the lane they come from registers.
 * No whole block is laid out, since the smallest top (one lane at P = 32)
-  is 621,779 cells. The detector has no layout, the FFE and the timing
+  is 674,307 cells. The detector has no layout, the FFE and the timing
   branch are laid out only at a reduced size, and no layout covers a path
   between units.
 * The top-level netlist runs from x in four states only through reset,
