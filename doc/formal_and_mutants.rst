@@ -62,9 +62,12 @@ induction fails the run. ``FORMAL_JOBS`` sets the proofs that run at once and
        ``SKEW_MARGIN`` = 1
      - While a lane is aligned it reads out exactly the beat that was written
        ``delay`` + 2 beats earlier, with that beat's own good and marker
-       flags, taken from the RAM only in the cycle after its read.
+       flags, taken from the RAM only in the cycle after its read. The
+       joining distance, counted down a beat ahead, equals the read phase
+       less the write count while the group is up (also proved, since the
+       induction needs it).
      - Proved, k-induction (depth 18)
-     - 136 s
+     - 116 s
    * - ``cdr_step``
      - ``ajr_cdr``, P = 16 (K = 4)
      - Between two beats out of reset, ``pi_code`` moves by at most 4 codes
@@ -169,7 +172,8 @@ Proof                      Concurrent assertion in the unit
 ``lane_mgr_map``           ``a_map_one_to_one`` and ``a_lanes_in_range`` in
                            ``ajr_lane_mgr``
 ``deskew_order``           ``aligned_read_in_order`` and
-                           ``aligned_reads_fresh`` in ``ajr_deskew_lane``
+                           ``aligned_reads_fresh`` in ``ajr_deskew_lane``,
+                           ``distance_ahead`` in ``ajr_deskew``
 ``cdr_step``               ``a_code_move`` in ``ajr_cdr``
 ``freq_share_step``        ``a_ref_code_step`` in ``ajr_freq_share``
 ========================== ==================================================

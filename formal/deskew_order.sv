@@ -190,6 +190,12 @@ module deskew_order #(
       joined_reads_in_order : assert (&in_order);
       lane_state_consistent : assert (&lane_invariant);
       check_at_phase : assert (!marker_beat || dut.write_count == dut.phase_ref + COUNT_W'(2));
+
+      // The joining distance is counted down a beat ahead of the write count
+      distance_ahead :
+      assert (!group_up || (dut.join_distance == dut.phase_ref - dut.write_count &&
+          dut.join_in_range == (32'(dut.join_distance) >= CFG.DMIN &&
+          32'(dut.join_distance) <= CFG.DESKEW_DEPTH - 1)));
     end
   end
 
