@@ -633,17 +633,18 @@ source position, because Verilator's info file lists a line's points as
 branches only where the line has more than one instance.
 
 The figures below come from the ``make coverage`` run of the ci suite in
-the CI job on commit e65a3b3, the design as it stands (section "Continuous
-integration"). Every ci test passed in its covered build, except
-``top_phase_jump_step``, which fails as its known issue (case V4) and whose
-data is counted. The shipped-build test ``top_all_lanes_skew_short`` is
-left out of the covered run. The run took 1,992 s beside the other steps.
+the CI job on commit a9b31f4, the design as it stands (section "Current
+state"). Every ci test passed in its covered build, except
+``top_phase_jump_step`` and ``top_phase_step_quarter``, which fail as their
+known issues (cases V4 and V18) and whose data is counted. The shipped-build
+test ``top_all_lanes_skew_short`` is left out of the covered run. The run
+took 2,189 s beside the other steps.
 
 ========= ====================== ========= =========================
 Measure   Covered                Target    Make target
 ========= ====================== ========= =========================
-Lines     97.8% (2,305 of 2,356) 90%       ``make coverage``
-Branches  97.5% (781 of 801)     90%       ``make coverage``
+Lines     97.3% (2,303 of 2,368) 90%       ``make coverage``
+Branches  96.6% (771 of 798)     90%       ``make coverage``
 ========= ====================== ========= =========================
 
 The units below full coverage are listed here. Every other RTL file has
@@ -661,14 +662,23 @@ ajr_adapt.sv           154 / 173      57 / 63       The saturation arms of two
                                                     the ``default_bank`` function,
                                                     which no ci test reaches
 ajr_slicer.sv          95 / 101       27 / 30       The error saturation function
-ajr_cdr.sv             281 / 305      108 / 115     A return to the acquisition
+ajr_cdr.sv             283 / 305      109 / 115     A return to the acquisition
                                                     search and the integrator's
                                                     upper clamp
 ajr_health.sv          154 / 155      57 / 59       The ``default`` arm of the
                                                     state machine
 ajr_lane_mgr_repair.sv 159 / 160      65 / 66       The ``default`` arm of the
                                                     state machine
-ajr_csr.sv             385 / 385      113 / 114     One branch arm
+ajr_csr.sv             356 / 372      84 / 93       Every line of the two
+                                                    access-kind functions, which
+                                                    the request decode calls for
+                                                    each transfer, shows no count.
+                                                    The register tests reach every
+                                                    kind, and why no line inside
+                                                    them is counted was not looked
+                                                    into (one branch arm before the
+                                                    decode moved into the setup
+                                                    phase)
 ====================== ============== ============= ================================
 
 A ``default`` arm is entered only from a state value that no named
@@ -682,8 +692,12 @@ point, which shows each missed line.
 The cover points below were counted with the bench as it now stands, in a
 run of the 37 top-level ci tests of the small builds through
 ``dv/run_tests.sh ci``, one test at a time. These are the top-level tests
-that ``make coverage`` runs. ``make coverage`` itself has not been run
-since the bench and the plan share their names. Seven of these tests
+that ``make coverage`` ran before the skew-drift and quarter-step tests
+were added. The ``make coverage`` run of the CI job on commit a9b31f4,
+with those tests, counted 110 group marker beats in 27 tests, 193,976
+erased beats in 23, 9 master handoffs in 7, and 78 and 32, 91 and 19, and
+83 and 26 marker reads of lanes 0, 1 and 2 aligned and not aligned. It gave
+the other points as below and showed the same points not hit. Seven of these tests
 (``top_repair_refused``, ``top_repair_reserved_commit``,
 ``top_repair_stale``, ``top_repair_timeout``, ``top_window_edges``,
 ``top_window_edges_depth`` and ``top_traffic_l8``) were also run in their
@@ -1045,6 +1059,108 @@ Two findings about the existing tests:
   the master in the same way, and both fail when the lane they fail carries
   no logical lane.
 
+Runs on the design as it stands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are of the design after the register block's decode, the deskew
+buffer's joining distance and the common phase before F is valid were
+changed (cases T5 and V17 of the design review), through
+``dv/run_tests.sh`` with seven long tests at once and the ci suite on two
+jobs beside them:
+
+* The ci suite: 112 passed and 0 failed, with ``top_phase_jump_step`` and
+  ``top_phase_step_quarter`` failing as their known issues (1,140 s wall,
+  2,748 s of CPU time).
+* ``make mutants``: 24 killed, 4 proved equivalent, 2 waived, on the table
+  with ``m37`` to ``m39`` drawn in place of the three rows whose lines went
+  (section "Formal proofs and mutants").
+* ``make formal``: every proof passed once the deskew proof also proved the
+  joining distance, which its induction needs since the distance is counted
+  down (``deskew_order``, 116 s).
+* ``make pnr`` of the register block, frequency sharing, the deskew lane
+  and the two-lane deskew buffer, and ``make gates-top``, all passed
+  (``doc/timing.rst``).
+
+The data-integrity cases each pass in strict mode on the 2 + 1 build and on
+the four-lane build:
+
+=============================== ============================== ==================================
+Case                            2 + 1 build                    Four-lane build
+=============================== ============================== ==================================
+Phase jump                      ``top_phase_jump``             ``top_phase_jump_l4``
+64-beat skew, late start        ``top_skew_64_late``           ``top_skew_64_late_l4``
+Dark spare at -200 ppm          ``top_dark_spare_minus``       ``top_dark_spare_minus_l4``
+Partner restart                 ``top_partner_restart``        ``top_partner_restart_l4``
+Planned switch                  ``top_planned_switch``         ``top_planned_switch_l4``
+Dark spare at 26 dB with repair ``top_dark_spare``             ``top_dark_spare_l4``
+Repair with a second failure    ``top_repair_second_failure``  ``top_repair_second_failure_l4``
+200 reconfiguration events      ``top_repair_200``, ``_minus`` ``top_repair_200_l4``
+                                and ``_plus``
+Skew drift, slow and fast       ``top_skew_drift``,            ``top_skew_drift_l4``,
+                                ``top_skew_drift_fast``        ``top_skew_drift_fast_l4``
+=============================== ============================== ==================================
+
+``top_phase_jump``, ``top_skew_drift`` and ``top_skew_drift_fast`` are in
+the ci suite and passed in the run above. The other 2 + 1 tests of the
+table and every four-lane test are in the long suite. One run of sixteen
+long tests at six at a time (475 s wall) passed them all, together with
+``top_skew_drift_master`` and ``top_skew_drift_straddle``, while
+``top_phase_step_quarter_l4`` failed as its known issue (case V18). The
+longer runs on this design:
+
+======================= ======== ======== ==========================================
+Test                    Build    Run time State
+======================= ======== ======== ==========================================
+top_repair_200          p32_l2   1,291 s  Passes: 200 events (71 repairs, 35 planned
+                                          switches, 49 bank loads, 18 handoffs, 27
+                                          count changes), 0 of 3.77·10^7 payload
+                                          symbols wrong, worst repair 9,009 beats
+top_repair_200_minus    p32_l2   1,320 s  Passes: 200 events (79, 30, 40, 20 and
+                                          31), 0 of 4.03·10^7 wrong, worst repair
+                                          8,866 beats
+top_repair_200_plus     p32_l2   1,349 s  Passes: 200 events (73, 38, 37, 19 and
+                                          33), 0 of 4.95·10^7 wrong, worst repair
+                                          8,811 beats
+top_repair_200_l4       p64_l4   5,185 s  Passes: 200 events (74 repairs, 31 planned
+                                          switches, 36 bank loads, 27 handoffs, 32
+                                          count changes), 0 of 1.84·10^8 payload
+                                          symbols wrong, worst repair 8,797 beats
+top_dark_spare_l4       p64_l4   1,607 s  Passes: repair onto a spare dark for
+                                          330,000 beats at +200 ppm in 8,243 beats,
+                                          0 of 8.76·10^7 payload symbols wrong
+top_dark_spare_minus_l4 p64_l4   1,582 s  Passes: the same at -200 ppm, 8,243
+                                          beats, 0 of 8.76·10^7 wrong
+top_all_lanes_skew      shipped  524 s    Passes: every lane clean 8,982 beats after
+                                          bring-up, 0 of 9,613,920 payload symbols
+                                          wrong
+======================= ======== ======== ==========================================
+
+The worst drift of a lane that was not tracking, against the common phase
+from where it stopped, was 526, 528, 485 and 488 codes in the four event
+runs (bound 2,048). ``top_repair_200_l4`` printed the same event counts and
+figures as its run on commit 7b47983 below.
+
+``.ci/run`` passed in a fresh clone of commit a9b31f4 in 2,194 s on the 8
+cores, with ``top_repair_200_l4`` running beside it:
+
+=================== ======== ========== ======
+Step                Wall     CPU time   Peak
+=================== ======== ========== ======
+lint and elab       116 s    88 s       1.1 GB
+``make formal``     286 s    268 s      0.1 GB
+``make test``       625 s    2,624 s    1.6 GB
+``make coverage``   2,189 s  8,689 s    2.5 GB
+``make mutants``    284 s    870 s      1.0 GB
+=================== ======== ========== ======
+
+The covered run gave 97.26% of lines (2,303 of 2,368) and 96.62% of
+branches (771 of 798). Its builds took 7,980 s of CPU time, and its longest
+job was the covered build and run of ``top_registers_added_l4`` (1,151 s).
+The ci suite ran 112 tests to a pass, and ``top_phase_jump_step`` and
+``top_phase_step_quarter`` failed as their known issues. Every plan cover
+point of the 2 + 1 build was hit except the 4-code phase steps and the bank
+swap at a marker word, and the marker reads of lanes 3 to 8 were left to the
+long tests as listed under "Cover points".
 Runs on the RTL of 5b7ef6a
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
