@@ -64,7 +64,7 @@ writes the table below to ``build/synth/units.rst`` from the synthesis
 reports and fails on a missing report, an unparsed line, a unit without a
 figure, a design's worst slack that no unit holds, or a negative slack.
 
-The last run was made on commit 5b7ef6a, the design as it stands, with the
+The last full run of the table was made on commit 5b7ef6a, with the
 restructured timing branch and clock recovery, the repair-time fix and the
 changes to the frequency-sharing unit, the marker search, the lane's good
 flag and the health thresholds described below. It ran unattended on eight

@@ -971,7 +971,7 @@ top_jitter_25                         shipped  25 dB    1,726 s   Passes: worst 
                                                                   8.25·10^7 symbols wrong, no lane erased
 top_jitter_25_minus                   shipped  25 dB    --        Not finished on d4eb7c5 (its run stopped
                                                                   with no output). On e65a3b3, the design
-                                                                  as it stands: passes in 1,773 s, worst
+                                                                  as it stood: passes in 1,773 s, worst
                                                                   0.0163 UI (lane 7, lanes 0.0161 to
                                                                   0.0163, spare 0.0162) at -200 ppm, no
                                                                   slip, strict, 0 of 8.25·10^7 symbols
