@@ -525,7 +525,12 @@ so.
        beat (K = 8) peaks at about +86 six to eight codes early and -116
        nine to eleven codes late, and it crosses zero 13 to 15 codes early.
        Beyond that it is negative over the rest of the UI apart from a weak
-       bump near 25 codes early, and its mean over the whole UI is -17.
+       bump near 25 codes early, and its mean over the whole UI is -17. A
+       sweep that held each offset for 40 beats and returned to the lock
+       point for 80 beats in between, so that the AGC and the LMS had no
+       time to follow, gave a lower peak (+57 six codes early) and the same
+       early edge (12.5 codes), with -16 at 16 codes early and a weak
+       positive region 19 to 27 codes early.
        After the step at beat 22,749 the lane samples 16 codes early, where
        the sum is -12 to -18, so the code drifts from 49 to 41 while the
        lane is still locked, and lock drops at beat 22,803 with the
