@@ -519,42 +519,32 @@ so.
        joins one marker period late.
      - Medium
      - None yet. At P = 32 the step is wider than the detector's range on
-       the early side. We held the phase of a copy of the unit and swept it
-       over one UI in steps of one code, 400 beats each (seed 52, lane 1,
-       by hand, before and after the first step). The mean detector sum per
-       beat (K = 8) peaks at about +86 six to eight codes early and -116
-       nine to eleven codes late, and it crosses zero 13 to 15 codes early.
-       Beyond that it is negative over the rest of the UI apart from a weak
-       bump near 25 codes early, and its mean over the whole UI is -17. A
-       sweep that held each offset for 40 beats and returned to the lock
-       point for 80 beats in between, so that the AGC and the LMS had no
-       time to follow, gave a lower peak (+57 six codes early) and the same
-       early edge (12.5 codes), with -16 at 16 codes early and a weak
-       positive region 19 to 27 codes early.
-       After the step at beat 22,749 the lane samples 16 codes early, where
-       the sum is -12 to -18, so the code drifts from 49 to 41 while the
-       lane is still locked, and lock drops at beat 22,803 with the
-       integrator at -12,561 (-0.19 codes per beat). The integrator then
-       integrates the negative mean of the slipping phase and reaches
-       -110,726 (-1.7 codes per beat) at beat 22,939. A released loop goes
-       back to acquisition only at the end of its 1,024-beat trial count,
-       which came at beat 22,975, 172 beats after the lock loss. By then the
-       lane had walked 227 of its 239 codes. The gain-error correction is
-       not involved, because held at zero the lane slips the same way
-       (-240.6 codes). Why the first step is followed is open. A step at
-       beat 22,749 was followed in both directions when it was the first
-       one, and before that beat the runs with and without the earlier step
-       showed the same taps, levels, AGC gain and loop settings, with the
-       integrator's mean over 150 beats at +7 and -233 (under 0.004 codes
-       per beat). First steps were followed at all 6 beats tried and
-       second steps failed at 5 of 9. A copy that returns to acquisition in
-       the beat lock drops cut the slips of seeds 52, 53 and 54 and of the
-       reversed order to one UI (from 4, 5, 2 and 4 UI). The lane still
-       slips and the test still fails, so that change is not in the RTL.
-     - ``top_phase_step_quarter`` and ``_l4`` (known issues). The sweep and
-       the step runs at other beats were made by hand on copies of the unit
-       and the test, which are not in the project. The four-lane build was
-       not swept
+       the early side. With the phase of lane 1 held and swept over one UI
+       (seed 52), the mean detector sum per beat (K = 8) peaks at +57 to
+       +86 about seven codes early and at -116 about ten codes late, but it
+       crosses zero 12.5 to 15 codes early and is negative over nearly all
+       the rest of the UI (mean -17). After the step at beat 22,749 the lane
+       samples 16 codes early, where the sum is -12 to -18, so the code
+       drifts from 49 to 41 while the lane is still locked, and lock drops
+       at beat 22,803 with the integrator at -12,561 (-0.19 codes per
+       beat). The integrator then integrates the negative mean of the
+       slipping phase, to -110,726 (-1.7 codes per beat) at beat 22,939,
+       until the loop goes back to acquisition at the end of its 1,024-beat
+       trial count (beat 22,975). By then the lane has walked 227 of its
+       239 codes. The gain-error correction plays no part, since held at
+       zero the lane slips the same way (-240.6 codes). Why the first step
+       is followed is open. A step at beat 22,749 is followed in both
+       directions when it comes first, and the taps, levels, AGC gain and
+       settings before it are the same with and without the earlier step.
+       Returning to acquisition in the beat lock drops cut the slips of
+       seeds 52 to 54 and of the reversed order to one UI (from 4, 5, 2 and
+       4 UI), but the lane still slips, so that change is not in the RTL.
+     - ``top_phase_step_quarter`` and ``_l4`` (known issues). The sweeps
+       (one slow, one of 40-beat holds between returns to the lock point)
+       and the steps at other beats were run by hand on copies of the unit
+       and the test that are not in the project. First steps were followed
+       at all 6 beats tried and second steps failed at 5 of 9. The
+       four-lane build was not swept
    * - T1
      - The frequency-sharing unit missed the clock before repair (-112 ps
        at ``freq``). The lanes' health reaches the transfer gate late in
