@@ -521,13 +521,13 @@ so.
      - None yet. At P = 32 the step is wider than the detector's range on
        the early side. With the phase of lane 1 held and swept over one UI
        (seed 52), the mean detector sum per beat (K = 8) peaks at +57 to
-       +86 about seven codes early and at -116 about ten codes late, but it
-       crosses zero 12.5 to 15 codes early and is negative over nearly all
-       the rest of the UI (mean -17). After the step at beat 22,749 the lane
-       samples 16 codes early, where the sum is -12 to -18, so the code
-       drifts from 49 to 41 while the lane is still locked, and lock drops
-       at beat 22,803 with the integrator at -12,561 (-0.19 codes per
-       beat). The integrator then integrates the negative mean of the
+       +86 about seven codes early and at -103 to -116 about ten codes late,
+       but it crosses zero 12.5 to 15 codes early and is negative over
+       nearly all the rest of the UI (mean -17). After the step at beat
+       22,749 the lane samples 16 codes early, where the sum is -12 to -18,
+       so the code drifts from 49 to 41 while the lane is still locked, and
+       lock drops at beat 22,803 with the integrator at -12,561 (-0.19
+       codes per beat). The integrator then integrates the negative mean of the
        slipping phase, to -110,726 (-1.7 codes per beat) at beat 22,939,
        until the loop goes back to acquisition at the end of its 1,024-beat
        trial count (beat 22,975). By then the lane has walked 227 of its
