@@ -532,19 +532,21 @@ so.
        until the loop goes back to acquisition at the end of its 1,024-beat
        trial count (beat 22,975). By then the lane has walked 227 of its
        239 codes. The gain-error correction plays no part, since held at
-       zero the lane slips the same way (-240.6 codes). Why the first step
-       is followed is open. A step at beat 22,749 is followed in both
-       directions when it comes first, and the taps, levels, AGC gain and
-       settings before it are the same with and without the earlier step.
+       zero the lane slips the same way (-240.6 codes). Whether the earlier
+       step matters is not settled. With seed 52 an early step was followed
+       at 7 of 12 tries, and the 5 that failed were second steps. A
+       step at beat 22,749 was followed in both directions when it came
+       first, with the same taps, levels, AGC gain and settings before it
+       as in the run with the earlier step. A late step failed once in 6
+       tries, as a second step whose overshoot crossed the early edge.
        Returning to acquisition in the beat lock drops cut the slips of
        seeds 52 to 54 and of the reversed order to one UI (from 4, 5, 2 and
        4 UI), but the lane still slips, so that change is not in the RTL.
      - ``top_phase_step_quarter`` and ``_l4`` (known issues). The sweeps
        (one slow, one of 40-beat holds between returns to the lock point)
        and the steps at other beats were run by hand on copies of the unit
-       and the test that are not in the project. First steps were followed
-       at all 6 beats tried and second steps failed at 5 of 9. The
-       four-lane build was not swept
+       and the test that are not in the project. The four-lane build was
+       not swept
    * - T1
      - The frequency-sharing unit missed the clock before repair (-112 ps
        at ``freq``). The lanes' health reaches the transfer gate late in
