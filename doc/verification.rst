@@ -1135,6 +1135,30 @@ top_all_lanes_skew      shipped  524 s    Passes: every lane clean 8,982 beats a
                                           wrong
 ======================= ======== ======== ==========================================
 
+After the CI job, four shipped-build tests ran at once on the same RTL
+(commit e9e52cd, whose later commits change documents only):
+
+======================== ======== ======== =========================================
+Test                     Build    Run time State
+======================== ======== ======== =========================================
+top_lock_time            shipped  259 s    Passes: cold lock of every lane at +200
+                                           ppm in 5,131 beats, seeded lock in 605
+top_jitter_low_snr       shipped  1,573 s  Passes: worst RMS phase error 0.0186 UI
+                                           (lane 1, lanes 0.0181 to 0.0186, spare
+                                           0.0184) at +200 ppm and 19.45 dB over
+                                           10^7 symbols per lane, no slip, 7,816 of
+                                           8.25·10^7 payload symbols wrong (SER
+                                           9.47e-5), no lane erased
+top_jitter_low_snr_minus shipped  1,553 s  Passes: worst 0.0186 UI (lane 5, lanes
+                                           0.0183 to 0.0186, spare 0.0185) at
+                                           -200 ppm, no slip, SER 8.54e-5, no lane
+                                           erased
+top_jitter_25            shipped  1,537 s  Passes: worst 0.0164 UI (lane 4, lanes
+                                           0.0160 to 0.0164, spare 0.0161) at
+                                           +200 ppm and 25 dB, no slip, strict, 0
+                                           of 8.25·10^7 symbols wrong
+======================== ======== ======== =========================================
+
 The worst drift of a lane that was not tracking, against the common phase
 from where it stopped, was 526, 528, 485 and 488 codes in the four event
 runs (bound 2,048). ``top_repair_200_l4`` printed the same event counts and
