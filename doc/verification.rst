@@ -1159,6 +1159,32 @@ top_jitter_25            shipped  1,537 s  Passes: worst 0.0164 UI (lane 4, lane
                                            of 8.25·10^7 symbols wrong
 ======================== ======== ======== =========================================
 
+Four more ran at once after them, on commit 8031ce7 (documents only since
+a9b31f4):
+
+===================================== ======== ======== ==================================
+Test                                  Build    Run time State
+===================================== ======== ======== ==================================
+top_master_fail_step_low_snr_shipped  shipped  484 s    Passes: master lane 2 (logical 2)
+                                                        fails during a +100 ppm step,
+                                                        master handed to lane 0, 1,048 of
+                                                        13,997,280 payload symbols wrong
+                                                        (SER 7.5e-5), no surviving lane
+                                                        erased
+top_ser                               shipped  642 s    Passes: RTL SER 4.06e-5 over
+                                                        2.56·10^7 symbols at 19.68 dB,
+                                                        model SER 1e-4 at 19.38 dB
+top_jitter                            shipped  1,392 s  Passes: worst RMS phase error
+                                                        0.0162 UI at +200 ppm and 26 dB
+                                                        over 10^7 symbols per lane, 0 of
+                                                        8.13·10^7 payload symbols wrong
+top_jitter_25_minus                   shipped  1,410 s  Passes: worst 0.0163 UI (lane 7,
+                                                        lanes 0.0161 to 0.0163, spare
+                                                        0.0162) at -200 ppm and 25 dB, no
+                                                        slip, strict, 0 of 8.25·10^7
+                                                        symbols wrong
+===================================== ======== ======== ==================================
+
 The worst drift of a lane that was not tracking, against the common phase
 from where it stopped, was 526, 528, 485 and 488 codes in the four event
 runs (bound 2,048). ``top_repair_200_l4`` printed the same event counts and
