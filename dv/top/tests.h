@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstring>
+#include <functional>
 #include <map>
 #include <string>
 
@@ -119,6 +120,25 @@ inline int mapped_logical(uint32_t map, int lanes, int phys) {
     if (mapped_phys(map, l) == phys) return l;
   return -1;
 }
+
+// Physical lane of the CDR master in a MASTER_STATUS value, or -1 without one
+inline int master_lane(uint32_t master_status) { return (master_status & 0x10) ? int(master_status & 0xF) : -1; }
+
+// A per-beat monitor for the life of the object. The monitor holds references
+// to the caller's frame, so it is removed before they go.
+template <class Dut>
+class ScopedMonitor {
+ public:
+  ScopedMonitor(Bench<Dut>& bench, std::function<void()> monitor) : bench_(bench) {
+    bench_.set_monitor(std::move(monitor));
+  }
+  ~ScopedMonitor() { bench_.set_monitor(nullptr); }
+  ScopedMonitor(const ScopedMonitor&) = delete;
+  ScopedMonitor& operator=(const ScopedMonitor&) = delete;
+
+ private:
+  Bench<Dut>& bench_;
+};
 
 template <class Dut>
 void test_registers_added(Bench<Dut>& bench) {
@@ -611,7 +631,7 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   // the phase watch's rules say, so the fast drift stays off the master.
   uint32_t map = bench.read(reg::MAP_ACTIVE);
   uint32_t master_status = bench.read(reg::MASTER_STATUS);
-  int master = (master_status & 0x10) ? int(master_status & 0xF) : -1;
+  int master = master_lane(master_status);
   int logical = -1;
   for (int l = cfg.lanes - 1; l >= 0 && logical < 0; --l)
     if ((mapped_phys(map, l) == master) == on_master) logical = l;
@@ -664,7 +684,7 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   bool locked = bench.status(lane).marker_lock;
   std::vector<int64_t> marker_seen(phys, -1), snapshot(phys), widest(phys, 0), markers_after_end;
   for (int p = 0; p < phys; ++p) snapshot[p] = relative(p);
-  bench.set_monitor([&] {
+  ScopedMonitor<Dut> monitor(bench, [&] {
     for (int p = 0; p < phys; ++p) {
       double now_position = bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
       int64_t now_beat = int64_t(std::floor(now_position / cfg.p));
@@ -687,10 +707,6 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
     }
     locked = now;
   });
-  struct MonitorOff {
-    Bench<Dut>& bench;
-    ~MonitorOff() { bench.set_monitor(nullptr); }
-  } monitor_off{bench};
 
   // The lane's phase against a still lane must follow the delay
   auto apart = [&] { return bench.pi_phase(lane) - bench.pi_phase(still); };
@@ -779,7 +795,7 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
   // follow it
   uint32_t map = bench.read(reg::MAP_ACTIVE);
   uint32_t master_status = bench.read(reg::MASTER_STATUS);
-  int master = (master_status & 0x10) ? int(master_status & 0xF) : -1;
+  int master = master_lane(master_status);
   int logical = cfg.lanes - 1;
   while (logical > 0 && mapped_phys(map, logical) == master) --logical;
   int lane = mapped_phys(map, logical);
@@ -810,12 +826,7 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
   int64_t last_phase = bench.pi_phase(lane);
   int64_t erased_seen = bench.erased_beats(logical);
   LaneStatus last_status = bench.status(lane);
-  // The monitor holds references to this frame, so it goes before they do
-  struct MonitorGuard {
-    Bench<Dut>& bench;
-    ~MonitorGuard() { bench.set_monitor(nullptr); }
-  } guard{bench};
-  bench.set_monitor([&] {
+  ScopedMonitor<Dut> monitor(bench, [&] {
     int64_t phase = bench.pi_phase(lane);
     int step = int(phase - last_phase);
     last_phase = phase;
@@ -948,7 +959,7 @@ int move_master_off_spare(Bench<Dut>& bench, int spare, uint32_t map) {
   bench.write(reg::FREQ_CTRL, 0x80F);
   uint32_t master = bench.read(reg::MASTER_STATUS);
   bench.note("master moved from the spare (physical %d) to physical %d (MASTER_STATUS 0x%08X)", spare, target, master);
-  if (!(master & 0x10) || int(master & 0xF) != target) {
+  if (master_lane(master) != target) {
     bench.fail("master not moved onto physical lane %d (MASTER_STATUS 0x%08X)", target, master);
     return -1;
   }
