@@ -3,13 +3,20 @@
 #
 # Environment: JOBS (tests at once, default nproc), BUILD_JOBS (compile jobs
 # of each build), SEED (random start state and $urandom, default 1),
-# COVERAGE=1 (build with Verilator's line and branch coverage into build/cov,
-# one build shared by the tests that differ only in ARGS),
+# COVERAGE=1 (build with Verilator's line, branch and cover-property
+# coverage into build/cov, one build shared by the tests that differ only in
+# ARGS; tests of the shipped top run in the simulator without coverage),
 # BUILD_TIMEOUT (seconds for one build, default 1800, or 3600 when covered),
 # FIRST_FAILURE=1 (start no further test once one has failed a check, for
 # the mutant runs, where one failing test decides the outcome; a build
 # failure or a time-out does not stop the run, and the tests left out are
 # marked SKIP).
+#
+# A test file may list cover points in COVERS=, separated by spaces, with a
+# bench point that has spaces in its name in double quotes. In a covered
+# run the test fails unless each was hit at least once in its own run: a
+# cover property of the RTL by its label, summed over every instance, and a
+# point of the bench by its "cover NAME: COUNT" line.
 #
 # Each test leaves resources in its folder (build and run: wall seconds, user
 # and system CPU seconds, peak memory in kB), and the run ends with their sum,
@@ -64,7 +71,7 @@ run_one() {
       key=${BASH_REMATCH[1]}
       value=${BASH_REMATCH[2]}
       case $key in
-        TOP | FILES | HARNESS | DEFINES | PARAMS | INCLUDES | ARGS | TIMEOUT | SUITE | KNOWN_ISSUE)
+        TOP | FILES | HARNESS | DEFINES | PARAMS | INCLUDES | ARGS | TIMEOUT | SUITE | KNOWN_ISSUE | COVERS)
           cfg[$key]=$value
           ;;
         *) problem="unknown key $key" ;;
@@ -104,7 +111,7 @@ run_one() {
 
   # A known issue excuses a test that ran and failed its checks, never one
   # that could not be built or run to a verdict
-  if [[ $verdict == FAIL && -n ${cfg[KNOWN_ISSUE]:-} ]] && [[ ! $reason =~ ^(build|timed\ out|exit\ code\ 1[2-9][0-9]|exit\ code\ 2[0-9][0-9]|no\ coverage) ]]; then
+  if [[ $verdict == FAIL && -n ${cfg[KNOWN_ISSUE]:-} ]] && [[ ! $reason =~ ^(build|timed\ out|exit\ code\ 1[2-9][0-9]|exit\ code\ 2[0-9][0-9]|no\ coverage|cover\ point\ not\ found|COVERS) ]]; then
     verdict=KNOWN
     reason="$reason; known issue: ${cfg[KNOWN_ISSUE]}"
   elif [[ $verdict == PASS && -n ${cfg[KNOWN_ISSUE]:-} ]]; then
@@ -140,13 +147,22 @@ build_and_run() {
   local start=$SECONDS status
   local -a run_cmd
 
-  if ((coverage)) || ((${#harness[@]})); then
+  # Verilator's own build of the shipped top takes about an hour, so a
+  # covered run takes its tests through the simulator without coverage. The
+  # smaller builds run the same RTL.
+  local covered=$coverage
+  if ((coverage)) && [[ $top == "$shipped_top" ]]; then
+    covered=0
+    echo "shipped build, run without coverage" >"$dir/uncovered"
+  fi
+
+  if ((covered)) || ((${#harness[@]})); then
     # Verilator-style build into obj, then run the binary
     local -a verilate cxx_includes=() kind
     local obj=$dir/obj build_log=$dir/build.log
-    if ((coverage)); then
+    if ((covered)); then
       read -r -a verilate <<<"$cov_verilate"
-      verilate+=(--coverage-line)
+      verilate+=(--coverage-line --coverage-user)
     else
       read -r -a verilate <<<"$sim_verilate"
     fi
@@ -165,18 +181,24 @@ build_and_run() {
     # it, so covered builds leave it out.
     local make_flags="OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
     local -a cflags=(-CFLAGS -O1)
-    if ((coverage)); then
+    # With -j, Verilator also joins its C++ files into as many files as
+    # there are compile jobs. With one job the four-lane top became a single
+    # file that took 3.4 GB and most of the build's 1,876 s, so covered
+    # builds keep the files apart.
+    local -a groups=()
+    if ((covered)); then
       make_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
       cflags=()
+      groups=(--output-groups 0)
       [[ -n $objcache ]] && make_flags+=" OBJCACHE=$objcache"
     fi
     local -a build_cmd=("${verilate[@]}" "${kind[@]}" --assert
-      --x-assign unique --x-initial unique -Wno-fatal -j "$build_jobs"
+      --x-assign unique --x-initial unique -Wno-fatal -j "$build_jobs" "${groups[@]}"
       "${cflags[@]}" -MAKEFLAGS "$make_flags"
       --top-module "$top"
       "${defines[@]}" "${params[@]}" "${includes[@]}" "${cxx_includes[@]}"
       "${files[@]}" "${harness[@]}")
-    if ((coverage)); then
+    if ((covered)); then
       # Tests with the same sources and parameters share one covered build,
       # which the first of them makes under a lock while the others wait.
       local key
@@ -209,7 +231,7 @@ build_and_run() {
     fi
     ((build_only)) && return
     run_cmd=("$obj/V$top" "+verilator+seed+$seed" "+verilator+rand+reset+2")
-    ((coverage)) && run_cmd+=("+verilator+coverage+file+$dir/coverage.dat")
+    ((covered)) && run_cmd+=("+verilator+coverage+file+$dir/coverage.dat")
     run_cmd+=("${args[@]}")
   else
     # One-step compile and run
@@ -237,16 +259,72 @@ build_and_run() {
     reason="exit code $status ($dir/run.log)"
   elif ! grep -qx 'TEST PASSED' "$dir/run.log"; then
     reason="no TEST PASSED line ($dir/run.log)"
-  elif ((coverage)) && [[ ! -s $dir/coverage.dat ]]; then
+  elif ((covered)) && [[ ! -s $dir/coverage.dat ]]; then
     reason="no coverage data written ($dir/coverage.dat)"
   else
     verdict=PASS
     reason="${took} s"
+    [[ -n ${cfg[COVERS]:-} ]] && check_covers "$dir" "$covered"
+  fi
+}
+
+# Cover points that the test's own run must hit: check_covers DIR COVERED
+# Sets verdict and reason when one is missed or cannot be found.
+check_covers() {
+  local dir=$1 covered=$2
+  local -a names=()
+  local rest=${cfg[COVERS]} point
+  while [[ $rest =~ ^[[:space:]]*(\"([^\"]*)\"|([^[:space:]\"]+))(.*)$ ]]; do
+    names+=("${BASH_REMATCH[2]}${BASH_REMATCH[3]}")
+    rest=${BASH_REMATCH[4]}
+  done
+  if [[ -n ${rest//[[:space:]]/} ]]; then
+    verdict=FAIL
+    reason="COVERS= cannot be read from: $rest"
+    return
+  fi
+  if ((!covered)); then
+    reason+="; COVERS not checked, no coverage in this run"
+    return
+  fi
+
+  # Counts as NAME<TAB>COUNT, from the RTL's cover properties in every data
+  # file of the run and from the bench's cover lines
+  local counts
+  counts=$(
+    {
+      cat "$dir"/coverage.dat "$dir"/coverage.dat.* 2>/dev/null |
+        awk -F "'" '/^C / && index($2, "\001t\002user\001") {
+          n = split($2, pair, "\001"); label = ""
+          for (i = 1; i <= n; i++) if (substr(pair[i], 1, 2) == "o\002") label = substr(pair[i], 3)
+          if (label != "") count[label] += $3
+        } END { for (label in count) printf "%s\t%d\n", label, count[label] }'
+      sed -n 's/^cover \(.*\): \([0-9][0-9]*\)$/\1\t\2/p' "$dir/run.log"
+    } | awk -F '\t' '{ count[$1] += $2 } END { for (name in count) printf "%s\t%d\n", name, count[name] }'
+  )
+  local missed="" unknown="" count
+  for point in "${names[@]}"; do
+    count=$(awk -F '\t' -v name="$point" '$1 == name { print $2 }' <<<"$counts")
+    if [[ -z $count ]]; then
+      unknown+="${unknown:+, }$point"
+    elif ((count == 0)); then
+      missed+="${missed:+, }$point"
+    fi
+  done
+  if [[ -n $unknown ]]; then
+    verdict=FAIL
+    reason="cover point not found in the run's data: $unknown ($dir)"
+  elif [[ -n $missed ]]; then
+    verdict=FAIL
+    reason="cover point not hit: $missed ($dir)"
+  else
+    reason+=", ${#names[@]} cover point(s) hit"
   fi
 }
 
 coverage=${COVERAGE:-0}
 seed=${SEED:-1}
+shipped_top=ajr_top
 # A covered build of a whole lane or the top takes several times longer
 if ((coverage)); then
   build_timeout=${BUILD_TIMEOUT:-3600}
@@ -324,12 +402,6 @@ while IFS= read -r file; do
   test_suite=$(sed -n 's/^SUITE=//p' "$file" | tr -d '\r' | tail -n 1)
   [[ $test_suite == "$suite" ]] || continue
   [[ $name == $pattern ]] || continue
-  # Verilator's own build of the shipped top takes about an hour, so covered
-  # runs leave it out. The smaller builds run the same RTL.
-  if ((coverage)) && [[ $(sed -n 's/^TOP=//p' "$file" | tr -d '\r' | tail -n 1) == ajr_top ]]; then
-    echo "run_tests: $name left out of the covered run (shipped build)"
-    continue
-  fi
   if [[ -n ${seen[$name]:-} ]]; then
     echo "run_tests: two tests named $name: ${seen[$name]} and $file" >&2
     exit 2
@@ -367,6 +439,7 @@ if ((coverage)); then
   harness_builds=()
   other_builds=()
   for file in "${selected[@]}"; do
+    [[ $(sed -n 's/^TOP=//p' "$file" | tr -d '\r' | tail -n 1) == "$shipped_top" ]] && continue
     key=$(grep -E '^(TOP|FILES|HARNESS|DEFINES|PARAMS|INCLUDES)=' "$file" | tr -d '\r' | sha1sum)
     [[ -n ${build_seen[$key]:-} ]] && continue
     build_seen[$key]=1
