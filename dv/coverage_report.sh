@@ -4,9 +4,10 @@
 # Merges build/cov/*/coverage.dat (COVERAGE_RUNS) of the tests that passed or
 # failed as known issues, and writes build/coverage/summary.txt (COVERAGE_OUT)
 # with the line and branch figures of the RTL, one row per RTL file, the
-# excluded lines and the count of every cover point of the test plan. Exits 1
-# below the target or when anything is missing, including a plan point that
-# no test counts and a point of the bench that the plan does not list.
+# excluded lines, the count of every cover property of the RTL and of every
+# cover point of the test plan. Exits 1 below the target or when anything is
+# missing, including a cover property or plan point that no test counts and
+# a point of the bench that the plan does not list.
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
@@ -22,11 +23,14 @@ counted_tests=()
 tests_merged=0
 failed_tests=()
 known_without_data=()
+uncovered_tests=()
 shopt -s nullglob
 for result in "$runs"/*/result; do
   dir=${result%/result}
   verdict=$(cut -d' ' -f1 "$result")
-  if [[ $verdict == PASS || $verdict == KNOWN ]]; then
+  if [[ -e $dir/uncovered && ( $verdict == PASS || $verdict == KNOWN ) ]]; then
+    uncovered_tests+=("$(basename "$dir")")
+  elif [[ $verdict == PASS || $verdict == KNOWN ]]; then
     # A harness that runs models one after another writes one file for each
     if [[ -s $dir/coverage.dat ]]; then
       data+=("$dir"/coverage.dat "$dir"/coverage.dat.*)
@@ -48,13 +52,32 @@ if ((!${#data[@]})); then
 fi
 
 "$verilator_coverage" --write "$out/merged.dat" "${data[@]}" || exit 1
-"$verilator_coverage" --write-info "$out/merged.info" "$out/merged.dat" || exit 1
-rm -rf "$out/annotated"
-"$verilator_coverage" --annotate "$out/annotated" "$out/merged.dat" >/dev/null || exit 1
 
 # RTL files that must have data, without the macro models
 mapfile -t sources < <(grep -v '^rtl/macro/' rtl/ajr.f | grep '\.sv$')
 mapfile -t modules < <(grep -l '^module' "${sources[@]}")
+
+# Cover properties count as neither lines nor branches, so the line and
+# branch figures come from the data without them
+grep -av $'\001t\002user\001' "$out/merged.dat" >"$out/merged_code.dat"
+"$verilator_coverage" --write-info "$out/merged.info" "$out/merged_code.dat" || exit 1
+rm -rf "$out/annotated"
+"$verilator_coverage" --annotate "$out/annotated" "$out/merged.dat" >/dev/null || exit 1
+
+# Cover properties of the RTL, as FILE<TAB>LABEL from the sources and as
+# TEST<TAB>LABEL<TAB>COUNT from each test's data
+awk '
+  FNR == 1 { label = "" }
+  /^[[:space:]]*[A-Za-z_][A-Za-z0-9_]*[[:space:]]*:[[:space:]]*$/ { label = $1; sub(/:$/, "", label); next }
+  /cover[[:space:]]+property/ {
+    if (match($0, /^[[:space:]]*[A-Za-z_][A-Za-z0-9_]*[[:space:]]*:[[:space:]]*cover/)) {
+      label = $0; sub(/^[[:space:]]*/, "", label); sub(/[[:space:]]*:.*/, "", label)
+    }
+    printf "%s\t%s\n", FILENAME, (label == "" ? "(unnamed, line " FNR ")" : label)
+  }
+  !/^[[:space:]]*$/ { label = "" }
+' "${sources[@]:-/dev/null}" >"$out/cover_properties.txt" 2>/dev/null
+
 
 # Exclusions: lines between `ifndef SYNTHESIS and its `else or `endif hold
 # the assertions and their helper logic, which synthesis never sees
@@ -84,6 +107,19 @@ if grep -q unterminated "$out/excluded.txt"; then
   grep unterminated "$out/excluded.txt"
   exit 1
 fi
+
+# Cover properties of the RTL that each test counted
+for dir in "${counted_tests[@]}"; do
+  cat "$dir"/coverage.dat "$dir"/coverage.dat.* 2>/dev/null |
+    awk -F "'" -v test="$(basename "$dir")" '/^C / && index($2, "\001t\002user\001") {
+      n = split($2, pair, "\001"); file = ""; label = ""
+      for (i = 1; i <= n; i++) {
+        if (substr(pair[i], 1, 2) == "f\002") file = substr(pair[i], 3)
+        if (substr(pair[i], 1, 2) == "o\002") label = substr(pair[i], 3)
+      }
+      if (file ~ /^rtl\// && file !~ /^rtl\/macro\//) count[file "\t" label] += $3
+    } END { for (key in count) printf "%s\t%s\t%d\n", test, key, count[key] }'
+done >"$out/cover_property_counts.tsv"
 
 # Cover points the bench printed, as TEST<TAB>POINT<TAB>COUNT, from the
 # tests whose data is merged. A top-level test prints every point it knows,
@@ -145,6 +181,9 @@ done >"$out/cover_points.tsv"
 status=0
 {
   echo "covered tests merged: $tests_merged"
+  if ((${#uncovered_tests[@]})); then
+    echo "tests of the shipped build, run without coverage: ${uncovered_tests[*]}"
+  fi
   if ((${#known_without_data[@]})); then
     echo "known-issue tests without data, not counted: ${known_without_data[*]}"
   fi
@@ -164,7 +203,7 @@ status=0
     # column and kind over every instance and parameter set. The info file
     # is not used for them, because it gives BRDA records only for lines
     # with more than one point.
-    FILENAME ~ /merged\.dat$/ {
+    FILENAME ~ /merged_code\.dat$/ {
       if ($0 !~ /^C /) next
       split("", point)
       fields = split($2, pair, "\001")
@@ -220,12 +259,48 @@ status=0
       if (line_pct < target || branch_pct < target) { printf "coverage: below the %d%% target\n", target; exit 1 }
       printf "coverage: meets the %d%% target\n", target
     }
-  ' "$out/excluded.txt" "$out/merged.info" FS="\047" "$out/merged.dat" || status=1
+  ' "$out/excluded.txt" "$out/merged.info" FS="\047" "$out/merged_code.dat" || status=1
 
   echo
   echo "excluded lines (file, first, last, reason):"
   awk '{ printf "  %s %d-%d ", $1, $2, $3; $1 = $2 = $3 = ""; sub(/^ +/, ""); print }' "$out/excluded.txt"
   echo "  rtl/macro/*.sv whole files: simulation models of the SRAM macros"
+
+  echo
+  echo "cover properties of the RTL (count, tests that hit it):"
+  awk -F '\t' '
+    FILENAME ~ /counts\.tsv$/ {
+      key = $2 "\t" $3
+      total[key] += $4
+      counted[key] = 1
+      if ($4 > 0) { tests[key] = tests[key] ? tests[key] " " $1 : $1; hitting[key]++ }
+      next
+    }
+    {
+      key = $1 "\t" $2
+      name = substr($1, 5) " " $2
+      if ($2 ~ /^\(unnamed/) {
+        printf "  %-48s has no label, so no test can name it\n", name
+        unnamed++
+      } else if (!(key in counted)) {
+        printf "  %-48s counted by no test that ran\n", name
+        uncounted++
+      } else if (hitting[key] > 4) {
+        printf "  %-48s hit %d (%d tests)\n", name, total[key], hitting[key]
+      } else if (total[key] > 0) {
+        printf "  %-48s hit %d (%s)\n", name, total[key], tests[key]
+      } else {
+        printf "  %-48s not hit\n", name
+      }
+      listed++
+    }
+    END {
+      if (!listed) print "  none in the RTL"
+      if (uncounted) printf "coverage: %d cover properties were counted by no test\n", uncounted
+      if (unnamed) printf "coverage: %d cover properties have no label\n", unnamed
+      if (uncounted || unnamed) exit 1
+    }
+  ' "$out/cover_property_counts.tsv" "$out/cover_properties.txt" || status=1
 
   echo
   echo "cover points of the test plan (count, tests that hit it):"
