@@ -124,8 +124,11 @@ lint-slang-%:
 	@echo "== lint $* (slang)"
 	$(SLANG) --quiet -Werror --top $* -f $(SLANG_WAIVERS) -f $(call list_of,$*)
 
+# The ci suite runs once, in covered builds, and each test's run gives both
+# its verdict and its coverage data
 test:
-	dv/run_tests.sh ci
+	@rm -rf $(BUILD)/cov $(BUILD)/coverage
+	COVERAGE=1 COV_VERILATE="$(VERILATOR)" dv/run_tests.sh ci
 
 test-long:
 	dv/run_tests.sh long
@@ -155,14 +158,14 @@ synth: $(BUILD)/design.f
 	@cat $(BUILD)/synth/results.txt
 	$(SYNTH_TABLE) $(BUILD)/synth $(BUILD)/synth/units.rst $(SYNTH_UNITS)
 
-# Line and branch coverage of the ci suite, built with Verilator, and the
-# bench's cover points. dv/coverage_report.sh gives the exclusions and their
-# reasons. coverage-report redoes the report from the data of the last run.
+# Line and branch coverage of the ci suite, the RTL's cover properties and
+# the bench's cover points. dv/coverage_report.sh gives the exclusions and
+# their reasons. coverage-report makes the report from the data of the last
+# make test.
 coverage:
-	@rm -rf $(BUILD)/cov $(BUILD)/coverage
 	@status=0; start=$$SECONDS; \
-	COVERAGE=1 COV_VERILATE="$(VERILATOR)" dv/run_tests.sh ci || status=1; \
-	VERILATOR_COVERAGE="$(VERILATOR_COVERAGE)" dv/coverage_report.sh $(COVERAGE_TARGET) || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	echo "coverage: $$((SECONDS - start)) s"; \
 	exit $$status
 
