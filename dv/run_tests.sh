@@ -453,7 +453,7 @@ if ((coverage)); then
   done
   builds=("${top_builds[@]}" "${harness_builds[@]}" "${other_builds[@]}")
   echo "building ${#builds[@]} covered build(s), $jobs at a time"
-  printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -n 1 "$0" --build
+  ((${#builds[@]})) && printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -n 1 "$0" --build
   echo "builds done after $SECONDS s"
 fi
 
