@@ -591,20 +591,39 @@ as no port shows it either.
 Coverage
 --------
 
-``make coverage`` measures the line and branch coverage of the RTL that the
-ci suite reaches. It rebuilds every ci test with Verilator's
+The ci suite runs once, and that run gives both the verdicts and the
+coverage. ``make test`` builds every ci test with Verilator's
 ``--coverage-line``, which also records the arms of ``if``, ``case`` and
-``?:`` as branches, and runs it as ``make test`` does. Tests that differ
-only in their arguments share one build. A C++ harness writes its own data
-before it returns (under ``#if VM_COVERAGE``), a SystemVerilog testbench
-writes it at ``$finish``, and the runner fails a test that leaves no data.
-``dv/coverage_report.sh`` then merges the data of the tests that passed or
+``?:`` as branches, and ``--coverage-user``, which counts every ``cover
+property`` of the RTL. Tests that differ only in their arguments share one
+build. A C++ harness writes its own data before it returns (under ``#if
+VM_COVERAGE``), a SystemVerilog testbench writes it at ``$finish``, and the
+runner fails a test that leaves no data. The one ci test of the shipped top
+(``top_all_lanes_skew_short``) runs in the team's simulator without
+coverage, because Verilator cannot build the shipped top in the time of a CI
+run (see "Known issues" in the README). ``make coverage-report`` then runs
+``dv/coverage_report.sh``, which merges the data of the tests that passed or
 failed as known issues, counts each RTL line and branch arm once over every
-instance and parameter set, and writes ``build/coverage/summary.txt``. The
-target is 90% of the lines and 90% of the branches. ``make coverage`` fails
-below it, and also when a test fails, when an RTL file has no data or when no
-test printed a cover point. ``make coverage-report`` redoes the report from
-the data of the last run.
+instance and parameter set, and writes ``build/coverage/summary.txt``.
+``make coverage`` is ``make test`` followed by the report. The target is 90%
+of the lines and 90% of the branches. The report fails below it, and also
+when a test fails, when an RTL file has no data, when a cover property of
+the RTL has no label or is counted by no test, or when no test printed a
+cover point.
+
+A test file can name cover points that its own run must hit, in a line
+such as::
+
+    COVERS="remap response stale" "remap request timed out"
+
+A name is either the label of a ``cover property`` in the RTL, counted over
+every instance, or a point of the bench, which prints ``cover NAME: COUNT``
+for every point it knows at the end of a test. A bench point whose name has
+spaces goes in double quotes. In the covered run the runner fails the test
+when a point is not hit, and also when it is not found in the run's data at
+all, which a known issue does not excuse. The shipped-top test has no
+coverage data, so a ``COVERS=`` line there is not checked, and its result
+says so.
 
 The figure leaves out the following, each for the reason given:
 
@@ -765,35 +784,36 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` is the CI job. After installing its packages and checking that
-every tool is on the path, it starts the steps below together, with two
-side cores for the short checks and the rest shared by the tests, the
-covered run and the mutants. On 8 cores ``make test`` takes 6 jobs and
-``make coverage`` 3 builds at a time with two compile jobs each, so the
-main cores hold more jobs than they have. That keeps them busy while one
-step waits on a long build and the other has its longest tests left. The
-covered run is held to 3 builds because one top-level covered build
-took 1.5 GB to 4.2 GB.
+every tool is on the path, it starts every step at once. The tests take one
+job per core, and the short steps run beside them and fill the cores while
+the tests wait on their longest builds and runs.
 
 ======================== ============== ==================================
-Step                     Jobs (8 cores) Starts
+Step                     Jobs           Starts
 ======================== ============== ==================================
-``make lint`` (``-j 2``) 2, side        At once, then ``make elab``
-``make formal``          2, side        At once, four proofs
-``make coverage``        3 x 2          At once
-``make test``            6              At once
-``make mutants``         6              When ``make test`` ends
+``make lint`` (``-j 2``) 2              At once, then ``make elab``
+``make formal``          2              At once, five proofs
+``make mutants``         1 per 4 cores  At once
+``make test``            1 per core     At once
+``make coverage-report`` 1              When ``make test`` ends
 ======================== ============== ==================================
 
-The test verdict is the summary line of ``make test`` alone. The job fails
-when any step fails, and it prints each step's wall time, CPU time and
-peak memory (``build/ci-STEP.time``). The runner also writes the CPU time
-and memory of every test's build and run to ``resources.txt`` in its
-results folder, and ends with their sum and the longest test.
+The ci suite runs once, in the covered builds described under "Coverage",
+and that run gives the test verdict. Until this arrangement the job ran the
+suite twice, once in the team's simulator for the verdict and once in
+Verilator for coverage. The test verdict is the summary line of ``make
+test``. The job fails when any step fails, and it prints each step's wall
+time, CPU time and peak memory (``build/ci-STEP.time``). The runner also
+writes the CPU time and memory of every test's build and run to
+``resources.txt`` in its results folder, and ends with their sum and the
+longest test.
 
 ``make mutants`` sets ``FIRST_FAILURE=1`` for the test runner, so the tests
 of a mutant stop at the first test that fails a check. One failing test
 decides the outcome, and a build failure or a time-out does not stop the
-run, so every outcome is the same as with all tests run.
+run, so every outcome is the same as with all tests run. The mutants run
+in the team's simulator on their own copies of the design, and each named
+test is first run on an unmutated copy.
 
 Lint of the shipped build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -827,56 +847,8 @@ slang and ``make elab`` check the shipped top whole. ``make lint`` takes
 Cost of each step
 ~~~~~~~~~~~~~~~~~
 
-The figures below were measured on the shared 8-core machine with a load
-average between 17 and 25, with at most two jobs of our own at a time. CPU
-time (user and system) is given because the wall time there mostly
-measures the other users.
-
-================================= ============ ====== ===================================
-Step                              CPU time     Peak   Longest job (CPU time)
-================================= ============ ====== ===================================
-``make lint``, before             395 s        7.9 GB Shipped top, Verilator, 367 s
-``make lint``                     68 s         0.9 GB Lane, Verilator, 38 s
-``make elab``                     7 s          0.5 GB Both builds in one job
-``make formal``, 4 proofs         293 s        0.1 GB ``deskew_order``, 247 s
-``make test``, 6 of 107 tests     771 s        1.5 GB ``top_all_lanes_skew_short``, 517 s
-``make coverage``, 3 of 58 builds 3,283 s      4.2 GB ``ajr_top_p64_l4`` build, 1,876 s
-``make mutants``                  not measured
-================================= ============ ====== ===================================
-
-The test run was stopped after six tests, and ``make mutants`` was not run,
-because at two jobs on the loaded machine neither would have ended beside
-the covered run. The ci suite was measured before in a fresh clone at
-427 s on 6 cores, so it used at most 2,562 s of CPU time, and the last
-full ``make mutants`` took about 10 minutes on 8 cores with other jobs
-beside it ("Formal proofs and mutants", section Results).
-
-The CI machine's time can only be estimated from these. For each step we
-take the larger of its CPU time over its cores and its longest job, and for
-steps that share cores, their summed CPU time over those cores.
-
-On an idle 8-core machine the side cores end after about 300 s, behind
-the proofs' longest job, so they never hold up the job. The main cores
-carry the tests (at most 2,562 s of CPU time, 6 cores for 427 s), the
-mutants (at most about 4,800 s, 8 cores for 10 minutes, before the
-first-failure stop) and the covered run, which is the largest and the
-least known. Three of its four top-level builds took 663 s, 744 s and
-1,876 s of CPU time (``ajr_top_p32_l2``, ``_p32_l1`` and ``_p64_l4``, with
-one compile job, 1.5 GB to 4.2 GB), and compiling the half that runs once
-at ``-O0`` takes 27% off such a build. Of the 54 unit builds we made
-eight that way. Seven took 6 s to 141 s (69 s on average), and the lane
-at P = 160 took 528 s. From these we put the covered run at 8,500 s to 11,500 s of CPU
-time, close to the 8 cores for about 1,600 s that it took in the last
-full CI run. The whole job then needs about 16,000 s to 19,000 s of CPU
-time, or 2,000 s to 2,400 s on 8 cores with every core busy, plus the
-package install. That is about 35 to 40 minutes against the 30-minute
-target, where the last full run took 2,972 s (about 50 minutes). The
-estimate has not been checked by a full run, and its spread comes mostly
-from the unit builds of the covered run and from the mutants.
-
-The whole job was then run in a fresh clone of commit e65a3b3 on the
-8 cores, with one shipped-build simulation running beside it. It passed in
-1,995 s:
+The job of commit e65a3b3, the last one that ran the ci suite twice, passed
+in 1,995 s on the 8 cores with one shipped-build simulation beside it:
 
 =================== ======== ========== ======
 Step                Wall     CPU time   Peak
@@ -888,16 +860,29 @@ lint and elab       106 s    80 s       1.1 GB
 ``make mutants``    250 s    764 s      1.0 GB
 =================== ======== ========== ======
 
-The covered run sets the job's time. Its builds took 7,557 s of CPU time,
-and its longest job was the covered build and run of
-``top_registers_added_l4`` (1,064 s). It gave 97.8% of lines and 97.5% of
-branches. A run before this one, on the commit before the mutant table's
-line numbers were corrected, failed in ``make mutants`` on three rows whose
-text had moved (m01, m34, m35), and was stopped in its covered run.
+That is about 11,300 s of CPU time, or 94 minutes on two cores with both
+busy, against the 75-minute limit for a two-core machine. The covered
+builds took 7,557 s of it, and the plain run of the same tests 2,059 s. A
+plain build through the team's simulator is cheap (32 s to 46 s of CPU time
+for a top-level test in a run of commit 0bff786), but every test builds its
+own, and a test of the shipped top ran for 517 s.
 
-A covered run of the final design was started with two jobs and stopped
-after 45 minutes with 3 of its 58 builds done, because on the loaded
-machine it could not end in the time left.
+A covered top-level build is almost all C++ compile time. Verilator takes
+40 s to convert the one-lane top, which gives 86 MB of C++. With ``-j N``
+Verilator also joins its C++ files into N files, so with one compile job
+a top became a single file. In a run of commit 0bff786 on three cores of
+the loaded machine, the one- and two-lane tops built that way took 394 s
+and 526 s of CPU time, while the single file of the four-lane top had taken
+651 s and 3.4 GB and that of the eight-lane top 308 s and 2.7 GB when the
+run was stopped. Compiled file by file (``--output-groups 0``) the one-
+and two-lane tops took 588 s and 720 s in the two-core run below. Four
+files took 474 s for the one-lane top, built alone.
+
+The optimization level stays at ``-O1`` for the code that runs every cycle.
+At ``-O0`` the one-lane top built in 176 s of CPU time instead of 346 s,
+but its 5,000-beat traffic test ran for 54 s instead of 11 s, and
+``ajr_top_p32_l2`` is shared by 31 tests. A unit build (``ffe_p64_t12``)
+took 55 s instead of 66 s and ran for 1.0 s instead of 0.1 s.
 
 Current state
 -------------
