@@ -249,8 +249,9 @@ and every later beat goes into the deskew buffer with four tags: marker (set
 on the beat at the locked position in every marker period while the lane
 stays locked, whether the marker there is good or damaged, so that the beat
 is removed by its position), marker good (set when that marker is good, so
-its sequence count was received), good (CDR-locked, marker-locked, not
-failed, not in reset and passing the fast quality check at write time) and
+its sequence count was received), good (CDR-locked, marker-locked with its
+position confirmed since the CDR lock rose, not failed, not in reset and
+passing the fast quality check at write time, see "Bonded output") and
 the marker's sequence count.
 
 Deskew and the bonding group
@@ -369,6 +370,27 @@ erased until it has locked again on two good markers and rejoined at the
 group's marker read. ``LANE_STATUS.PHASE_ALARM`` and ``QUALITY_ALARM`` show
 which check took the lane down, from the event until the lane is
 marker-locked again.
+
+A lane is good only while its alignment has been confirmed since its CDR
+lock last rose. After ``rst_n``, after its soft reset and whenever its
+``CDR_LOCK`` falls, the lane stays not good, even when marker-locked, until
+a good marker arrives at its locked position while ``CDR_LOCK`` is set. The
+beat of that marker is written good, so the deskew unit can join the lane
+there. A lane whose marker lock rose before its CDR lock therefore waits for
+its next marker. A lane that walks while its CDR lock is down and takes the
+lock again before its next marker stays erased: that marker is missing from
+the locked position, and when it arrives intact at the new position the
+lane drops its lock ("Marker lock").
+
+The phase watch of a lane is armed by a good marker (the hunt's candidate
+or a marker at the locked position) that arrives while the lane tracks and
+``CDR_LOCK`` is set. It is disarmed when ``CDR_LOCK`` falls, when the lane
+stops tracking, by its own alarm and by either reset. Only an armed watch
+can fire, and every firing sets ``LANE_STATUS.PHASE_ALARM``. A lane that is
+still trying a wrong frequency has no CDR lock, so it is never armed and
+never leads the common phase while another watch is armed ("Frequency
+sharing"). In a run without phase steps or walks, such as a cold lock of
+every lane, no lane may show ``PHASE_ALARM`` at any time.
 
 A slip or walk of one UI or more on any lane is flagged, by these rules,
 before the first shifted beat of that lane leaves the block:
@@ -566,9 +588,10 @@ The common step, which moves ``ref_pi_code`` and every lane that is not
 tracking, is the master's total step when a master exists, and F when none
 does, except that before F is valid it is the total step of the
 lowest-numbered tracking lane whose phase watch is armed (the lane has taken
-a good marker while tracking, with no phase alarm since), or of the
-lowest-numbered tracking lane while no watch is armed. A lane that has not
-yet found its markers is thus never the reference for a watch that compares.
+a good marker while tracking with CDR lock, and has kept the lock with no
+phase alarm since, see "Bonded output"), or of the lowest-numbered tracking
+lane while no watch is armed. A lane that has no CDR lock or has not yet
+found its markers is thus never the reference for a watch that compares.
 The common phase therefore follows the live lanes without drift, and a
 dark spare, steered onto the common phase while F is valid ("Clocking and the
 PHY contract"), keeps its place in the deskew window however long it waits.
@@ -583,8 +606,10 @@ saturated to 9 bits). One datapath bank is active. A swap copies the shadow
 into the inactive bank and makes it active, in one cycle. Every beat carries
 the tag of the bank that was active when it entered the equalizer, and every
 unit uses that bank's values for that beat, so no beat is ever processed with
-a mix of banks. Swaps are spaced at least the equalizer-to-detector latency
-apart, so the previous bank is kept until its last beat has left.
+a mix of banks. Swaps of one lane are at least G beats apart, where
+G = ceil((MLSE_BLOCK + 2·MLSE_OVERLAP) / ACS_PER_STAGE) + 8 is the
+equalizer-to-detector latency plus two (40 in every build with the default
+detector), so the previous bank is kept until its last beat has left.
 
 The main tap (tap NUM_PRE) is fixed at 1.0 (64) and the first pre-cursor tap
 (tap NUM_PRE - 1) is held at its programmed value outside LMS. With
@@ -600,6 +625,37 @@ clears ``SW_OWN``. Software must see ``SWAP_PENDING`` clear before it writes the
 again, because a pending commit swaps in the shadow as it stands when the
 spacing allows. A software write to a shadow register in the same cycle as
 an LMS update of that register wins.
+
+The word on which a swap takes effect
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit swaps the banks at the rising edge at which its ``BANK_CTRL`` write
+completes (the edge at which ``pready`` is sampled high), provided that
+
+1. ``SW_OWN`` was set by an earlier write that completed at least G edges
+   before, and
+2. the lane's previous swap took place at least G edges before.
+
+The ADC word that the lane's ``adc_data`` carries at that same edge is then
+the first word whose symbols are all equalized with the new bank. The
+equalizer's beat starts NUM_PRE symbols ahead of the ADC word, so the first
+symbol equalized with the new bank is symbol P - NUM_PRE of the word before
+(symbol 157 at P = 160), and every later symbol is equalized and detected
+with the new bank. For example, when the setup cycle of the commit falls in
+cycle 1,000, ``pready`` is high in cycle 1,002 and the word on ``adc_data``
+in cycle 1,002 is the first new word. Shadow writes made with ``SW_OWN`` set
+never delay the swap, because the expected levels are fresh again before
+any later transfer can complete.
+
+Condition 1 covers the LMS swaps. No LMS swap happens at or after the edge
+at which the write that sets ``SW_OWN`` completes, but one may happen at the
+edge before it. When condition 2 is not met the commit waits with
+``SWAP_PENDING`` set, and the swap takes place at the edge exactly G edges
+after the previous swap, so it takes effect on the word that ``adc_data``
+carries at that edge. With ``SW_OWN`` clear the edge is not fixed: an LMS
+level step in the cycle before the commit delays the swap by up to two
+cycles while the expected levels are recomputed, and an LMS swap can make
+the commit wait for the guard. A soft reset does not hold swaps off.
 
 Simultaneous events
 -------------------
@@ -762,9 +818,9 @@ lane manager see the good state of their own cycle ("Bonded output").
 
 ``LANE_STATUS`` bits 16 to 18 say why a lane went down ("Bonded output"):
 
-* [16] phase alarm: the lane's phase watch fired. It is set from the alarm
-  until the lane's marker lock rises again, and cleared by the lane's soft
-  reset.
+* [16] phase alarm: the lane's phase watch fired, which only an armed watch
+  does ("Bonded output"). It is set from the alarm until the lane's marker
+  lock rises again, and cleared by the lane's soft reset.
 * [17] quality alarm: the fast quality detector dropped (closed eye, burst
   or dead input) while the lane was marker-locked. It is set from the drop
   until the lane's marker lock rises again, and cleared by the lane's soft
