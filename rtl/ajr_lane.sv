@@ -309,6 +309,7 @@ module ajr_lane #(
   // Phase watch
   logic phase_alarm;
   logic phase_alarm_held;
+  logic position_confirmed;
 
   ajr_phase_watch #(
       .CFG(CFG)
@@ -317,6 +318,7 @@ module ajr_lane #(
       .rst_n(rst_n),
       .soft_reset(soft_reset),
       .tracking(tracking),
+      .cdr_lock(cdr_lock),
       .step(step),
       .common_step(common_step),
       .good_marker(good_marker),
@@ -324,6 +326,7 @@ module ajr_lane #(
       // marker and joins the group there rather than one marker period later
       .marker_lock(marker_lock_next),
       .armed(watch_armed),
+      .confirmed(position_confirmed),
       .alarm(phase_alarm),
       .alarm_held(phase_alarm_held)
   );
@@ -363,8 +366,11 @@ module ajr_lane #(
   // Lane good state
   // A lane that the fast quality detector took down does not lead the common phase again
   // before it has relocked, so a master whose input dies hands over at once
-  assign healthy  = cdr_lock && !failed && !soft_reset && adc_valid && !quality_alarm;
-  assign good_now = healthy && marker_lock && quality_ok && !phase_alarm_held && !hold_failed;
+  assign healthy = cdr_lock && !failed && !soft_reset && adc_valid && !quality_alarm;
+  // A lane that lost its CDR lock may have walked, so it stays erased until a good marker at its
+  // locked position after the lock rose again, even when it is still marker-locked
+  assign good_now = healthy && marker_lock && quality_ok && !phase_alarm_held && !hold_failed &&
+      position_confirmed;
 
   // The good flag of the status is taken from a register. Its path from the lane manager's hold
   // through the lane into the register block's read data did not fit in one beat.
@@ -426,6 +432,25 @@ module ajr_lane #(
     @(posedge clk) disable iff (!rst_n) !(good_marker && bad_marker);
   endproperty
   assert property (p_marker_verdict_exclusive);
+
+  // Good only after a marker at the locked position taken since the CDR lock last rose
+  logic marker_since_lock;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_since_lock <= 1'b0;
+    end else if (soft_reset || !cdr_lock) begin
+      marker_since_lock <= 1'b0;
+    end else if (good_marker && marker_lock) begin
+      marker_since_lock <= 1'b1;
+    end
+  end
+
+  property p_good_after_relock_marker;
+    @(posedge clk) disable iff (!rst_n)
+    good_now |-> marker_since_lock || (good_marker && marker_lock);
+  endproperty
+  assert property (p_good_after_relock_marker);
 `endif
 
 endmodule

@@ -6,6 +6,8 @@
 // lane has then slipped or walked half a UI since its alignment was last confirmed. The alarm
 // restarts the marker hunt for one cycle and holds the lane's good state low until the lane is
 // marker-locked again, and the watch waits for the next good marker before it compares again.
+// Only a snapshot taken with CDR lock arms the watch, and losing the lock disarms it, so
+// `confirmed` tells the lane that a good marker has been seen since the lock last rose.
 module ajr_phase_watch #(
     // Every lane unit takes the build configuration, and the watch needs none of its fields
     // verilator lint_off UNUSEDPARAM
@@ -20,12 +22,14 @@ module ajr_phase_watch #(
     input logic soft_reset,
 
     input logic                              tracking,
+    input logic                              cdr_lock,
     input logic signed [ajr_pkg::STEP_W-1:0] step,
     input logic signed [ajr_pkg::STEP_W-1:0] common_step,
     input logic                              good_marker,
     input logic                              marker_lock,
 
     output logic armed,
+    output logic confirmed,
     output logic alarm,
     output logic alarm_held
 );
@@ -59,14 +63,17 @@ module ajr_phase_watch #(
 
   assign diff_next = diff + DIFF_W'(step) - DIFF_W'(common_step_q);
   assign over = (diff_next > LIMIT) || (diff_next < -LIMIT);
-  assign snapshot = good_marker && tracking;
+  // A lane on a wrong trial frequency can take a good marker as its phase sweeps through the
+  // eye. Arming it would make it the reference of every other watch before F is valid.
+  assign snapshot = good_marker && tracking && cdr_lock;
+  assign confirmed = armed || snapshot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed <= 1'b0;
       diff  <= '0;
       alarm <= 1'b0;
-    end else if (soft_reset || !tracking) begin
+    end else if (soft_reset || !tracking || !cdr_lock) begin
       armed <= 1'b0;
       diff  <= '0;
       alarm <= 1'b0;
@@ -93,7 +100,7 @@ module ajr_phase_watch #(
       marker_lock_q <= marker_lock;
       if (soft_reset) begin
         alarm_held <= 1'b0;
-      end else if (tracking && !snapshot && armed && over) begin
+      end else if (tracking && cdr_lock && !snapshot && armed && over) begin
         alarm_held <= 1'b1;
       end else if (marker_lock && !marker_lock_q) begin
         alarm_held <= 1'b0;
@@ -113,6 +120,12 @@ module ajr_phase_watch #(
 
   a_idle_when_disarmed :
   assert property (@(posedge clk) disable iff (!rst_n) !armed |-> diff == '0);
+
+  a_armed_with_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> $past(cdr_lock));
+
+  a_lock_loss_disarms :
+  assert property (@(posedge clk) disable iff (!rst_n) !cdr_lock |=> !armed);
 `endif
 
 endmodule

@@ -18,11 +18,13 @@ module tb_phase_watch #(
   logic                     rst_n = 1'b0;
   logic                     soft_reset = 1'b0;
   logic                     tracking = 1'b0;
+  logic                     cdr_lock = 1'b1;
   logic signed [STEP_W-1:0] step = '0;
   logic signed [STEP_W-1:0] common_step = '0;
   logic                     good_marker = 1'b0;
   logic                     marker_lock = 1'b0;
   logic                     armed;
+  logic                     confirmed;
   logic                     alarm;
   logic                     alarm_held;
 
@@ -33,11 +35,13 @@ module tb_phase_watch #(
       .rst_n(rst_n),
       .soft_reset(soft_reset),
       .tracking(tracking),
+      .cdr_lock(cdr_lock),
       .step(step),
       .common_step(common_step),
       .good_marker(good_marker),
       .marker_lock(marker_lock),
       .armed(armed),
+      .confirmed(confirmed),
       .alarm(alarm),
       .alarm_held(alarm_held)
   );
@@ -69,7 +73,9 @@ module tb_phase_watch #(
 
   // Cycle model, written from the lane management chapter: the difference takes the lane's
   // step minus the common step of the cycle before, starts from zero at every good marker
-  // of a tracking lane, and the alarm rises in the cycle after it passes the limit.
+  // of a tracking lane with CDR lock, and the alarm rises in the cycle after it passes the
+  // limit. Losing the CDR lock disarms the watch, and the lane's position counts as confirmed
+  // while the watch is armed or takes its snapshot.
 
   bit     m_armed;
   longint m_diff;
@@ -94,9 +100,9 @@ module tb_phase_watch #(
     bit fire;
     next = m_diff + longint'(step) - m_common_q;
     over = next > LIMIT || next < -LIMIT;
-    snap = good_marker && tracking;
-    fire = !soft_reset && tracking && !snap && m_armed && over;
-    if (soft_reset || !tracking) begin
+    snap = good_marker && tracking && cdr_lock;
+    fire = !soft_reset && tracking && cdr_lock && !snap && m_armed && over;
+    if (soft_reset || !tracking || !cdr_lock) begin
       m_armed = 0;
       m_diff  = 0;
     end else if (snap) begin
@@ -134,6 +140,9 @@ module tb_phase_watch #(
       if (armed !== m_armed) fail($sformatf("armed %b, model %b", armed, m_armed));
       if (alarm !== m_alarm) fail($sformatf("alarm %b, model %b", alarm, m_alarm));
       if (alarm_held !== m_held) fail($sformatf("alarm_held %b, model %b", alarm_held, m_held));
+      if (confirmed !== (m_armed || (good_marker && tracking && cdr_lock)))
+        fail($sformatf("confirmed %b, model %b", confirmed,
+                       m_armed || (good_marker && tracking && cdr_lock)));
       if (alarm) alarms++;
     end
   end
@@ -153,6 +162,7 @@ module tb_phase_watch #(
   // One good marker with the lane locked and tracking
   task automatic snapshot_now();
     tracking = 1;
+    cdr_lock = 1;
     marker_lock = 1;
     good_marker = 1;
     tick();
@@ -314,6 +324,45 @@ module tb_phase_watch #(
     tick(2);
   endtask
 
+  task automatic case_lock_loss();
+    $display("case: a lane that loses CDR lock is disarmed and unconfirmed until a marker with lock");
+    relock();
+    snapshot_now();
+    tick();
+    if (!armed || !confirmed) fail("watch not armed by a marker taken with CDR lock");
+    // The lane walks a whole UI while the lock is down: no alarm, since the watch is disarmed
+    cdr_lock = 0;
+    common_step = '0;
+    step = STEP_W'(4 * ONE_CODE);
+    tick(16);
+    step = '0;
+    if (armed || confirmed) fail("watch still armed or confirmed without CDR lock");
+    if (alarm_held) fail("alarm from a disarmed watch");
+    // A good marker without the lock neither arms nor confirms
+    good_marker = 1;
+    #1;
+    if (confirmed) fail("marker taken without CDR lock confirms the position");
+    tick();
+    good_marker = 0;
+    if (armed) fail("marker taken without CDR lock arms the watch");
+    // The lock rises again: still unconfirmed until the next good marker
+    cdr_lock = 1;
+    tick(300);
+    if (armed || confirmed) fail("position confirmed by the lock rising alone");
+    good_marker = 1;
+    #1;
+    if (!confirmed) fail("good marker with CDR lock does not confirm in its own cycle");
+    tick();
+    good_marker = 0;
+    if (!armed || !confirmed) fail("watch not armed after the marker that followed the relock");
+    // Armed again, the watch compares from that marker
+    step = STEP_W'(4 * ONE_CODE);
+    tick(9);
+    step = '0;
+    if (!alarm_held) fail("walk after the relock not caught");
+    tick(2);
+  endtask
+
   task automatic case_soft_reset();
     $display("case: soft reset clears the watch and the held alarm");
     snapshot_now();
@@ -347,12 +396,15 @@ module tb_phase_watch #(
       good_marker = rand_range(0, 499) == 0;
       if (rand_range(0, 199) == 0) marker_lock = !marker_lock;
       if (rand_range(0, 999) == 0) tracking = !tracking;
+      if (rand_range(0, 1499) == 0) cdr_lock = !cdr_lock;
+      else if (!cdr_lock && rand_range(0, 99) == 0) cdr_lock = 1;
       else if (!tracking && rand_range(0, 49) == 0) tracking = 1;
       soft_reset = rand_range(0, 19999) == 0;
       if (rand_range(0, 49999) == 0) begin
         #2 rst_n = 0;
         #1;
-        if (armed !== 1'b0 || alarm !== 1'b0 || alarm_held !== 1'b0)
+        if (armed !== 1'b0 || alarm !== 1'b0 || alarm_held !== 1'b0 ||
+            confirmed !== (good_marker && tracking && cdr_lock))
           fail("outputs not at their reset values during reset");
         tick(2);
         rst_n = 1;
@@ -383,6 +435,7 @@ module tb_phase_watch #(
     case_tolerance();
     case_jump();
     case_not_tracking();
+    case_lock_loss();
     case_soft_reset();
     case_random();
     tick(5);
