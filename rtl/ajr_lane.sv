@@ -451,6 +451,48 @@ module ajr_lane #(
     good_now |-> marker_since_lock || (good_marker && marker_lock);
   endproperty
   assert property (p_good_after_relock_marker);
+
+  // Bank swap next to a marker. The swap flips active_sel at the edge that takes in the first ADC
+  // word of the new bank. A marker beat of the locked lane leaves the marker unit MARKER_BACK
+  // beats after the word that holds the marker's first symbol, or one beat more when the marker
+  // starts within the equalizer's and the detector's look-back of the word's start.
+  localparam int unsigned MARKER_BACK = FFE_LATENCY + ajr_mlse_latency(CFG) + 4;
+  localparam int unsigned LOOK_BACK = CFG.NUM_PRE + CFG.MLSE_OVERLAP;
+
+  logic active_sel_q;
+  logic swap_word_last;
+  logic [MARKER_BACK:0] swap_history;
+  int unsigned marker_back;
+  logic swap_word_before_marker;
+  logic swap_on_marker_word;
+  logic swap_word_after_marker;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_sel_q <= 1'b0;
+      swap_history <= '0;
+    end else begin
+      active_sel_q <= active_sel;
+      swap_history <= {swap_history[MARKER_BACK-1:0], swap_word_last};
+    end
+  end
+
+  // swap_word_last: the word of the previous cycle was the first of a new bank, and
+  // swap_history[i] the same for the word i + 2 cycles back
+  assign swap_word_last = active_sel != active_sel_q;
+  assign marker_back = MARKER_BACK + ((32'(u_marker.offset) < LOOK_BACK) ? 1 : 0);
+  assign swap_word_before_marker = swap_history[marker_back-1];
+  assign swap_on_marker_word = swap_history[marker_back-2];
+  assign swap_word_after_marker = swap_history[marker_back-3];
+
+  c_swap_word_before_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_marker && swap_word_before_marker);
+
+  c_swap_on_marker_word :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_marker && swap_on_marker_word);
+
+  c_swap_word_after_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_marker && swap_word_after_marker);
 `endif
 
 endmodule
