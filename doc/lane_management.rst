@@ -240,22 +240,33 @@ with all 16 fractional bits, which is exactly the lane's unwrapped phase
 against the reference phase. It keeps that sum from a snapshot:
 
 * At every good marker (``good_marker``, the hunt's candidate included) of
-  a tracking lane the sum restarts from zero and the watch is armed.
+  a tracking lane with CDR lock the sum restarts from zero and the watch is
+  armed.
 * While armed, the alarm rises in the cycle after the sum passes
   ``PHASE_ALARM_CODES`` (32 codes, half a UI) in either direction. Since
   ``step`` is the step already taken by the phase accumulator, the alarm is
   up in the cycle in which the first ADC word sampled at that phase
   arrives. The watch is then disarmed until the next good marker.
 * A lane that stops tracking (``tracking`` low: signal detect low, the soft
-  reset, ``CDR_EN`` cleared, or training not yet at the timing step) is
-  disarmed, and a good marker of
-  a lane that is not tracking takes no snapshot. ``rst_n`` and the soft
+  reset, ``CDR_EN`` cleared, or training not yet at the timing step) or
+  loses its CDR lock is disarmed, and a good marker of a lane that is not
+  tracking or has no CDR lock takes no snapshot. ``rst_n`` and the soft
   reset disarm it too.
 
 The alarm (``alarm``, one cycle) restarts the marker hunt through the lane's
 ``force_unlock``, and ``alarm_held`` rises with it and holds until the
 marker lock rises again, so the lane's good state is low from the alarm
 cycle until the lane has locked again (two good markers, one period apart).
+The watch also gives ``confirmed``, which is high while it is armed and in
+the cycle of the snapshot that arms it. The lane's good state needs it, so
+a lane whose CDR lock fell is erased, even while marker-locked, until its
+next good marker at the locked position taken with CDR lock. The snapshot
+and the marker beat's write to the deskew buffer fall in the same cycle, so
+that marker is written good and the deskew unit can join the lane there.
+Before this rule a lane that walked while its CDR lock was down, and took
+the lock again before its next marker, was good again at once and left
+shifted beats unflagged until that marker. The same rule makes a lane
+whose marker lock came before its CDR lock wait one marker period more.
 Both held alarms end in the cycle in which the lock rises. The lane is then
 good in the beat of its confirming marker, which is the marker the deskew
 unit joins it at. When the alarms ended one cycle later, that marker was
@@ -297,13 +308,15 @@ What the watch measures and what it does not:
   marker 60 beats after it began tracking and alarmed 322 beats later, as
   lane 0 pulled in, 171 beats before F became valid. With the armed lane
   followed it kept that marker and locked on the next one (hand runs). A
-  lane that is still trying a wrong frequency can arm too, on a marker taken
-  as its phase sweeps through the eye, and the lanes compared with it then
-  alarm as before. In ``top_lock_time`` (+200 ppm) lane 3 armed that way in
-  the beat in which lane 7 armed on the right frequency, and lane 7 alarmed
-  11 beats later (the earlier rule gave lane 7 that alarm and one more). An
-  armed lane that is not healthy is not good, so such an alarm costs lock
-  time and never a wrong beat.
+  lane that was still trying a wrong frequency could arm too, on a marker
+  taken as its phase swept through the eye, and the lanes compared with it
+  then alarmed. In ``top_lock_time`` (+200 ppm, seed 23) lane 3 armed that
+  way in the beat in which lane 7 armed on the right frequency, and lane 7
+  alarmed 11 beats later. Such a lane has no CDR lock, so it no longer
+  arms, and an armed lane is always a CDR-locked one. A CDR-locked lane
+  that is healthy is also a master candidate, so before F is valid the
+  common phase follows an armed lane only while the armed lanes are all
+  unhealthy (failed or taken down by their quality alarm).
 * When a master loses its signal, its fast quality detector drops within a
   few beats (dead input or closed eye), and its quality alarm takes it out
   of the election until it has relocked, so the common phase follows
@@ -595,12 +608,10 @@ still would leave every lane 2 codes further away per beat at 200 ppm until
 the first lock.
 
 We prefer an armed lane because a lane that is still pulling in moves the
-reference under every armed watch. A lane arms at a good marker, when its
-phase sits near the eye centre, and stays armed only while its phase holds
-within half a UI of the reference. That makes it a better reference than a
-lane that has no marker yet, though not a locked one, because a lane on a
-wrong trial frequency can take a marker as its phase sweeps through the eye
-("Phase watch"). The choice is made again in every beat, and
+reference under every armed watch. A lane arms at a good marker taken with
+CDR lock, and stays armed only while it keeps the lock and its phase holds
+within half a UI of the reference, so an armed lane is a locked one ("Phase
+watch"). The choice is made again in every beat, and
 a change of lane adds no step of its own, because the common step is always
 one lane's step and the reference phase only sums it. A lane that is
 followed from its snapshot on sees the previous lane's steps for two more
@@ -685,10 +696,11 @@ The phase watch (``ajr_phase_watch``, a unit of its own in every lane) takes
 ``CFG``, ``clk``, ``rst_n`` and ``soft_reset``, the clock recovery's
 ``tracking`` and ``step``, the ``common_step``, and the marker unit's
 ``good_marker`` and ``locked_next`` (as ``marker_lock``), which is the lock
-one cycle ahead. It gives ``alarm``, one cycle, which restarts the hunt,
-``alarm_held``, from the alarm until the cycle in which the marker lock
-rises again, and ``armed``, which the lane passes to frequency sharing as
-``watch_armed``.
+one cycle ahead, and the clock recovery's ``cdr_lock``. It gives ``alarm``,
+one cycle, which restarts the hunt, ``alarm_held``, from the alarm until the
+cycle in which the marker lock rises again, ``armed``, which the lane passes
+to frequency sharing as ``watch_armed``, and ``confirmed``, which the lane's
+good state needs.
 
 Verification
 ------------
@@ -723,11 +735,15 @@ phase_watch      ci    A steady walk alarming in the exact beat, the common
                        UIpp at two rates and ±200 ppm over whole marker
                        periods without an alarm, a walk under jitter, a
                        ramped jump, lanes that do not track and snapshots
-                       they may not take, soft reset, the held alarm until
+                       they may not take, a CDR lock loss (a walk with the
+                       lock down raises no alarm, a marker without the lock
+                       neither arms nor confirms, and the lock rising alone
+                       does not confirm), soft reset, the held alarm until
                        the marker lock rises, and 300,000 random beats with
-                       walks, snapshots, tracking changes and resets against
-                       the model, which checks ``alarm``, ``alarm_held`` and
-                       ``armed`` in every beat
+                       walks, snapshots, tracking and lock changes and resets
+                       against the model, which checks ``alarm``,
+                       ``alarm_held``, ``armed`` and ``confirmed`` in every
+                       beat
 freq_share       ci    Election with and without a preferred master, a master
                        failure during a step of 2.048 codes per beat (F holds
                        for 64 beats and then settles within 512 of the new
