@@ -89,8 +89,9 @@ A swap happens at the end of a beat in which all three of these hold:
    pending, or an LMS swap due while an adaptation loop runs and ``SW_OWN``
    is clear,
 2. at least the swap guard has passed since the previous swap edge, so
-   swaps are always ``ajr_swap_guard(CFG)`` beats apart or more (24 beats in
-   every build, which covers the FFE and the MLSE with two beats spare),
+   swaps are always ``ajr_swap_guard(CFG)`` beats apart or more (40 beats in
+   every build with the default detector, which covers the FFE's 2 beats
+   and the MLSE's 36 with two beats spare),
 3. the shadow's expected levels are fresh.
 
 An LMS swap falls due after ``SWAP_INTERVAL`` beats of adaptation without
@@ -104,6 +105,47 @@ Software loads a bank by setting ``SW_OWN``, writing the shadow, writing
 From the beat ``SW_OWN`` is seen, the LMS neither writes the shadow nor
 swaps, so a half-written bank can never go live. Writes made without
 ``SW_OWN`` while the LMS runs can be swapped in at the next LMS swap.
+
+``COMMIT`` and ``SW_OWN`` reach the sequencer without a register, so a
+commit whose transfer completes at edge e swaps at e when the guard has
+passed and the levels are fresh. The swap edge is also the edge at which the
+front end takes in the ADC word that becomes the first one equalized with
+the new bank: the FFE's product stage multiplies that word one cycle later,
+with the bank that ``active_sel`` then selects. The FFE's beat reaches
+NUM_PRE symbols back into the word before, so the last NUM_PRE symbols of
+that word (three in the default build) are equalized with the new bank
+too. The interface
+specification gives the conditions under which this edge is fixed
+("Coefficient banks").
+
+For example, with P = 32 and a marker that starts at symbol 0 of ADC word
+m, a commit completing at the edge that takes in word m swaps the banks for
+the marker's whole header, and one completing an edge later leaves symbols
+0 to 28 of the header on the old bank and symbols 29 to 31 on the new one.
+Both are correct, since each symbol is detected with the bank of its own
+equalizer beat. The lane counts these cases in
+three cover points. A marker beat of a locked lane (``beat_marker``) leaves
+the marker unit 42 beats after the ADC word that holds the marker's first
+symbol (front end 1, FFE 2, MLSE 36, marker unit 3), or 43 when the marker
+starts within the first NUM_PRE + MLSE_OVERLAP symbols of the word, so the
+cover logic looks that far back in a history of swap edges:
+
+=========================== ================================================
+Cover point                 First ADC word of the new bank
+=========================== ================================================
+c_swap_word_before_marker   the word before the one that holds the marker's
+                            first symbol
+c_swap_on_marker_word       the word that holds the marker's first symbol
+c_swap_word_after_marker    the word after it
+=========================== ================================================
+
+In ``top_marker_on_swap`` (seed 15, 2 + 1 build), the five swaps that the
+test aims at -2 to +2 words from the marker's first word took effect on
+exactly those words, and the three middle ones met the three points in that
+order. This was read from a copy of the lane with the points' conditions
+printed, because the covered build of the runner counts lines and branches
+only. Every marker of that run started at symbol 11, so the 43-beat case
+was not exercised.
 
 Training sequence
 ~~~~~~~~~~~~~~~~~
