@@ -640,3 +640,50 @@ so.
        ``deskew_window``, the top-level ci tests, the long repair and
        dark-spare runs on the 2 + 1 and four-lane builds, ``make synth``
        (+1,100 ps and +623 ps)
+   * - V19
+     - A lane that is marker-locked loses its CDR lock, walks by a UI while
+       the lock is down and takes the lock again before its next marker.
+       Nothing else took it down (a phase watch that follows itself, or a
+       walk too slow for the watch), so it was good again as soon as the
+       lock rose and left shifted beats unflagged until that marker.
+     - High
+     - A lane is good only while its phase watch is armed or arming, and
+       the watch is armed only by a good marker taken with CDR lock and
+       disarmed when the lock falls. After any CDR lock loss the lane stays
+       erased until a good marker at its locked position, so a lane that
+       has walked never gets there and drops its lock when the moved
+       marker arrives. An assertion in the lane checks the good state
+       against an independent record of that marker.
+     - ``phase_watch`` (lock loss case, which fails on a copy of the watch
+       without the rule), the lane's assertion in every top-level run. No
+       top-level test drives the sequence: open
+   * - V20
+     - Before F is valid a lane still trying a wrong frequency could arm
+       its watch on a marker taken as its phase swept through the eye
+       (case V17), become the lane that the common phase follows, and give
+       a locked lane a false phase alarm. In ``top_lock_time`` (+200 ppm,
+       seed 23) lane 7 alarmed 11 beats after lane 3 armed that way.
+     - Low
+     - The watch arms only with CDR lock, which a lane on a wrong trial
+       frequency does not have. Every armed lane is then a locked one, and
+       a locked, healthy lane is a master candidate, so the common phase
+       follows the master. The rule sits in the phase watch, and the
+       frequency-sharing unit is unchanged. The interface specification
+       states that no lane may show ``PHASE_ALARM`` in a cold lock.
+     - ``phase_watch``. ``top_lock_time`` has no check of ``PHASE_ALARM``
+       yet and was not run on the new rule: open
+   * - V21
+     - No port showed the ADC word on which a committed swap takes effect,
+       so no test could aim a swap at a marker's word, one of the corner
+       cases of the requirements, and ``top_marker_on_swap`` could not tell
+       which of its five swaps landed there.
+     - Low
+     - None in the RTL. The commit is not delayed inside the lane, so the
+       interface specification now gives the edge (the one at which the
+       commit's transfer completes) and its conditions. The lane has three
+       cover points for a first new word before, on and after the word of
+       the marker's first symbol.
+     - ``top_marker_on_swap`` with the points' conditions printed from a
+       copy of the lane: the swaps aimed at -1, 0 and +1 words met the
+       three points. No test yet checks their counts in the covered run:
+       open
