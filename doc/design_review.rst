@@ -655,8 +655,10 @@ so.
        marker arrives. An assertion in the lane checks the good state
        against an independent record of that marker.
      - ``phase_watch`` (lock loss case, which fails on a copy of the watch
-       without the rule), the lane's assertion in every top-level run. No
-       top-level test drives the sequence: open
+       without the rule), the lane's assertion, which held in the 36
+       top-level ci tests of the 1 + 1 and 2 + 1 builds and the ``lane_p32``
+       tests, all passing but the two known issues. No top-level test
+       drives the sequence: open
    * - V20
      - Before F is valid a lane still trying a wrong frequency could arm
        its watch on a marker taken as its phase swept through the eye
@@ -670,8 +672,11 @@ so.
        follows the master. The rule sits in the phase watch, and the
        frequency-sharing unit is unchanged. The interface specification
        states that no lane may show ``PHASE_ALARM`` in a cold lock.
-     - ``phase_watch``. ``top_lock_time`` has no check of ``PHASE_ALARM``
-       yet and was not run on the new rule: open
+     - ``phase_watch``. ``top_lock_time`` on the 2 + 1 build (seeds 23 to
+       25, by hand, alarms printed from a copy of the watch) took no alarm,
+       but it took none before the change either, since the case needs the
+       shipped build's lanes. The shipped-build run and a check of
+       ``PHASE_ALARM`` in the test: open
    * - V21
      - No port showed the ADC word on which a committed swap takes effect,
        so no test could aim a swap at a marker's word, one of the corner
