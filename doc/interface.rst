@@ -649,7 +649,7 @@ any later transfer can complete.
 
 Condition 1 covers the LMS swaps. No LMS swap happens at or after the edge
 at which the write that sets ``SW_OWN`` completes, but one may happen at the
-edge before it. When condition 2 is not met the commit waits with
+edge before it. When only condition 2 is not met the commit waits with
 ``SWAP_PENDING`` set, and the swap takes place at the edge exactly G edges
 after the previous swap, so it takes effect on the word that ``adc_data``
 carries at that edge. With ``SW_OWN`` clear the edge is not fixed: an LMS
