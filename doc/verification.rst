@@ -205,8 +205,14 @@ top_one_lane                    ci              One lane from ADC to bonded outp
                                                 from random initial state, then a clean run of several
                                                 thousand beats
 top_one_lane_seed2              ci              The same with another seed
-top_traffic_l4,                 ci              The same on every lane of the four-lane and eight-lane
+top_traffic_l4,                 ci, long (l8)   The same on every lane of the four-lane and eight-lane
 top_traffic_l8                                  builds
+top_marker_reads_l8             ci              The eight-lane build through two group marker reads.
+                                                Every lane, the spare included, must be aligned at the
+                                                first and no logical lane erased from the link coming
+                                                up to that read. Lanes 3 to 8 are then put in soft
+                                                reset, and at the second read exactly they must be
+                                                not aligned, while lanes 0 to 2 stay clean
 top_all_lanes_skew              long            Every lane of the shipped build with a random skew up
                                                 to 64 beats
 top_reset_traffic               ci              Lane soft reset under traffic (lane erased, the others
@@ -740,13 +746,17 @@ not, and lane 8 not aligned
 marker read, lane 8 aligned            0          None
 ====================================== ========== ===================================
 
-The ci tests of the 4-lane and 8-lane builds (``top_traffic_l4``,
-``top_traffic_l8`` and the register tests) end before their group's first
-marker read, so in the ci suite only lanes 0 to 2 are read. The report of
-``make coverage`` lists the reads of lanes 3 to 8 as not hit and names the
-long tests above. No test that we ran reads the spare of the 8-lane build
-aligned, because ``top_repair_l8`` ends before a marker read after its
-repair.
+The ci tests of the 4-lane and 8-lane builds counted above
+(``top_traffic_l4``, ``top_traffic_l8`` and the register tests) end before
+their group's first marker read, so in that run only lanes 0 to 2 were read.
+``top_marker_reads_l8`` now takes the eight-lane build through two group
+marker reads, and it hits the aligned and the not-aligned point of every
+lane from 3 to 8 once each. The idle spare (marker ID 0xF) reads aligned
+at the first of them, as the spare of the two-lane build does in
+``top_marker_on_swap``. The new test replaces ``top_traffic_l8``
+in the ci suite, which now runs in the long suite, because it checks the
+same lanes over a longer run. The run of the new test is given under
+"Current state".
 
 No ci test, and none of the four long tests run here, moves a lane's phase
 code by 4 codes in one beat while the lane tracks its signal. The other

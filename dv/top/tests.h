@@ -1104,6 +1104,67 @@ void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
   if (bench.clean_streak(0) < cfg.marker_period) bench.fail("lane 0 erased after the swaps");
 }
 
+// Two group marker reads: every lane aligned at the first, and the lanes from
+// physical 3 up dropped by their soft reset at the second
+template <class Dut>
+void test_marker_reads(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  const int phys = cfg.phys();
+  const int held_from = 3;
+  if (phys <= held_from) {
+    bench.fail("the build has no physical lane from %d up to hold in soft reset", held_from);
+    return;
+  }
+  if (!link_up(bench, 60000)) return;
+  int64_t up = bench.cycle();
+  std::vector<int64_t> erased_at_up(cfg.lanes);
+  for (int l = 0; l < cfg.lanes; ++l) erased_at_up[l] = bench.erased_beats(l);
+
+  // Aligned bits on lm_status in the output's marker beat of each read
+  std::vector<std::vector<bool>> reads;
+  std::vector<int64_t> read_cycles;
+  int64_t counted = bench.marker_reads();
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    if (bench.marker_reads() == counted) return;
+    counted = bench.marker_reads();
+    std::vector<bool> aligned(phys);
+    for (int p = 0; p < phys; ++p) aligned[p] = bench.status(p).aligned;
+    reads.push_back(aligned);
+    read_cycles.push_back(bench.cycle());
+  });
+  auto wait_read = [&](size_t count) {
+    if (bench.wait_until([&] { return reads.size() >= count; }, cfg.marker_period + 100)) return true;
+    bench.fail("no group marker read within %d beats", cfg.marker_period + 100);
+    return false;
+  };
+
+  // First read, every lane aligned and no lane erased since the link came up
+  if (!wait_read(1)) return;
+  for (int p = 0; p < phys; ++p)
+    if (!reads[0][p]) bench.fail("lane %d not aligned at the first group marker read", p);
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (bench.erased_beats(l) != erased_at_up[l])
+      bench.fail("lane %d erased between the link coming up and the first marker read", l);
+
+  // Lanes from 3 up into soft reset, then the second read
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  for (int p = held_from; p < phys; ++p) bench.write(reg::lane(p, reg::LANE_CTRL), 0x3F);
+  if (!wait_read(2)) return;
+  for (int p = 0; p < phys; ++p)
+    if (reads[1][p] != (p < held_from))
+      bench.fail("lane %d %s at the second group marker read", p, reads[1][p] ? "aligned" : "not aligned");
+
+  // The held lanes stay erased, the others run on clean
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (mapped_phys(map, l) >= held_from) bench.set_must_erase(l, true);
+  bench.run(200);
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (mapped_phys(map, l) < held_from && bench.erased_beats(l) != erased_at_up[l])
+      bench.fail("lane %d erased while the lanes from %d up were held in soft reset", l, held_from);
+  bench.note("group marker reads at the output in cycles %lld and %lld, the link up in cycle %lld",
+             (long long)read_cycles[0], (long long)read_cycles[1], (long long)up);
+}
+
 // Lane repair through the link manager
 template <class Dut>
 void test_repair(Bench<Dut>& bench, const TestArgs& args) {
@@ -2161,6 +2222,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"one_lane_left", test_one_lane_left<Dut>},
       {"master_fail_step", test_master_fail_step<Dut>},
       {"marker_on_swap", test_marker_on_swap<Dut>},
+      {"marker_reads", test_marker_reads<Dut>},
       {"repair", test_repair<Dut>},
       {"repair_cases", test_repair_cases<Dut>},
       {"lane_count", test_lane_count<Dut>},
