@@ -277,11 +277,18 @@ _shipped                        (shipped)       build, brought up at 26 dB: the 
                                                 a logical lane, master handed over, no surviving
                                                 lane erased, no word with more than a quarter of
                                                 its symbols wrong
-top_marker_on_swap              ci              Software bank swaps every few beats across a marker,
-                                                then five swaps aimed from two ADC words before the
-                                                marker's first word to two after it, each done in
-                                                the first ``BANK_CTRL`` read after its commit, so
-                                                that one lands on the marker's first word
+top_marker_on_swap              ci              Three software bank swaps on lane 0, one per marker
+                                                period, aimed by the specified count so that the
+                                                first word on the new bank is the word before the
+                                                marker's first ADC word, that word and the word
+                                                after it. Each must be done with the new α active in
+                                                the first ``BANK_CTRL`` read after its commit, no
+                                                logical lane may be erased and no unflagged word
+                                                wrong, and the covered run must hit the lane's
+                                                cover property of each aim. Bring-up loads the banks
+                                                more than 100 words away from any marker, and
+                                                ``SW_OWN`` then stays set on every lane, so no other
+                                                swap comes near a marker
 top_skew_64,                    ci, long        The last logical lane 64 beats behind lane 0, with the
 top_skew_64_late,                               marker at symbol offset 0 or P - 1
 top_skew_64_late_l4
@@ -539,15 +546,14 @@ Cover point                                Counted when
                                            ``COMMIT`` write gives that result
 ``master handoff``                         The master flag on ``lm_status`` moves
                                            from one lane to another
-``bank swap at a marker word``             A bank commit is seen complete
-                                           (``SWAP_PENDING`` clear) while the
-                                           lane's ADC word is within five beats of
-                                           a marker word
-``bank swap on a marker beat``             The five aimed swaps of
-                                           ``top_marker_on_swap`` are each done in
-                                           the first read after their commit, so
-                                           one of them has the marker's first ADC
-                                           word as its first word on the new bank
+``bank swap at a marker word``             A commit that the bench aimed is found
+                                           done, with the new bank active, in the
+                                           first ``BANK_CTRL`` read after it, and
+                                           its first word on the new bank is
+                                           within one word of the marker's first
+                                           ADC word
+``bank swap on a marker beat``             The same, with that first word exactly
+                                           the marker's first ADC word
 ``lane at deskew delay DMIN``,             A read of a lane's ``DESKEW`` gives
 ``lane at deskew delay DESKEW_DEPTH - 1``  DMIN or DESKEW_DEPTH - 1 while the lane
                                            is aligned on ``lm_status``
@@ -564,35 +570,39 @@ counted as in the table they give none. The deskew points need the lane to
 be aligned, because only then is the delay in ``DESKEW`` the one at which
 the group reads the lane.
 
-The bank swap point is approximate. The bench polls ``BANK_CTRL`` over
-APB, which takes three cycles a read, and it does not know the fixed latency
-from the ADC to the equalizer input, so it counts a swap within five beats
-of the marker word. The point was not hit in any run. Each of the first
-7 swaps of ``top_marker_on_swap`` takes about 35 beats of APB writes and
-polls, so they do not make sure that one falls in that window, and the
-software bank loads of the randomized events fall at random beats.
 The window-edge points are hit by ``top_window_edges`` and
 ``top_window_edges_depth``, and the commit results 1, 2 and 5 by
 ``top_commit_reject``, 3 by ``top_repair_reserved_commit`` and 4 by
 ``top_duplicate_id``. The counts of every point are given
 under "Coverage" below.
 
-The aimed swaps of ``top_marker_on_swap`` are not placed on a known word
-either, because no port shows the edge on which a swap takes effect. A
-bank that differs from the old one only in α leaves the output stream and
-the erasure mask unchanged, and one that changes the decisions would put
-wrong words out. We aim each commit by the latency measured once on the
-RTL (the swap on the write's own last edge) and count the first word on
-the new bank from the front end's latency of one beat. A write can act at the
-earliest on the edge that ends its setup cycle, two before the aimed edge,
-and the first read after the write, which must find ``SWAP_PENDING`` clear
-and the active bank flipped, takes its data at the latest two edges after
-it. Each swap's first word therefore lies within two words of its aimed
-word, and the five swaps, aimed from two words before the marker's first
-word to two after it, put one on that word for any latency in this range.
-A later swap fails the test. The front end's latency is
-taken from "Lane front end, equalizer, timing branch and eye histogram",
-as no port shows it either.
+The bank swap points follow the count of the interface specification
+("The word on which a swap takes effect"). With ``SW_OWN`` set for at least
+G edges and the lane's last swap at least G edges back, the first word on
+the new bank is the ADC word on ``adc_data`` in the cycle in which the
+``COMMIT`` write completes. The bench finds the marker's first ADC word from
+the channel model, as the word one of whose samples lies nearest the
+marker's first symbol, at the lane's phase code of the moment. For example,
+in ``top_marker_on_swap`` the first symbol of marker beat 16,484 is sample 1
+of ADC word 16,484, and the swap aimed at that word is written from cycle
+16,482 so that ``pready`` is high in cycle 16,484. The bench counts the two
+points only for the commits that it aims under those two conditions, which
+are those of ``top_marker_on_swap``. The software bank loads of bring-up
+and of the randomized events are not aimed, and they count neither point.
+
+No port shows the word, so the bench's points rest on the count as
+specified. The lane has a cover property for each of the three words
+(``c_swap_word_before_marker``, ``c_swap_on_marker_word`` and
+``c_swap_word_after_marker``), hit when the first word on the new bank is
+the word before the marker's first word, that word or the word after it,
+and ``top_marker_on_swap`` lists all three in its ``COVERS`` line, so its
+covered run fails unless each is hit. That test makes no other swap near a
+marker on any lane, so each property can only be hit by its own aim, and
+an aim that landed one word off in either direction would leave the
+property at one end unhit. A bank that differs from the old one only in α
+leaves the output stream and the erasure mask unchanged, so the swaps
+themselves put out no wrong word, and that no beat mixes two banks is left
+to the lane's assertion.
 
 Coverage
 --------

@@ -1000,108 +1000,134 @@ void test_master_fail_step(Bench<Dut>& bench, const TestArgs& args) {
               lane, failed_logical, 100.0, args.snr_db, next, (long long)(bench.cycle() - now), bench.errors());
 }
 
-// Beat of the edge at which the lane's active bank flips, counted from the beat after a
-// BANK_CTRL.COMMIT write returns, when the shadow is fresh and the swap guard has run out. We
-// measured -1, the write's own last edge, once on the RTL with a print of the swap in a copy.
-// The ADC word driven in the beat of that edge is the first one equalized with the new bank,
-// because the front end takes one beat and the FFE and the timing branch read the bank in the
-// cycle a beat enters.
-constexpr int64_t kCommitToSwap = -1;
+// Swap guard G of the interface specification, in edges, with one ACS step per stage
+inline int64_t swap_guard(const BuildConfig& cfg) { return cfg.mlse_block + 2 * cfg.mlse_overlap + 8; }
 
-// No port shows the edge of the swap. A write can act at the earliest on the edge that ends its
-// setup cycle, two before the aimed edge, and a read that starts right after the write and
-// finds the swap done has seen it at the latest on the edge before its data is taken, two after
-// the aimed edge. The first word on the new bank then lies within two words of the aimed word.
-constexpr int64_t kSwapEarliest = -2, kSwapLatest = 2;
+// ADC word of a lane that carries symbol `symbol` of the partner's stream, and
+// that symbol's place in it, from the lane's phase as it stands. Sample k of a
+// word samples the symbol nearest its position, as the lane is locked.
+template <class Dut>
+int64_t adc_word_of_symbol(Bench<Dut>& bench, int phys, int64_t symbol, int* index) {
+  const int p = bench.cfg().p;
+  auto first = [&](int64_t w) {
+    return std::llround(bench.channel().sampling_position(phys, w, double(bench.pi_phase(phys)), 0));
+  };
+  int64_t word = symbol / p;
+  while (first(word) > symbol) --word;
+  while (first(word + 1) <= symbol) ++word;
+  *index = int(symbol - first(word));
+  return word;
+}
 
-// Bank swaps committed around the marker so that one lands on its beat
+// One aimed swap: its first word on the new bank against the marker's first
+// ADC word, and the lane's cover property that it must hit
+struct SwapAim {
+  int offset;
+  const char* label;
+};
+constexpr SwapAim kSwapAims[] = {
+    {-1, "c_swap_word_before_marker"},
+    {0, "c_swap_on_marker_word"},
+    {1, "c_swap_word_after_marker"},
+};
+
+// Software bank swaps on lane 0 aimed, one per marker period, at the word
+// before the marker's first ADC word, that word and the word after it. The
+// interface specification fixes the first word on the new bank as the word on
+// adc_data at the edge where the COMMIT write completes. No port shows that
+// word, so the covered run checks each landing by the lane's cover property
+// of its aim (COVERS in the test file). The test makes no other swap near a
+// marker on any lane: bring-up loads its banks more than 100 words from any
+// marker, and SW_OWN then holds off every LMS swap.
 template <class Dut>
 void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
   const BuildConfig& cfg = bench.cfg();
-  if (!link_up(bench, 60000)) return;
-  uint32_t align_before = bench.read(reg::lane(0, reg::CNT_ALIGN_ERR));
-  // Software owns the bank, and alternates alpha by one step per commit
-  for (int p = 0; p < cfg.phys(); ++p) bench.write(reg::lane(p, reg::BANK_CTRL), 1);
-  int64_t marker = bench.partner().marker_at_or_before(bench.cycle()) + cfg.marker_period;
-  while (bench.cycle() < marker - 120) bench.step();
-  int swaps = 0;
-  while (bench.cycle() < marker + 120) {
-    uint32_t alpha = (swaps & 1) ? 0x9A : 0x99;
-    bench.write(reg::lane(0, reg::SHADOW_ALPHA), alpha);
-    bench.write(reg::lane(0, reg::BANK_CTRL), 3);
-    bench.wait_until([&] { return !(bench.read(reg::lane(0, reg::BANK_CTRL)) & (1u << 9)); }, 200);
-    if (near_marker_word(bench, 0)) bench.cover("bank swap at a marker word");
-    ++swaps;
-  }
-  bench.run(2 * cfg.marker_period);
+  const int lane = 0;
+  const uint16_t bank_ctrl = reg::lane(lane, reg::BANK_CTRL);
 
-  // Five more swaps, one per marker period, aimed from two ADC words before the marker's first
-  // word to two after it, so that one of them lands on it wherever in its window the swap falls.
-  // Each must be done in the first read after its commit, which bounds the window.
-  const uint16_t bank_ctrl = reg::lane(0, reg::BANK_CTRL);
-  int bounded = 0;
-  for (int offset = int(-kSwapLatest); offset <= int(-kSwapEarliest); ++offset) {
+  // Bring-up between the partner's first two markers
+  reset_with_access(bench);
+  int64_t first_marker = bench.partner().marker_at_or_before(bench.cycle() + cfg.marker_period);
+  while (bench.cycle() < first_marker + 100) bench.step();
+  bench.bring_up();
+  for (int p = 0; p < cfg.phys(); ++p) bench.write(reg::lane(p, reg::BANK_CTRL), 1);
+  int64_t owned = bench.cycle();
+  if (owned > first_marker + cfg.marker_period - 100) {
+    bench.fail("bring-up ended in cycle %lld, too close to the marker of beat %lld", (long long)owned,
+               (long long)(first_marker + cfg.marker_period));
+    return;
+  }
+  if (!bench.wait_all_clean(1000, 60000)) {
+    bench.fail("bonded output not clean on every lane within 60000 beats");
+    return;
+  }
+  uint32_t align_before = bench.read(reg::lane(lane, reg::CNT_ALIGN_ERR));
+  int64_t erased_before = bench.erased_beats(0);
+
+  int swaps = 0;
+  int64_t last_swap = owned;
+  for (const SwapAim& aim : kSwapAims) {
     uint32_t alpha = (swaps & 1) ? 0x9A : 0x99;
-    int64_t next_marker = bench.partner().marker_at_or_before(bench.cycle()) + cfg.marker_period;
-    while (bench.cycle() < next_marker - 300) bench.step();
-    int64_t written = bench.cycle();
-    bench.write(reg::lane(0, reg::SHADOW_ALPHA), alpha);
-    int64_t write_beats = bench.cycle() - written;
+    int64_t marker = bench.partner().marker_at_or_before(bench.cycle()) + cfg.marker_period;
+    if (marker - bench.cycle() < 400) marker += cfg.marker_period;
+    while (bench.cycle() < marker - 300) bench.step();
+
+    // New alpha in the shadow, then the bank as it stands
+    int64_t started = bench.cycle();
+    bench.write(reg::lane(lane, reg::SHADOW_ALPHA), alpha);
+    int64_t write_beats = bench.cycle() - started;
     uint32_t before = bench.read(bank_ctrl);
-    if (before & (1u << 9)) {
-      bench.fail("bank swap of lane 0 pending before the aimed commit (BANK_CTRL 0x%08X)", before);
-      break;
+    if ((before & (1u << 9)) || !(before & 1)) {
+      bench.fail("lane %d: BANK_CTRL 0x%08X before the aimed commit, expected SW_OWN set and no swap pending", lane,
+                 before);
+      return;
     }
     bench.run(100);
-    int64_t first_symbol = next_marker * cfg.p;
-    int64_t word = bench.cycle() + write_beats + kCommitToSwap;
-    auto word_start = [&](int64_t w) {
-      return int64_t(std::floor(bench.channel().sampling_position(0, w, double(bench.pi_phase(0)), 0)));
-    };
-    while (word_start(word + 1) <= first_symbol) ++word;
-    if (word_start(word) > first_symbol) {
-      bench.fail("no ADC word of lane 0 holds the first symbol of marker beat %lld", (long long)next_marker);
-      break;
+
+    // Commit started so that it completes in the beat of the aimed word
+    int index = 0;
+    int64_t marker_word = adc_word_of_symbol(bench, lane, marker * cfg.p, &index);
+    int64_t target = marker_word + aim.offset;
+    int64_t start = target - (write_beats - 1);
+    if (start <= bench.cycle() || target - owned < swap_guard(cfg) || target - last_swap < swap_guard(cfg)) {
+      bench.fail("aimed word %lld too close to cycle %lld, to SW_OWN or to the last swap", (long long)target,
+                 (long long)bench.cycle());
+      return;
     }
-    int64_t swap_word = word + offset;
-    while (bench.cycle() < swap_word - kCommitToSwap - write_beats) bench.step();
+    while (bench.cycle() < start) bench.step();
     bench.write(bank_ctrl, 3);
-    if (bench.cycle() + kCommitToSwap != swap_word) {
-      bench.fail("bank commit written at beat %lld, %lld beats late", (long long)bench.cycle(),
-                 (long long)(bench.cycle() + kCommitToSwap - swap_word));
-      break;
+    int64_t completed = bench.cycle() - 1;
+    if (completed != target) {
+      bench.fail("COMMIT write completed in cycle %lld, aimed at %lld", (long long)completed, (long long)target);
+      return;
     }
 
-    // Read right after the commit: the swap must be done and the active bank flipped
+    // The next read finds the swap done, the active bank flipped and the new alpha
     uint32_t after = bench.read(bank_ctrl);
-    if ((after & (1u << 9)) || !((after ^ before) & (1u << 8))) {
-      bench.fail("bank swap aimed at ADC word %lld not done in the first read after its commit (BANK_CTRL 0x%08X, "
-                 "0x%08X before), so its first word is more than %lld words after the aimed one",
-                 (long long)swap_word, after, before, (long long)kSwapLatest);
-      bench.wait_until([&] { return !(bench.read(bank_ctrl) & (1u << 9)); }, 200);
-      break;
+    bool done = !(after & (1u << 9)) && ((after ^ before) & (1u << 8));
+    if (!done)
+      bench.fail("bank swap committed in cycle %lld not done in the next read (BANK_CTRL 0x%08X, 0x%08X before)",
+                 (long long)completed, after, before);
+    uint32_t active = bench.read(reg::lane(lane, reg::ACTIVE_ALPHA)) & 0x1FF;
+    if (active != alpha)
+      bench.fail("bank swap next to marker beat %lld took alpha 0x%X, expected 0x%X", (long long)marker, active, alpha);
+    bench.note("bank swap on ADC word %lld, %+d from the word of marker beat %lld (its first symbol at index %d), "
+               "for %s",
+               (long long)target, aim.offset, (long long)marker, index, aim.label);
+    if (done && active == alpha) {
+      bench.cover("bank swap at a marker word");
+      if (aim.offset == 0) bench.cover("bank swap on a marker beat");
     }
-    uint32_t active = bench.read(reg::lane(0, reg::ACTIVE_ALPHA)) & 0x1FF;
-    if (active != alpha) {
-      bench.fail("bank swap next to marker beat %lld took alpha 0x%X, expected 0x%X", (long long)next_marker, active,
-                 alpha);
-      break;
-    }
-    bench.note("bank swap aimed at ADC word %lld, %+d from the marker's first word, so its first word is %+lld to "
-               "%+lld from it",
-               (long long)swap_word, offset, (long long)(offset + kSwapEarliest), (long long)(offset + kSwapLatest));
-    ++bounded;
+    last_swap = completed;
     ++swaps;
     bench.run(cfg.marker_period / 2);
-    if (bench.clean_streak(0) < cfg.marker_period / 2) bench.fail("lane 0 erased after the swap at offset %+d", offset);
   }
-  if (bounded == kSwapLatest - kSwapEarliest + 1) bench.cover("bank swap on a marker beat");
 
-  for (int p = 0; p < cfg.phys(); ++p) bench.write(reg::lane(p, reg::BANK_CTRL), 0);
+  bench.write(bank_ctrl, 0);
   bench.run(2 * cfg.marker_period);
-  bench.note("%d bank swaps across the marker", swaps);
-  if (bench.read(reg::lane(0, reg::CNT_ALIGN_ERR)) != align_before) bench.fail("lane 0 dropped from alignment");
-  if (bench.clean_streak(0) < cfg.marker_period) bench.fail("lane 0 erased after the swaps");
+  bench.note("%d aimed bank swaps, SW_OWN set on every lane from cycle %lld", swaps, (long long)owned);
+  if (bench.read(reg::lane(lane, reg::CNT_ALIGN_ERR)) != align_before) bench.fail("lane %d dropped from alignment", lane);
+  if (bench.erased_beats(0) != erased_before) bench.fail("logical lane 0 erased after the link came up");
 }
 
 // Two group marker reads: every lane aligned at the first, and the lanes from
@@ -1719,17 +1745,6 @@ void test_model(Bench<Dut>& bench, const TestArgs& args) {
   if (r.errors != 0 || r.symbols == 0) bench.fail("floating-point link has errors at 26 dB");
 }
 
-// Whether lane phys's ADC word is within five beats of a marker word. The
-// bench sees a swap only through APB polls, a few beats after it happened.
-template <class Dut>
-bool near_marker_word(Bench<Dut>& bench, int phys) {
-  double u = bench.channel().sampling_position(phys, bench.cycle(), double(bench.pi_phase(phys)), 0);
-  int64_t beat = int64_t(std::floor(u / bench.cfg().p));
-  for (int64_t b = beat - 5; b <= beat + 5; ++b)
-    if (bench.partner().is_marker(b)) return true;
-  return false;
-}
-
 // Software bank load of one lane: the model's taps through the shadow
 template <class Dut>
 bool load_bank(Bench<Dut>& bench, int phys) {
@@ -1742,7 +1757,6 @@ bool load_bank(Bench<Dut>& bench, int phys) {
       bench.write(reg::lane(phys, uint16_t(reg::SHADOW_TAP + 4 * j)), uint32_t(std::lround(taps[j] * 64.0)) & 0xFF);
   bench.write(bank_ctrl, 3);
   bool done = bench.wait_until([&] { return !(bench.read(bank_ctrl) & (1u << 9)); }, 400);
-  if (done && near_marker_word(bench, phys)) bench.cover("bank swap at a marker word");
   bench.write(bank_ctrl, 0);
   if (!done) bench.fail("bank commit of lane %d still pending after 400 beats", phys);
   return done;
