@@ -1040,10 +1040,15 @@ constexpr SwapAim kSwapAims[] = {
 // marker on any lane: bring-up loads its banks more than 100 words from any
 // marker, and SW_OWN then holds off every LMS swap.
 template <class Dut>
-void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
+void test_marker_on_swap(Bench<Dut>& bench, const TestArgs& args) {
   const BuildConfig& cfg = bench.cfg();
   const int lane = 0;
   const uint16_t bank_ctrl = reg::lane(lane, reg::BANK_CTRL);
+
+  // The late variant delays lane 0 by P - 2 symbols, which puts the marker's
+  // first symbol in the last NUM_PRE samples of its ADC word, where the
+  // equalizer's beat already belongs to the next word
+  if (args.variant == "late") bench.channel().set_skew(lane, cfg.p - 2, 0.3);
 
   // Bring-up between the partner's first two markers
   reset_with_access(bench);
@@ -1114,6 +1119,8 @@ void test_marker_on_swap(Bench<Dut>& bench, const TestArgs&) {
     bench.note("bank swap on ADC word %lld, %+d from the word of marker beat %lld (its first symbol at index %d), "
                "for %s",
                (long long)target, aim.offset, (long long)marker, index, aim.label);
+    if (args.variant == "late" && index < cfg.p - cfg.pre)
+      bench.fail("the marker's first symbol is at index %d of its word, not in the last %d", index, cfg.pre);
     if (done && active == alpha) {
       bench.cover("bank swap at a marker word");
       if (aim.offset == 0) bench.cover("bank swap on a marker beat");
