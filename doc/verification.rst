@@ -277,8 +277,8 @@ _shipped                        (shipped)       build, brought up at 26 dB: the 
                                                 a logical lane, master handed over, no surviving
                                                 lane erased, no word with more than a quarter of
                                                 its symbols wrong
-top_marker_on_swap              ci              Three software bank swaps on lane 0, one per marker
-                                                period, aimed by the specified count so that the
+top_marker_on_swap,             ci              Three software bank swaps on lane 0, one per marker
+top_marker_on_swap_late                         period, aimed by the specified count so that the
                                                 first word on the new bank is the word before the
                                                 marker's first ADC word, that word and the word
                                                 after it. Each must be done with the new α active in
@@ -288,7 +288,9 @@ top_marker_on_swap              ci              Three software bank swaps on lan
                                                 cover property of each aim. Bring-up loads the banks
                                                 more than 100 words away from any marker, and
                                                 ``SW_OWN`` then stays set on every lane, so no other
-                                                swap comes near a marker
+                                                swap comes near a marker. In ``_late`` lane 0 lags by
+                                                P - 2 symbols, which puts the marker's first symbol in
+                                                the last NUM_PRE samples of its ADC word
 top_skew_64,                    ci, long        The last logical lane 64 beats behind lane 0, with the
 top_skew_64_late,                               marker at symbol offset 0 or P - 1
 top_skew_64_late_l4
@@ -594,15 +596,19 @@ No port shows the word, so the bench's points rest on the count as
 specified. The lane has a cover property for each of the three words
 (``c_swap_word_before_marker``, ``c_swap_on_marker_word`` and
 ``c_swap_word_after_marker``), hit when the first word on the new bank is
-the word before the marker's first word, that word or the word after it,
-and ``top_marker_on_swap`` lists all three in its ``COVERS`` line, so its
-covered run fails unless each is hit. That test makes no other swap near a
-marker on any lane, so each property can only be hit by its own aim, and
-an aim that landed one word off in either direction would leave the
-property at one end unhit. A bank that differs from the old one only in α
-leaves the output stream and the erasure mask unchanged, so the swaps
-themselves put out no wrong word, and that no beat mixes two banks is left
-to the lane's assertion.
+the word before the marker's first word, that word or the word after it.
+``top_marker_on_swap`` and ``_late`` list all three in their ``COVERS``
+lines, so the covered run of each fails unless every one is hit. Neither
+test makes another swap near a marker on any lane, so each property can
+only be hit by its own aim, and an aim that landed one word off in either
+direction would leave the property at one end unhit. We checked that once
+with a copy of the bench whose aims were one word late. Its covered run hit
+``c_swap_on_marker_word`` and ``c_swap_word_after_marker`` once each and
+``c_swap_word_before_marker`` not at all. The copy is not kept.
+
+A bank that differs from the old one only in α leaves the output stream
+and the erasure mask unchanged, so the swaps themselves put out no wrong
+word. That no beat mixes two banks is left to the lane's assertion.
 
 Coverage
 --------
@@ -921,6 +927,47 @@ machine it could not end in the time left.
 
 Current state
 -------------
+
+Runs of the swap-word and marker-read tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made through ``dv/run_tests.sh ci NAME`` on the shared
+8-core machine at a load average of about 18, one or two of our jobs at a
+time. The covered runs of the swap tests were made on this bench merged
+with the lane's three swap-word cover properties, built with Verilator's
+``--coverage-user`` beside ``--coverage-line`` so that the properties are
+counted, and their counts were read from each test's ``coverage.dat``. The
+runner there did not yet read the ``COVERS`` key, so the line was left out
+of that copy and the counts were checked by hand.
+
+=============================== ======= ======= ================================================
+Test                            Build   CPU run Result
+=============================== ======= ======= ================================================
+top_marker_on_swap              p32_l2  31 s    Passes, 30,834 beats, 1,433,792 payload symbols
+                                                and none wrong. The three swaps land on ADC words
+                                                12,387, 16,484 and 20,581, one before, on and one
+                                                after the words of marker beats 12,388, 16,484
+                                                and 20,580, whose first symbol is sample 1
+top_marker_on_swap, covered     p32_l2  35 s    Passes, each of the three properties hit once
+top_marker_on_swap_late,        p32_l2  24 s    Passes, the same words, with the marker's first
+covered                                         symbol at sample 31, each property hit once
+top_marker_reads_l8             p32_l8  71 s    Passes, 16,818 beats. The group's marker reads
+                                                leave the output in cycles 12,521 and 16,617,
+                                                with every lane aligned at the first and lanes 0
+                                                to 2 alone at the second, and each marker-read
+                                                point of lanes 3 to 8 is hit once
+top_traffic_l8 (long now)       p32_l8  56 s    Passes, for comparison, 12,426 beats, ending 95
+                                                beats before the first marker read
+=============================== ======= ======= ================================================
+
+The CPU time of a run is user and system time from ``run.time``. The build
+of the bench harness took 25 s to 36 s of CPU time, and the covered build
+of ``ajr_top_p32_l2`` 691 s at first and 104 s again through ccache, in
+0.7 GB. Against the suite as it was, the ci suite gains
+``top_marker_reads_l8`` and ``top_marker_on_swap_late`` and loses
+``top_traffic_l8``, and ``top_marker_on_swap`` runs 30,834 beats in place
+of 51,321 (31 s of CPU time in place of 52 s), so the runs of the suite
+take about 25 s more CPU time, and the suite has one harness build more.
 
 Runs after the repair-time fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
