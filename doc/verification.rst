@@ -969,6 +969,30 @@ of ``ajr_top_p32_l2`` 691 s at first and 104 s again through ccache, in
 of 51,321 (31 s of CPU time in place of 52 s), so the runs of the suite
 take about 25 s more CPU time, and the suite has one harness build more.
 
+The 41 top-level ci tests of the small builds were then run on commit
+f2ab382, one at a time, to count the cover points of the plan. That is
+every top-level ci test of that commit but ``top_all_lanes_skew_short``,
+whose shipped build the covered run leaves out as well, and it came before
+``top_marker_on_swap_late``. 39 passed, and ``top_phase_jump_step`` and
+``top_phase_step_quarter`` failed as their known issues (cases V4 and V18).
+They took 1,135 s of CPU time in runs and 1,465 s in builds. Every point
+of the plan was hit except ``pi step of +4 codes`` and ``pi step of -4
+codes``, which no test hits ("Cover points"). The points that the ci suite
+had not hit before were counted as follows:
+
+====================================== ======= ============================
+Point                                  Count   Tests that hit it
+====================================== ======= ============================
+bank swap at a marker word             3       ``top_marker_on_swap``
+bank swap on a marker beat             1       ``top_marker_on_swap``
+marker read, lanes 3 to 8 aligned      1 each  ``top_marker_reads_l8``
+marker read, lanes 3 to 8 not aligned  1 each  ``top_marker_reads_l8``
+====================================== ======= ============================
+
+The other points were hit as in the earlier count, for example 107 group
+marker beats in 28 tests, 9 master handoffs in 7 tests and every commit
+result from 0 to 5.
+
 Runs after the repair-time fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
