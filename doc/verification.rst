@@ -977,7 +977,7 @@ whose shipped build the covered run leaves out as well, and it came before
 ``top_phase_step_quarter`` failed as their known issues (cases V4 and V18).
 They took 1,135 s of CPU time in runs and 1,465 s in builds. Every point
 of the plan was hit except ``pi step of +4 codes`` and ``pi step of -4
-codes``, which no test hits ("Cover points"). The points that the ci suite
+codes``, which no ci test hits ("Cover points"). The points that the ci suite
 had not hit before were counted as follows:
 
 ====================================== ======= ============================
