@@ -205,8 +205,14 @@ top_one_lane                    ci              One lane from ADC to bonded outp
                                                 from random initial state, then a clean run of several
                                                 thousand beats
 top_one_lane_seed2              ci              The same with another seed
-top_traffic_l4,                 ci              The same on every lane of the four-lane and eight-lane
+top_traffic_l4,                 ci, long (l8)   The same on every lane of the four-lane and eight-lane
 top_traffic_l8                                  builds
+top_marker_reads_l8             ci              The eight-lane build through two group marker reads.
+                                                Every lane, the spare included, must be aligned at the
+                                                first and no logical lane erased from the link coming
+                                                up to that read. Lanes 3 to 8 are then put in soft
+                                                reset, and at the second read exactly they must be
+                                                not aligned, while lanes 0 to 2 stay clean
 top_all_lanes_skew              long            Every lane of the shipped build with a random skew up
                                                 to 64 beats
 top_reset_traffic               ci              Lane soft reset under traffic (lane erased, the others
@@ -271,11 +277,20 @@ _shipped                        (shipped)       build, brought up at 26 dB: the 
                                                 a logical lane, master handed over, no surviving
                                                 lane erased, no word with more than a quarter of
                                                 its symbols wrong
-top_marker_on_swap              ci              Software bank swaps every few beats across a marker,
-                                                then five swaps aimed from two ADC words before the
-                                                marker's first word to two after it, each done in
-                                                the first ``BANK_CTRL`` read after its commit, so
-                                                that one lands on the marker's first word
+top_marker_on_swap,             ci              Three software bank swaps on lane 0, one per marker
+top_marker_on_swap_late                         period, aimed by the specified count so that the
+                                                first word on the new bank is the word before the
+                                                marker's first ADC word, that word and the word
+                                                after it. Each must be done with the new α active in
+                                                the first ``BANK_CTRL`` read after its commit, no
+                                                logical lane may be erased and no unflagged word
+                                                wrong, and the covered run must hit the lane's
+                                                cover property of each aim. Bring-up loads the banks
+                                                more than 100 words away from any marker, and
+                                                ``SW_OWN`` then stays set on every lane, so no other
+                                                swap comes near a marker. In ``_late`` lane 0 lags by
+                                                P - 2 symbols, which puts the marker's first symbol in
+                                                the last NUM_PRE samples of its ADC word
 top_skew_64,                    ci, long        The last logical lane 64 beats behind lane 0, with the
 top_skew_64_late,                               marker at symbol offset 0 or P - 1
 top_skew_64_late_l4
@@ -533,15 +548,14 @@ Cover point                                Counted when
                                            ``COMMIT`` write gives that result
 ``master handoff``                         The master flag on ``lm_status`` moves
                                            from one lane to another
-``bank swap at a marker word``             A bank commit is seen complete
-                                           (``SWAP_PENDING`` clear) while the
-                                           lane's ADC word is within five beats of
-                                           a marker word
-``bank swap on a marker beat``             The five aimed swaps of
-                                           ``top_marker_on_swap`` are each done in
-                                           the first read after their commit, so
-                                           one of them has the marker's first ADC
-                                           word as its first word on the new bank
+``bank swap at a marker word``             A commit that the bench aimed is found
+                                           done, with the new bank active, in the
+                                           first ``BANK_CTRL`` read after it, and
+                                           its first word on the new bank is
+                                           within one word of the marker's first
+                                           ADC word
+``bank swap on a marker beat``             The same, with that first word exactly
+                                           the marker's first ADC word
 ``lane at deskew delay DMIN``,             A read of a lane's ``DESKEW`` gives
 ``lane at deskew delay DESKEW_DEPTH - 1``  DMIN or DESKEW_DEPTH - 1 while the lane
                                            is aligned on ``lm_status``
@@ -558,35 +572,43 @@ counted as in the table they give none. The deskew points need the lane to
 be aligned, because only then is the delay in ``DESKEW`` the one at which
 the group reads the lane.
 
-The bank swap point is approximate. The bench polls ``BANK_CTRL`` over
-APB, which takes three cycles a read, and it does not know the fixed latency
-from the ADC to the equalizer input, so it counts a swap within five beats
-of the marker word. The point was not hit in any run. Each of the first
-7 swaps of ``top_marker_on_swap`` takes about 35 beats of APB writes and
-polls, so they do not make sure that one falls in that window, and the
-software bank loads of the randomized events fall at random beats.
 The window-edge points are hit by ``top_window_edges`` and
 ``top_window_edges_depth``, and the commit results 1, 2 and 5 by
 ``top_commit_reject``, 3 by ``top_repair_reserved_commit`` and 4 by
 ``top_duplicate_id``. The counts of every point are given
 under "Coverage" below.
 
-The aimed swaps of ``top_marker_on_swap`` are not placed on a known word
-either, because no port shows the edge on which a swap takes effect. A
-bank that differs from the old one only in α leaves the output stream and
-the erasure mask unchanged, and one that changes the decisions would put
-wrong words out. We aim each commit by the latency measured once on the
-RTL (the swap on the write's own last edge) and count the first word on
-the new bank from the front end's latency of one beat. A write can act at the
-earliest on the edge that ends its setup cycle, two before the aimed edge,
-and the first read after the write, which must find ``SWAP_PENDING`` clear
-and the active bank flipped, takes its data at the latest two edges after
-it. Each swap's first word therefore lies within two words of its aimed
-word, and the five swaps, aimed from two words before the marker's first
-word to two after it, put one on that word for any latency in this range.
-A later swap fails the test. The front end's latency is
-taken from "Lane front end, equalizer, timing branch and eye histogram",
-as no port shows it either.
+The bank swap points follow the count of the interface specification
+("The word on which a swap takes effect"). With ``SW_OWN`` set for at least
+G edges and the lane's last swap at least G edges back, the first word on
+the new bank is the ADC word on ``adc_data`` in the cycle in which the
+``COMMIT`` write completes. The bench finds the marker's first ADC word from
+the channel model, as the word one of whose samples lies nearest the
+marker's first symbol, at the lane's phase code of the moment. For example,
+in ``top_marker_on_swap`` the first symbol of marker beat 16,484 is sample 1
+of ADC word 16,484, and the swap aimed at that word is written from cycle
+16,482 so that ``pready`` is high in cycle 16,484. The bench counts the two
+points only for the commits that it aims under those two conditions, which
+are those of ``top_marker_on_swap``. The software bank loads of bring-up
+and of the randomized events are not aimed, and they count neither point.
+
+No port shows the word, so the bench's points rest on the count as
+specified. The lane has a cover property for each of the three words
+(``c_swap_word_before_marker``, ``c_swap_on_marker_word`` and
+``c_swap_word_after_marker``), hit when the first word on the new bank is
+the word before the marker's first word, that word or the word after it.
+``top_marker_on_swap`` and ``_late`` list all three in their ``COVERS``
+lines, so the covered run of each fails unless every one is hit. Neither
+test makes another swap near a marker on any lane, so each property can
+only be hit by its own aim, and an aim that landed one word off in either
+direction would leave the property at one end unhit. We checked that once
+with a copy of the bench whose aims were one word late. Its covered run hit
+``c_swap_on_marker_word`` and ``c_swap_word_after_marker`` once each and
+``c_swap_word_before_marker`` not at all. The copy is not kept.
+
+A bank that differs from the old one only in α leaves the output stream
+and the erasure mask unchanged, so the swaps themselves put out no wrong
+word. That no beat mixes two banks is left to the lane's assertion.
 
 Coverage
 --------
@@ -759,13 +781,17 @@ not, and lane 8 not aligned
 marker read, lane 8 aligned            0          None
 ====================================== ========== ===================================
 
-The ci tests of the 4-lane and 8-lane builds (``top_traffic_l4``,
-``top_traffic_l8`` and the register tests) end before their group's first
-marker read, so in the ci suite only lanes 0 to 2 are read. The report of
-``make coverage`` lists the reads of lanes 3 to 8 as not hit and names the
-long tests above. No test that we ran reads the spare of the 8-lane build
-aligned, because ``top_repair_l8`` ends before a marker read after its
-repair.
+The ci tests of the 4-lane and 8-lane builds counted above
+(``top_traffic_l4``, ``top_traffic_l8`` and the register tests) end before
+their group's first marker read, so in that run only lanes 0 to 2 were read.
+``top_marker_reads_l8`` now takes the eight-lane build through two group
+marker reads, and it hits the aligned and the not-aligned point of every
+lane from 3 to 8 once each. The idle spare (marker ID 0xF) reads aligned
+at the first of them, as the spare of the two-lane build does in
+``top_marker_on_swap``. The new test replaces ``top_traffic_l8``
+in the ci suite, which now runs in the long suite, because it checks the
+same lanes over a longer run. The run of the new test is given under
+"Current state".
 
 No ci test, and none of the four long tests run here, moves a lane's phase
 code by 4 codes in one beat while the lane tracks its signal. The other
@@ -886,6 +912,71 @@ took 55 s instead of 66 s and ran for 1.0 s instead of 0.1 s.
 
 Current state
 -------------
+
+Runs of the swap-word and marker-read tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made through ``dv/run_tests.sh ci NAME`` on the shared
+8-core machine at a load average of about 18, one or two of our jobs at a
+time. The covered runs of the swap tests were made on this bench merged
+with the lane's three swap-word cover properties, built with Verilator's
+``--coverage-user`` beside ``--coverage-line`` so that the properties are
+counted, and their counts were read from each test's ``coverage.dat``. The
+runner there did not yet read the ``COVERS`` key, so the line was left out
+of that copy and the counts were checked by hand.
+
+=============================== ======= ======= ================================================
+Test                            Build   CPU run Result
+=============================== ======= ======= ================================================
+top_marker_on_swap              p32_l2  31 s    Passes, 30,834 beats, 1,433,792 payload symbols
+                                                and none wrong. The three swaps land on ADC words
+                                                12,387, 16,484 and 20,581, one before, on and one
+                                                after the words of marker beats 12,388, 16,484
+                                                and 20,580, whose first symbol is sample 1
+top_marker_on_swap, covered     p32_l2  35 s    Passes, each of the three properties hit once
+top_marker_on_swap_late,        p32_l2  24 s    Passes, the same words, with the marker's first
+covered                                         symbol at sample 31, each property hit once
+top_marker_reads_l8             p32_l8  71 s    Passes, 16,818 beats. The group's marker reads
+                                                leave the output in cycles 12,521 and 16,617,
+                                                with every lane aligned at the first and lanes 0
+                                                to 2 alone at the second, and each marker-read
+                                                point of lanes 3 to 8 is hit once
+top_traffic_l8 (long now)       p32_l8  56 s    Passes, for comparison, 12,426 beats, ending 95
+                                                beats before the first marker read
+=============================== ======= ======= ================================================
+
+The CPU time of a run is user and system time from ``run.time``. The build
+of the bench harness took 25 s to 36 s of CPU time, and the covered build
+of ``ajr_top_p32_l2`` 691 s at first and 104 s again through ccache, in
+0.7 GB. Against the suite as it was, the ci suite gains
+``top_marker_reads_l8`` and ``top_marker_on_swap_late`` and loses
+``top_traffic_l8``, and ``top_marker_on_swap`` runs 30,834 beats in place
+of 51,321 (31 s of CPU time in place of 52 s), so the runs of the suite
+take about 25 s more CPU time, and the suite has one harness build more.
+
+The 41 top-level ci tests of the small builds were then run on commit
+f2ab382, one at a time, to count the cover points of the plan. That is
+every top-level ci test of that commit but ``top_all_lanes_skew_short``,
+whose shipped build the covered run leaves out as well, and it came before
+``top_marker_on_swap_late``. 39 passed, and ``top_phase_jump_step`` and
+``top_phase_step_quarter`` failed as their known issues (cases V4 and V18).
+They took 1,135 s of CPU time in runs and 1,465 s in builds. Every point
+of the plan was hit except ``pi step of +4 codes`` and ``pi step of -4
+codes``, which no ci test hits ("Cover points"). The points that the ci suite
+had not hit before were counted as follows:
+
+====================================== ======= ============================
+Point                                  Count   Tests that hit it
+====================================== ======= ============================
+bank swap at a marker word             3       ``top_marker_on_swap``
+bank swap on a marker beat             1       ``top_marker_on_swap``
+marker read, lanes 3 to 8 aligned      1 each  ``top_marker_reads_l8``
+marker read, lanes 3 to 8 not aligned  1 each  ``top_marker_reads_l8``
+====================================== ======= ============================
+
+The other points were hit as in the earlier count, for example 107 group
+marker beats in 28 tests, 9 master handoffs in 7 tests and every commit
+result from 0 to 5.
 
 Runs after the repair-time fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
