@@ -3,8 +3,8 @@
 
 Reads, for every unit laid out by make pnr (all of UNITS unless named), the
 per-corner slack and routing figures of the finished layout, the router's DRC
-count, the port delays of the final constraints and the equivalence verdict,
-prints one table and fails on a missing report or section, an unparsed line,
+count, the port delays of the final constraints, the equivalence verdict and
+the flow's time and peak memory, prints one table and fails on a missing report or section, an unparsed line,
 a negative setup or hold slack at any corner, an unrouted net, a DRC
 violation, a port without both a minimum and a maximum delay or an
 equivalence that was not proved."""
@@ -28,6 +28,10 @@ UNITS = {
     "ajr_frontend": "shipped",
     "ajr_deskew_lane": "shipped",
     "ajr_eye_hist": "shipped",
+    "ajr_mlse_block": "shipped",
+    "ajr_ffe": "shipped",
+    "ajr_mlse": "shipped",
+    "ajr_slicer": "shipped",
     "ajr_ffe_p32": "P = 32, 8 taps",
     "ajr_slicer_p16": "P = 16, 8 taps",
     "ajr_deskew_p32_l2": "2 + 1 lanes, P = 32",
@@ -87,6 +91,28 @@ def read_lines(path, problems):
     except OSError as error:
         problems.append(f"cannot read {path}: {error.strerror}")
         return None
+
+
+def flow_effort(logs, problems):
+    """Wall time in minutes and peak memory in GB over the stage logs"""
+    seconds, peak, stage = 0.0, 0, None
+    try:
+        names = sorted(name for name in os.listdir(logs) if name.endswith(".log"))
+    except OSError as error:
+        problems.append(f"cannot read {logs}: {error.strerror}")
+        return None, None, None
+    for name in names:
+        for line in read_lines(f"{logs}/{name}", problems) or []:
+            match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\S* .*Peak memory: (\d+)KB", line)
+            if match:
+                hours, minutes, rest, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+                peak = max(peak, int(memory))
+                stage = name[:-len(".log")]
+    if stage is None:
+        problems.append(f"no stage times in {logs}")
+        return None, None, None
+    return seconds / 60, peak / 1024**2, stage
 
 
 def check_unit(folder, unit):
@@ -150,6 +176,9 @@ def check_unit(folder, unit):
     if row["cells"] is None or row["macros"] is None:
         problems.append("no cell or macro count in the final metrics")
 
+    # Time and peak memory of the flow's stages, and the last stage that ran
+    row["minutes"], row["peak_gb"], row["stage"] = flow_effort(f"{base}/logs/asap7/{unit}/base", problems)
+
     # Minimum and maximum delay on every port
     counts = check_port_delays(base, unit, problems)
     row["ports"] = "missing" if counts is None else f"{counts[0] - counts[1]}/{counts[0]}"
@@ -179,7 +208,7 @@ def main():
         print("not in the layout check's list of units: " + " ".join(unknown))
         failed = True
     header = ("Unit", "Size", "Cells", "Macros", "WC setup", "WC hold", "BC setup", "BC hold", "Unrouted",
-              "DRC", "Port delays", "Equivalence")
+              "DRC", "Port delays", "Equivalence", "Minutes", "Peak GB", "Last stage")
     print(" | ".join(header))
     for unit in units:
         if unit not in UNITS:
@@ -192,6 +221,8 @@ def main():
                 value = slack.get((name, kind))
                 cells.append("missing" if value is None else f"{value:+.1f}")
         cells += [str(row.get("unrouted", "missing")), str(row.get("drc", "missing")), row["ports"], row["equiv"]]
+        cells += ["missing" if row["minutes"] is None else f"{row['minutes']:.1f}",
+                  "missing" if row["peak_gb"] is None else f"{row['peak_gb']:.1f}", row["stage"] or "missing"]
         print(" | ".join(cells))
         for problem in problems:
             print(f"  {unit}: {problem}")
