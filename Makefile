@@ -190,12 +190,13 @@ model:
 # nested flow gets no MAKEFLAGS, so that settings of this Makefile given on the
 # command line (SYNTH_SCRIPT, for one) do not reach it.
 PNR_UNITS ?= ajr_lane_mgr ajr_freq_share ajr_health ajr_marker ajr_cdr ajr_xbar ajr_csr \
-  ajr_adapt ajr_frontend ajr_deskew_lane ajr_eye_hist ajr_ffe_p32 ajr_slicer_p16 ajr_deskew_p32_l2
+  ajr_adapt ajr_frontend ajr_deskew_lane ajr_eye_hist ajr_mlse_block ajr_ffe ajr_slicer \
+  ajr_deskew_p32_l2
 PNR_MACRO_UNITS := ajr_deskew_lane ajr_deskew_p32_l2
 PNR_DIR = $(abspath $(BUILD))/pnr
 
 # Threads of each unit's synthesis and layout. Units run one at a time.
-PNR_CORES ?= 3
+PNR_CORES ?= 4
 
 pnr: $(BUILD)/pnr/design.f
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
