@@ -18,6 +18,8 @@ struct FloatLinkResult {
 };
 
 bool check_marker_format(std::string& log);
+// Code unwrapping of the step check against steps worked out by hand
+bool check_phase_unwrap(std::string& log);
 double mlse_ser(double alpha, double snr_db, int64_t symbols, uint64_t seed, int block = 16,
                 int overlap = 8);
 FloatLinkResult float_link_ser(const ChannelConfig& channel, int p, int64_t beats,

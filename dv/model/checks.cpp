@@ -44,6 +44,35 @@ bool check_marker_format(std::string& log) {
   return ok;
 }
 
+bool check_phase_unwrap(std::string& log) {
+  // From code 60: over the wrap up and down, the step limit either way, one
+  // past it, and the two ends of the -32 to +31 range
+  struct Case {
+    int code, step;
+  };
+  const Case cases[] = {{0, +4}, {60, -4}, {0, +4}, {5, +5}, {0, -5}, {31, +31}, {63, -32}, {63, 0}, {30, +31},
+                        {62, -32}, {58, -4}, {62, +4}};
+  PhaseTracker tracker;
+  tracker.reset();
+  tracker.update(60);
+  int64_t phase = tracker.phase();
+  bool ok = true;
+  char line[120];
+  for (const Case& c : cases) {
+    int step = tracker.update(c.code);
+    phase += c.step;
+    if (step != c.step || tracker.phase() != phase) {
+      ok = false;
+      std::snprintf(line, sizeof line, "unwrap to code %d gave step %d, expected %d\n", c.code, step, c.step);
+      log += line;
+    }
+  }
+  std::snprintf(line, sizeof line, "phase unwrap: %zu steps %s\n", sizeof cases / sizeof cases[0],
+                ok ? "as expected" : "wrong");
+  log += line;
+  return ok;
+}
+
 double mlse_ser(double alpha, double snr_db, int64_t symbols, uint64_t seed, int block, int overlap) {
   std::mt19937_64 rng(seed);
   std::normal_distribution<double> gauss(0.0, sigma_from_snr_db(snr_db));

@@ -160,6 +160,7 @@ class Bench {
   int64_t symbol_errors() const { return symbol_errors_; }
   int64_t symbols_checked() const { return symbols_checked_; }
   int64_t marker_reads() const { return marker_reads_; }
+  int64_t step_beats() const { return step_beats_; }
   void cover(const std::string& point) { ++cover_[point]; }
   void set_must_erase(int logical, bool erase) { must_erase_[logical] = erase; }
   // A slip without slicer errors may leave unflagged until the group's next
@@ -359,6 +360,10 @@ class Bench {
     std::printf("%s: %lld beats, %lld payload symbols checked, %lld symbol errors, %d check failures\n",
                 name, (long long)cycle_, (long long)symbols_checked_, (long long)symbol_errors_,
                 errors_);
+    // A run that clocked the block must have had its steps checked
+    std::printf("phase steps checked: %lld codes in %lld beats, largest %d codes (limit 4)\n",
+                (long long)steps_checked_, (long long)step_beats_, largest_step_);
+    if (cycle_ > 0 && step_beats_ == 0) fail("the step check saw no beat out of reset");
     std::printf("lanes not tracking: worst drift %lld codes against the common phase from where they stopped "
                 "(bound %lld)\n",
                 (long long)hold_worst_, (long long)options_.hold_codes);
@@ -435,9 +440,14 @@ class Bench {
     // Phase codes: step limit and the retiming bound
     int ref_step = ref_phi_.update(int(get_bits(dut_->ref_pi_code, 0, 6)));
     if (std::abs(ref_step) > 4) fail("ref_pi_code moved %d codes in one beat", ref_step);
+    ++step_beats_;
+    ++steps_checked_;
+    largest_step_ = std::max(largest_step_, std::abs(ref_step));
     for (int p = 0; p < phys; ++p) {
       int step = phi_[p].update(int(get_bits(dut_->pi_code, p * 6, 6)));
       if (std::abs(step) > 4) fail("pi_code[%d] moved %d codes in one beat", p, step);
+      ++steps_checked_;
+      largest_step_ = std::max(largest_step_, std::abs(step));
       if (step == 4 && tracking_signal(p)) cover("pi step of +4 codes");
       if (step == -4 && tracking_signal(p)) cover("pi step of -4 codes");
       int64_t drift = phi_[p].phase() - ref_phi_.phase();
@@ -731,6 +741,8 @@ class Bench {
   int64_t since_reset_ = 0;
   std::vector<int64_t> streak_, clean_, erased_;
   int64_t symbol_errors_ = 0, symbols_checked_ = 0;
+  int64_t step_beats_ = 0, steps_checked_ = 0;
+  int largest_step_ = 0;
   std::map<std::string, int64_t> cover_;
 };
 
