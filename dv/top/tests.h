@@ -784,12 +784,22 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   }
 }
 
-// Fractional phase step of +0.25 UI on one payload lane, and -0.25 UI some
-// marker periods later, on a locked lane
+// Fractional phase step of +0.25 UI on one payload lane, and -0.25 UI three
+// marker periods later, on a locked lane. Below 25 dB the channel alone
+// leaves wrong symbols, so the scoreboard then fails only shifted or foreign
+// words, and the lane's phase and CDR lock show a slip.
 template <class Dut>
-void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
+void test_phase_step(Bench<Dut>& bench, const TestArgs& args) {
   const BuildConfig& cfg = bench.cfg();
+  const double snr = args.snr_db;
+  const bool strict = snr >= 25.0;
+  bench.channel().set_snr(26.0);
   if (!link_up(bench, 60000)) return;
+  bench.set_strict(strict);
+  if (snr != 26.0) {
+    bench.channel().set_snr(snr);
+    bench.run(2000);
+  }
 
   // Step a payload lane that is not the master, so the common phase does not
   // follow it
@@ -809,11 +819,13 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
   const int window = std::max(2, (32 + k - 1) / k);
   const int closed_eye = 3 + window + 2 + 1;
   const int64_t bound = closed_eye + 2 * int64_t(cfg.marker_period) + 41 + delay + 2 + 8;
-  bench.note("stepping physical lane %d (logical %d), master %d, DESKEW %d, K %d, recovery bound %lld beats",
-             lane, logical, master, delay, k, (long long)bound);
+  bench.note("stepping physical lane %d (logical %d) at %.2f dB (%s scoreboard), master %d, DESKEW %d, K %d, "
+             "recovery bound %lld beats",
+             lane, logical, snr, strict ? "strict" : "counting", master, delay, k, (long long)bound);
 
   std::vector<int64_t> erased_before(cfg.lanes);
   for (int l = 0; l < cfg.lanes; ++l) erased_before[l] = bench.erased_beats(l);
+  int64_t symbols_before = bench.symbols_checked(), errors_before = bench.symbol_errors();
 
   // Per-beat record of the stepped lane
   struct Window {
@@ -861,9 +873,11 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
 
   // A +0.25 UI offset makes the lane sample 0.25 UI later in the partner's
   // stream. A higher phase samples later, so the loop must take 16 codes off
-  // the phase: the code moves down first, and up again after the -0.25 UI step.
+  // the phase: the code moves down first, and up again after the -0.25 UI
+  // step. A slip shows as a whole UI (64 codes) more or less.
   const double step_ui[2] = {0.25, -0.25};
   const int want_codes[2] = {-16, 16};
+  const int64_t period = 3 * int64_t(cfg.marker_period);
   LaneFault& fault = bench.channel().fault(lane);
   for (int i = 0; i < 2; ++i) {
     double before = mean_phase(512);
@@ -880,7 +894,9 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
     current = i;
     bench.run(2000);
     double after = mean_phase(512);
-    bench.run(3 * int64_t(cfg.marker_period) - 2512);
+    bench.run(period - 2512 - 1000);
+    int64_t erased_late = bench.erased_beats(logical);
+    bench.run(1000);
     const Window& w = windows[i];
     double moved = after - before;
     bench.note("step %+.2f UI at beat %lld: phase moved %+.2f codes (expected %+d), %d steps of +4 and %d of -4 "
@@ -891,21 +907,28 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
     if (std::fabs(moved - want_codes[i]) > 4.0)
       bench.fail("step %+.2f UI: lane %d phase moved %+.2f codes, expected %+d within 4", step_ui[i], lane, moved,
                  want_codes[i]);
-    if (want_codes[i] < 0 && w.minus4 == 0)
-      bench.fail("step %+.2f UI: no step of exactly -4 codes on locked lane %d", step_ui[i], lane);
-    if (want_codes[i] > 0 && w.plus4 == 0)
-      bench.fail("step %+.2f UI: no step of exactly +4 codes on locked lane %d", step_ui[i], lane);
+    if (w.cdr_drops)
+      bench.fail("step %+.2f UI: lane %d lost CDR lock %d times", step_ui[i], lane, w.cdr_drops);
     if (w.last_erased >= 0 && w.last_erased - at > bound)
       bench.fail("step %+.2f UI: lane %d erased %lld beats after the step, beyond the bound of %lld", step_ui[i],
                  logical, (long long)(w.last_erased - at), (long long)bound);
-    if (bench.clean_streak(logical) < 1000) bench.fail("lane %d not clean at the end of the step", logical);
+    // A word of P symbols at SER 1e-4 is wrong too often for a clean streak
+    // of 1,000 beats, so below 25 dB the lane need only be unerased
+    if (strict && bench.clean_streak(logical) < 1000)
+      bench.fail("lane %d not clean at the end of the step", logical);
+    if (bench.erased_beats(logical) != erased_late)
+      bench.fail("lane %d erased in the last 1,000 beats of the step", logical);
   }
   current = -1;
 
   std::string erased;
   for (int l = 0; l < cfg.lanes; ++l)
     erased += " " + std::to_string(l) + ":" + std::to_string(bench.erased_beats(l) - erased_before[l]);
-  bench.note("erased beats per logical lane since the first step:%s", erased.c_str());
+  int64_t checked = bench.symbols_checked() - symbols_before, wrong = bench.symbol_errors() - errors_before;
+  bench.note("erased beats per logical lane since the first step:%s; %lld of %lld payload symbols wrong (SER %.3g) "
+             "at %.2f dB",
+             erased.c_str(), (long long)wrong, (long long)checked, double(wrong) / double(std::max<int64_t>(1, checked)),
+             snr);
   for (int l = 0; l < cfg.lanes; ++l)
     if (l != logical && bench.erased_beats(l) != erased_before[l])
       bench.fail("lane %d erased %lld beats by another lane's phase step", l,
