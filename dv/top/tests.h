@@ -935,6 +935,127 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs& args) {
                  (long long)(bench.erased_beats(l) - erased_before[l]));
 }
 
+// The partner's frequency sweeps past what 4 codes a beat can follow and
+// back, once each way. Every lane is pushed against the clamp together, so
+// their phases stay together and no phase watch sees a walk. The loop then
+// falls behind by the excess, and the bench's step check sees every code in
+// every beat.
+template <class Dut>
+void test_phase_clamp(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  const int phys = cfg.phys();
+  std::string log;
+  if (!check_phase_unwrap(log)) bench.fail("phase unwrap self-check");
+  std::printf("%s", log.c_str());
+  if (!link_up(bench, 60000)) return;
+
+  // Sweep: up to the peak over `ramp` beats, held, and back to 0 ppm
+  const double codes_per_ppm = 64.0 * cfg.p * 1e-6;
+  const double peak_codes = 4.4;
+  const double peak_ppm = peak_codes / codes_per_ppm;
+  const int ramp = args.beats > 0 ? int(args.beats) : 1000;
+  const int hold = 24;
+  const int64_t recover_beats = 6 * int64_t(cfg.marker_period);
+  bench.note("sweeping the partner to %+.0f ppm (%.2f codes a beat) and back, %d beats each way, held %d beats",
+             peak_ppm, peak_codes, ramp, hold);
+
+  // Per lane: runs of exact 4-code steps while CDR-locked, lock drops
+  struct Record {
+    int run = 0, run_sign = 0, longest_plus = 0, longest_minus = 0;
+    int64_t plus4 = 0, minus4 = 0;
+    int cdr_drops = 0, marker_drops = 0;
+  };
+  std::vector<Record> records(phys);
+  double ppm_now = 0.0;
+  std::vector<int64_t> last_phase(phys);
+  std::vector<LaneStatus> last_status(phys);
+  for (int p = 0; p < phys; ++p) {
+    last_phase[p] = bench.pi_phase(p);
+    last_status[p] = bench.status(p);
+  }
+  std::vector<int64_t> erased_before(cfg.lanes);
+  for (int l = 0; l < cfg.lanes; ++l) erased_before[l] = bench.erased_beats(l);
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    for (int p = 0; p < phys; ++p) {
+      Record& r = records[p];
+      int step = int(bench.pi_phase(p) - last_phase[p]);
+      last_phase[p] = bench.pi_phase(p);
+      LaneStatus s = bench.status(p);
+      int sign = (s.signal_detect && s.cdr_lock && std::abs(step) == 4) ? (step > 0 ? 1 : -1) : 0;
+      r.run = sign != 0 && sign == r.run_sign ? r.run + 1 : (sign != 0 ? 1 : 0);
+      r.run_sign = sign;
+      if (sign > 0) {
+        ++r.plus4;
+        r.longest_plus = std::max(r.longest_plus, r.run);
+      } else if (sign < 0) {
+        ++r.minus4;
+        r.longest_minus = std::max(r.longest_minus, r.run);
+      }
+      if (last_status[p].cdr_lock && !s.cdr_lock) {
+        ++r.cdr_drops;
+        bench.note("lane %d lost CDR lock at %+.0f ppm", p, ppm_now);
+      }
+      if (last_status[p].marker_lock && !s.marker_lock) ++r.marker_drops;
+      last_status[p] = s;
+    }
+  });
+
+  // Sampling error of a lane against the partner's symbol grid, in codes
+  auto lag = [&](int p) { return 64.0 * phase_error(bench, p); };
+
+  // A fast partner is sampled earlier and earlier, so +ppm drives the codes
+  // down (-4 steps) and -ppm drives them up
+  for (int sign : {+1, -1}) {
+    for (int i = 1; i <= ramp; ++i) {
+      ppm_now = sign * peak_ppm * i / ramp;
+      bench.channel().set_frequency(ppm_now, bench.cycle());
+      bench.step();
+    }
+    std::vector<double> lag_before(phys);
+    for (int p = 0; p < phys; ++p) lag_before[p] = lag(p);
+    bench.run(hold);
+    std::string lags;
+    for (int p = 0; p < phys; ++p) {
+      char text[48];
+      std::snprintf(text, sizeof text, " %d:%+.1f", p, lag(p) - lag_before[p]);
+      lags += text;
+    }
+    bench.note("at %+.0f ppm for %d beats, each lane's sampling error moved by (codes)%s", sign * peak_ppm, hold,
+               lags.c_str());
+    for (int i = ramp - 1; i >= 0; --i) {
+      ppm_now = sign * peak_ppm * i / ramp;
+      bench.channel().set_frequency(ppm_now, bench.cycle());
+      bench.step();
+    }
+
+    // A loop held at the clamp falls behind until its lock drops, and every
+    // lane does so at once, so the group may go down before they rejoin
+    bench.allow_group_down(true);
+    int64_t back = bench.cycle();
+    bool clean = bench.wait_all_clean(1000, recover_beats);
+    bench.allow_group_down(false);
+    bench.note("every lane %s %lld beats after the %s sweep", clean ? "clean again" : "still not clean",
+               (long long)(bench.cycle() - back), sign > 0 ? "upward" : "downward");
+    if (!clean)
+      bench.fail("bonded output not clean on every lane within %lld beats after the sweep", (long long)recover_beats);
+  }
+
+  // Every lane must have ridden the clamp both ways while CDR-locked
+  for (int p = 0; p < phys; ++p) {
+    const Record& r = records[p];
+    bench.note("lane %d: %lld steps of +4 and %lld of -4 codes while CDR-locked, longest runs %d and %d, %d CDR "
+               "and %d marker lock drops",
+               p, (long long)r.plus4, (long long)r.minus4, r.longest_plus, r.longest_minus, r.cdr_drops,
+               r.marker_drops);
+    if (r.longest_plus < 8 || r.longest_minus < 8)
+      bench.fail("lane %d took no run of 8 steps of +4 and of -4 codes while CDR-locked", p);
+  }
+  std::string erased;
+  for (int l = 0; l < cfg.lanes; ++l)
+    erased += " " + std::to_string(l) + ":" + std::to_string(bench.erased_beats(l) - erased_before[l]);
+  bench.note("erased beats per logical lane during the sweeps:%s", erased.c_str());
+}
+
 // Every lane but one loses its signal
 template <class Dut>
 void test_one_lane_left(Bench<Dut>& bench, const TestArgs&) {
@@ -2181,6 +2302,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"phase_jump", test_phase_jump<Dut>},
       {"skew_drift", test_skew_drift<Dut>},
       {"phase_step", test_phase_step<Dut>},
+      {"phase_clamp", test_phase_clamp<Dut>},
       {"one_lane_left", test_one_lane_left<Dut>},
       {"master_fail_step", test_master_fail_step<Dut>},
       {"marker_on_swap", test_marker_on_swap<Dut>},
