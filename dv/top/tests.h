@@ -1056,6 +1056,100 @@ void test_phase_clamp(Bench<Dut>& bench, const TestArgs& args) {
   bench.note("erased beats per logical lane during the sweeps:%s", erased.c_str());
 }
 
+// The ADC beat in which the partner's next marker reaches physical lane p
+template <class Dut>
+int64_t next_marker_word(Bench<Dut>& bench, int p) {
+  const BuildConfig& cfg = bench.cfg();
+  double position = bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+  int64_t partner_beat = int64_t(std::floor(position / cfg.p));
+  return bench.cycle() + bench.partner().marker_at_or_before(partner_beat) + cfg.marker_period - partner_beat;
+}
+
+// A marker-locked payload lane has its clock recovery switched off just after
+// a marker, which disarms its phase watch and holds it on the common phase,
+// while its data moves by one UI. With CDR_EN set again it locks on the
+// neighbouring symbol before its next marker, so its symbols have moved by
+// one. From the lock loss on it must stay erased at least until that marker
+// has passed, because the marker is no longer at the lane's locked position.
+// The data moves slowly enough that the fast quality checks at their reset
+// values do not fire.
+template <class Dut>
+void test_relock(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  int master = master_lane(bench.read(reg::MASTER_STATUS));
+  int logical = cfg.lanes - 1;
+  while (logical > 0 && mapped_phys(map, logical) == master) --logical;
+  const int lane = mapped_phys(map, logical);
+  const int still = mapped_phys(map, logical == 0 ? 1 : 0);
+  const int delay = int(bench.read(reg::lane(lane, reg::DESKEW)) & 0xFF);
+
+  // Start just after a marker of the lane
+  int64_t marker = next_marker_word(bench, lane);
+  while (bench.cycle() < marker + 64) bench.step();
+  const int64_t next = marker + cfg.marker_period;
+  const int ramp = cfg.marker_period / 3;
+  bench.note("relock of physical lane %d (logical %d), master %d, DESKEW %d, still lane %d, next marker at beat %lld",
+             lane, logical, master, delay, still, (long long)next);
+
+  // Per-beat record of the lane
+  int64_t fall = -1, rise = -1, marker_fall = -1;
+  int64_t unflagged = 0;
+  LaneStatus last = bench.status(lane);
+  int64_t erased_other = bench.erased_beats(logical == 0 ? 1 : 0);
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    LaneStatus s = bench.status(lane);
+    if (last.cdr_lock && !s.cdr_lock && fall < 0) fall = bench.cycle();
+    if (!last.cdr_lock && s.cdr_lock && fall >= 0 && rise < 0) rise = bench.cycle();
+    if (last.marker_lock && !s.marker_lock && marker_fall < 0) marker_fall = bench.cycle();
+    last = s;
+    bool counted = fall >= 0 && bench.cycle() >= fall + 8 && bench.cycle() <= next + 41 + delay;
+    if (counted && bench.dut().m_axis_tvalid && !get_bits(bench.dut().m_axis_tuser, logical, 1)) ++unflagged;
+  });
+
+  auto position = [&](int p) {
+    return bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+  };
+  double lane_start = position(lane), still_start = position(still);
+
+  // Clock recovery off, the data moves one UI, clock recovery on
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3A);
+  LaneFault& fault = bench.channel().fault(lane);
+  fault.jump_beat = bench.cycle() + 1;
+  fault.jump_ramp_beats = ramp;
+  fault.jump_ui = 1.0;
+  while (bench.cycle() < fault.jump_beat + ramp + 32) bench.step();
+  int64_t enabled = bench.cycle();
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3E);
+  bool relocked = bench.wait_until([&] { return rise >= 0; }, std::max<int64_t>(0, next - bench.cycle()));
+  bench.run(200);
+  double shift = (position(lane) - lane_start) - (position(still) - still_start);
+  bench.note("CDR_EN cleared at beat %lld and set at %lld: CDR lock fell at %lld and rose at %lld, marker lock fell "
+             "at %lld, the lane's symbols moved by %+.2f UI against lane %d",
+             (long long)(fault.jump_beat - 1), (long long)enabled, (long long)fall, (long long)rise,
+             (long long)marker_fall, shift, still);
+
+  // The sequence must have happened, or the test shows nothing
+  if (fall < 0) bench.fail("lane %d kept CDR lock with its clock recovery off", lane);
+  if (!relocked) bench.fail("lane %d did not take CDR lock again before its next marker", lane);
+  if (std::fabs(shift - 1.0) > 0.25) bench.fail("lane %d's symbols moved %+.2f UI, not one UI", lane, shift);
+
+  // Erased from the lock loss until the marker after the relock has been
+  // read. The 8 beats cover the crossbar and output registers.
+  while (bench.cycle() <= next + 41 + delay) bench.step();
+  bench.note("lane %d: %lld unflagged beats from its CDR lock loss to its next marker's read", logical,
+             (long long)unflagged);
+  if (unflagged)
+    bench.fail("lane %d left %lld beats unflagged after its CDR lock loss and before its next marker", logical,
+               (long long)unflagged);
+  if (!bench.wait_all_clean(1000, 4 * int64_t(cfg.marker_period)))
+    bench.fail("lane %d not clean again within four marker periods of its next marker", logical);
+  if (bench.erased_beats(logical == 0 ? 1 : 0) != erased_other)
+    bench.fail("lane %d erased by lane %d's relock", logical == 0 ? 1 : 0, lane);
+}
+
 // Every lane but one loses its signal
 template <class Dut>
 void test_one_lane_left(Bench<Dut>& bench, const TestArgs&) {
@@ -2303,6 +2397,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"skew_drift", test_skew_drift<Dut>},
       {"phase_step", test_phase_step<Dut>},
       {"phase_clamp", test_phase_clamp<Dut>},
+      {"relock", test_relock<Dut>},
       {"one_lane_left", test_one_lane_left<Dut>},
       {"master_fail_step", test_master_fail_step<Dut>},
       {"marker_on_swap", test_marker_on_swap<Dut>},
