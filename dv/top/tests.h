@@ -1841,25 +1841,87 @@ void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
               double(wrong) / double(std::max<int64_t>(1, checked)), (long long)(bench.cycle() - now), bench.errors());
 }
 
-// Cold lock and seeded lock times
+// Cold lock and seeded lock times. The channel has no step or walk, so no
+// lane may show PHASE_ALARM at any time. For each alarm the note gives how
+// far the lane's own sampling phase moved against the partner's symbol grid
+// over its last two markers, which tells a lane that walked on a wrong trial
+// from one whose reference moved.
 template <class Dut>
 void test_lock_time(Bench<Dut>& bench, const TestArgs&) {
   const BuildConfig& cfg = bench.cfg();
+  const int phys = cfg.phys();
   bench.channel().set_frequency(200.0, 0);
   reset_with_access(bench);
+
+  // Per lane: unwrapped sampling error against the partner's grid, and its
+  // widest excursion since the last marker the lane sampled and in the
+  // interval before that
+  std::vector<double> error(phys, 0.0), at_marker(phys, 0.0), widest(phys, 0.0), widest_before(phys, 0.0);
+  std::vector<int64_t> marker_seen(phys, -1);
+  std::vector<bool> started(phys, false);
+  int64_t all_locked = -1;
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    bool every = true;
+    for (int p = 0; p < phys; ++p) {
+      double u = bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+      double wrapped = u - std::round(u);
+      if (!started[p]) {
+        error[p] = wrapped;
+        started[p] = true;
+      } else {
+        double previous = error[p] - std::round(error[p]);
+        double change = wrapped - previous;
+        change -= std::round(change);
+        error[p] += change;
+      }
+      int64_t beat = int64_t(std::floor(u / cfg.p));
+      if (beat != marker_seen[p] && bench.partner().is_marker(beat)) {
+        marker_seen[p] = beat;
+        at_marker[p] = error[p];
+        widest_before[p] = widest[p];
+        widest[p] = 0.0;
+      }
+      widest[p] = std::max(widest[p], std::fabs(error[p] - at_marker[p]));
+      if (p < cfg.lanes && !bench.status(p).cdr_lock) every = false;
+    }
+    if (every && all_locked < 0) all_locked = bench.cycle();
+  });
+
+  // LANE_STATUS.PHASE_ALARM is held until the lane's marker lock rises again,
+  // at least one marker period, so a poll every 256 beats sees every alarm
+  int alarms = 0, steady = 0;
+  std::vector<bool> alarm_up(phys, false);
+  auto poll_alarms = [&] {
+    for (int p = 0; p < phys; ++p) {
+      bool up = (bench.read(reg::lane(p, reg::LANE_STATUS)) & reg::ST_PHASE_ALARM) != 0;
+      if (up && !alarm_up[p]) {
+        ++alarms;
+        double moved = 64.0 * std::max(widest[p], widest_before[p]);
+        steady += moved < 16.0;
+        bench.fail("lane %d shows PHASE_ALARM, its sampling phase having moved up to %.1f codes against the "
+                   "partner over its last two markers",
+                   p, moved);
+      }
+      alarm_up[p] = up;
+    }
+  };
+  auto run_polled = [&](const std::function<bool()>& done, int64_t max_beats) {
+    int64_t begin = bench.cycle();
+    while (!done() && bench.cycle() - begin < max_beats) {
+      bench.step();
+      if ((bench.cycle() - begin) % 256 == 0) poll_alarms();
+    }
+    return done();
+  };
+
   bench.bring_up();
   int64_t start = bench.cycle();
-  bool cold = bench.wait_until(
-      [&] {
-        for (int p = 0; p < cfg.lanes; ++p)
-          if (!bench.status(p).cdr_lock) return false;
-        return true;
-      },
-      60000);
-  int64_t cold_beats = bench.cycle() - start;
+  bool cold = run_polled([&] { return all_locked >= 0; }, 60000);
+  int64_t cold_beats = (cold ? all_locked : bench.cycle()) - start;
   std::printf("cold lock: %lld beats to CDR lock on every lane (target 30000)\n", (long long)cold_beats);
   if (!cold || cold_beats > 30000) bench.fail("cold lock took %lld beats", (long long)cold_beats);
-  bench.run(5000);
+  int64_t until = bench.cycle() + 5000;
+  run_polled([&] { return bench.cycle() >= until; }, 6000);
   if (!(bench.read(reg::MASTER_STATUS) & 0x20)) bench.fail("F not valid after cold lock");
 
   // Seeded: soft reset one lane while F is valid
@@ -1874,6 +1936,10 @@ void test_lock_time(Bench<Dut>& bench, const TestArgs&) {
   int64_t seeded_beats = bench.cycle() - start;
   std::printf("seeded lock: %lld beats to CDR lock (target 3000)\n", (long long)seeded_beats);
   if (!seeded || seeded_beats > 3000) bench.fail("seeded lock took %lld beats", (long long)seeded_beats);
+  until = bench.cycle() + int64_t(cfg.marker_period);
+  run_polled([&] { return bench.cycle() >= until; }, 2 * int64_t(cfg.marker_period));
+  std::printf("phase alarms: %d (%d on lanes that stayed within 16 codes of the partner's grid)\n", alarms,
+              steady);
 }
 
 // Model self-check: marker format, MLSE against theory, floating-point link
