@@ -100,6 +100,12 @@ samples. It checks in every cycle:
   codes, every lane stays within 2,048 codes (32 UI) of the common phase, and
   ``lm_req`` holds while it waits for ready. ``lm_rsp_ready`` is low in the
   first cycle after the block leaves reset and high from the next one on.
+  The step is the code difference read in -32 to +31, as the interface
+  chapter unwraps it, and every run prints how many codes and beats the
+  step check saw and the largest step. A run that clocked the block but
+  checked no beat fails. ``top_phase_clamp`` first checks the unwrapping
+  against twelve steps worked out by hand, among them ±4, ±5 and the two
+  ends of the range.
 * A lane that is not tracking stays where it stopped against the common
   phase. The bench knows when a lane stops tracking, because it drives
   signal detect and writes ``LANE_CTRL`` (soft reset set or ``CDR_EN``
@@ -251,15 +257,44 @@ top_skew_drift_fast_l4                          over half a marker period, place
 top_skew_drift_straddle         long            The same drift centred on a marker, so that the watch
                                                 sees half a UI on each side, right at its limit. The
                                                 lane may be erased or not, under the same bound
-top_phase_step_quarter,         ci, long (l4)   The phase of a payload lane that is not the master
-top_phase_step_quarter_l4                       steps by +0.25 UI (16 codes) and, three marker periods
-                                                later, by -0.25 UI. Its code must move 16 codes down
-                                                and then 16 up (a higher phase samples later), with a
-                                                step of exactly -4 and one of +4 codes while the lane
-                                                is CDR-locked. The other lanes are never erased, and
-                                                the stepped lane is clean again within 2 marker
-                                                periods plus its delay plus 61 beats (K = 8) or 59
-                                                (K = 16) of each step
+top_phase_step_quarter,         ci (2 + 1),     The phase of a payload lane that is not the master
+_l4, _shipped,                  long            steps by +0.25 UI (16 codes) and, three marker periods
+top_phase_step_quarter_low_snr,                 later, by -0.25 UI, at 26 dB and at 19.45 dB
+_low_snr_l4, _low_snr_shipped                   (``_low_snr``) on the 2 + 1, four-lane and shipped
+                                                builds. Its code must move 16 codes down and then 16
+                                                up within 4 (a higher phase samples later, and a slip
+                                                is a whole UI more or less), and the lane must keep
+                                                CDR lock. The other lanes are never erased, and the
+                                                stepped lane is clean again within 2 marker periods
+                                                plus its delay plus 61 beats (K = 8) or 59 (K = 16 or
+                                                32) of each step and unerased over the last 1,000
+                                                beats of each. The low-SNR runs are brought up at 26
+                                                dB and count symbol errors, failing a word with more
+                                                than a quarter of its symbols wrong, and the 26 dB
+                                                runs are strict
+top_phase_clamp                 ci              Brought up at 0 ppm, the partner sweeps to +2,148 ppm
+                                                (4.4 codes a beat at P = 32, past the 4-code clamp)
+                                                over 1,000 beats, holds 24 beats and sweeps back, and
+                                                then the same to -2,148 ppm. Every lane must take a run
+                                                of at least 8 steps of exactly -4 and of +4 codes
+                                                while CDR-locked, and every lane must be clean again
+                                                within 6 marker periods of each sweep (the group may
+                                                go down meanwhile). Strict scoreboard throughout
+top_relock                      ci              A marker-locked payload lane that is not the master
+                                                has ``CDR_EN`` cleared 64 beats after a marker, which
+                                                drops its CDR lock and disarms its phase watch, while
+                                                its data moves by +1 UI over a third of a marker
+                                                period. ``CDR_EN`` is then set and the lane locks on
+                                                the next symbol. The test requires that the lock
+                                                fell, that it rose again before the lane's next
+                                                marker and that the lane's symbols moved by one UI
+                                                against another lane. No beat of the lane may leave
+                                                unflagged from 8 beats after the lock loss until that
+                                                marker has been read (its ADC word plus 41 beats plus
+                                                the lane's delay), the other lane is never erased,
+                                                and every lane is clean again within 4 marker
+                                                periods. Health settings at their reset values,
+                                                strict scoreboard
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
                                                 its signal, with the master first moved onto the
@@ -356,7 +391,11 @@ top_jitter_low_snr_minus,                       first two) or 25 dB, at +200 ppm
 top_jitter_25,                                  (``_minus``), described below
 top_jitter_25_minus
 top_lock_time                   long            Cold lock within 30,000 beats at +200 ppm and seeded
-                                                lock of a lane within 3,000 beats
+                                                lock of a lane within 3,000 beats. ``LANE_STATUS``
+                                                of every lane is read every 256 beats from bring-up
+                                                to one marker period after the seeded lock, and no
+                                                lane may show ``PHASE_ALARM`` (held at least until
+                                                the lane relocks, so no alarm falls between reads)
 =============================== =============== =======================================================
 
 The names of the tests on the larger builds end in the build (``_l4``,
@@ -554,9 +593,10 @@ detect is still high, because such a loop reaches the step limit while it
 searches or chases noise. Counted without the lock and the model's loss of
 signal, the top-level ci tests give 82 steps of +4 and 255 of -4 codes
 (``top_dead_lane_no_lock``, ``top_repair`` and ``top_repair_stale``), and
-counted as in the table they give none. The deskew points need the lane to
-be aligned, because only then is the delay in ``DESKEW`` the one at which
-the group reads the lane.
+counted as in the table only ``top_phase_clamp`` hits them, with 552
+steps of +4 and 565 of -4 codes (seed 61, section "Current state"). The
+deskew points need the lane to be aligned, because only then is the delay
+in ``DESKEW`` the one at which the group reads the lane.
 
 The bank swap point is approximate. The bench polls ``BANK_CTRL`` over
 APB, which takes three cycles a read, and it does not know the fixed latency
@@ -710,7 +750,7 @@ Point                                  ci count   Tests that hit it
 ====================================== ========== ===================================
 group marker beat                      60         23 ci tests
 erased beat                            153,407    19 ci tests
-pi step of +4 codes, -4 codes          0 and 0    None (see below)
+pi step of +4 codes, -4 codes          0 and 0    None then (see below)
 remap request                          16         10 ci tests
 remap response accepted                8          7 ci tests
 remap response refused                 5          ``top_repair_refused``,
@@ -748,14 +788,17 @@ long tests above. No test that we ran reads the spare of the 8-lane build
 aligned, because ``top_repair_l8`` ends before a marker read after its
 repair.
 
-No ci test, and none of the four long tests run here, moves a lane's phase
-code by 4 codes in one beat while the lane tracks its signal. The other
-long tests were not run for this count. ``top_phase_jump`` and
-``top_phase_jump_l4`` move the sampling phase by a whole symbol (1 UI),
-which leaves the phase detector nothing to follow, and the frequency step
-of ``top_master_fail_step`` does not bring a locked loop to its limit. A
-test that moves a locked lane's phase by a fraction of a UI faster than 4
-codes a beat should reach the point. It has not been written.
+The counts in the table above predate ``top_phase_clamp``, the one ci test
+that moves a locked lane's code by 4 codes in one beat. The quarter-UI
+steps of ``top_phase_step_quarter`` are followed at 2 to 3 codes a beat,
+``top_phase_jump`` and ``top_phase_jump_l4`` move the sampling phase by a
+whole symbol (1 UI), which leaves the phase detector nothing to follow, and
+the frequency step of ``top_master_fail_step`` does not bring a locked loop
+to its limit. A locked loop reaches the clamp only when the partner's
+frequency asks for more than 4 codes a beat, which ``top_phase_clamp``
+sweeps to. In its run every lane lost CDR lock at about ±2,100 ppm on the
+way up, some 70 beats after the rate passed 4 codes a beat, so the steps
+counted are those taken at the clamp before the lock dropped.
 
 On a shared machine ``make coverage`` can be slowed down with
 ``JOBS=4 BUILD_JOBS=1``. The covered builds go through ccache where it is
@@ -901,6 +944,67 @@ machine it could not end in the time left.
 
 Current state
 -------------
+
+Runs of the phase-step, clamp, relock and alarm checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are of the design as it stands, before the rules of the
+interface chapter ("Bonded output") that a lane is good again only after a
+good marker at its locked position taken with CDR lock, and that only a
+CDR-locked lane arms its phase watch, have reached the RTL. Each test was
+run with the arguments of its test file on a bench built as the runner
+builds it, on the shared machine at a load average of 25 to 30. CPU time
+is user time.
+
+=================================== ======== ======== ===================================================
+Test                                Build    CPU time Result
+=================================== ======== ======== ===================================================
+top_phase_clamp                     p32_l2   56 s     Passes, 50,386 beats. At ±2,148 ppm every lane's
+                                                      sampling error moved 9.4 codes in the 24 held beats
+                                                      (0.39 codes a beat, the excess over the clamp),
+                                                      and no step passed 4 codes. Each lane took 181 to
+                                                      188 steps of +4 and 182 to 192 of -4 codes while
+                                                      CDR-locked (longest runs 55 to 92), 552 and 565 on
+                                                      the cover points. Every lane lost CDR lock near
+                                                      ±2,100 ppm, the group went down, and every lane was
+                                                      clean again 18,467 and 18,445 beats after the
+                                                      sweeps, with no wrong symbol in 317,632
+top_relock                          p32_l2   23 s     Fails as its known issue. Lane 1's CDR lock fell at
+                                                      beat 8,363, three beats after ``CDR_EN`` was
+                                                      cleared, and rose at 10,204, before its next marker
+                                                      at 12,389, with marker lock kept, and its symbols
+                                                      had moved by +1.02 UI. Its 1,838 beats up to that
+                                                      marker's read left unflagged and shifted (44,128
+                                                      wrong symbols)
+top_phase_step_quarter              p32_l2   55 s     Fails as its known issue (case V18): the step back
+                                                      slips the lane 240 codes with a CDR lock loss, no
+                                                      unflagged wrong word
+top_phase_step_quarter_l4           p64_l4   267 s    Fails as its known issue (case V18): the step back
+                                                      is followed (+16.07 codes) but drops CDR lock, and
+                                                      the lane is clean again 10,251 beats after it
+                                                      against the bound of 8,339, no unflagged wrong word
+top_phase_step_quarter_low_snr      p32_l2   60 s     Fails as its known issue: one word with 9 of 32
+                                                      symbols wrong left unflagged two beats after the
+                                                      +0.25 UI step, and the step back slips the lane 305
+                                                      codes with a CDR lock loss. SER 1.8e-4 over the
+                                                      steps
+top_phase_step_quarter_low_snr_l4   p64_l4   194 s    Fails as its known issue: the step back slips the
+                                                      lane 240 codes with a CDR lock loss. SER 6.5e-5, no
+                                                      word with more than a quarter wrong
+top_lock_time by hand               p32_l2   14 s     Passes: cold lock 627 beats, seeded 575 beats, no
+                                                      ``PHASE_ALARM`` in 10,545 beats
+top_lock_time by hand               p32_l8   62 s     Passes: cold lock 451 beats, seeded 551 beats, no
+                                                      ``PHASE_ALARM`` in 10,597 beats
+=================================== ======== ======== ===================================================
+
+The relock test needs no change of the health settings: the data moves by
+one UI over a third of a marker period while the lane's clock recovery is
+off, and no fast quality check fired at its reset value (the lane kept its
+marker lock). The 9-symbol word at 19.45 dB is not a shift, since the
+lane's code moved the expected 16 codes. It is the step's own transient,
+which at that SNR took no check of the lane past its limit (the lane was
+not erased after that step at all), while at 26 dB the same step dropped
+the lane's marker lock and erased it for 6,660 beats.
 
 Runs after the repair-time fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1834,10 +1938,10 @@ Not yet checked
   tests.
 * A stated tolerance for lanes that are not tracking. The bench bounds
   them by the PHY's 2,048 codes until the interface chapter gives one.
-* A top-level check that no lane takes a phase alarm before F is valid.
-  The rule that the common phase follows an armed lane is tested in the
-  frequency-sharing unit test only. The bench has no argument that fails on
-  ``LANE_STATUS.PHASE_ALARM`` during bring-up, and with seed 8 of
-  ``top_all_lanes_skew_short`` every lane runs clean within 46 beats of the
-  same time with and without the rule, so a bound on bring-up beats does
-  not tell them apart.
+* A check that no lane takes a phase alarm during bring-up in any test but
+  ``top_lock_time``. That test reads ``PHASE_ALARM`` of every lane every 256
+  beats, but the other tests bring the link up without reading it, and with
+  seed 8 of ``top_all_lanes_skew_short`` every lane runs clean within 46
+  beats of the same time with and without the rule that the common phase
+  follows an armed lane, so a bound on bring-up beats does not tell them
+  apart.
