@@ -278,8 +278,11 @@ top_phase_clamp                 ci              Brought up at 0 ppm, the partner
                                                 then the same to -2,148 ppm. Every lane must take a run
                                                 of at least 8 steps of exactly -4 and of +4 codes
                                                 while CDR-locked, and every lane must be clean again
-                                                within 6 marker periods of each sweep (the group may
-                                                go down meanwhile). Strict scoreboard throughout
+                                                within 8 marker periods of each sweep (the group may
+                                                go down meanwhile). The interface chapter gives no
+                                                bound for a sweep past the clamp, so this one only
+                                                asks that the link comes back, after F is cleared
+                                                (below). Strict scoreboard throughout
 top_relock                      ci              A marker-locked payload lane that is not the master
                                                 has ``CDR_EN`` cleared 64 beats after a marker, which
                                                 drops its CDR lock and disarms its phase watch, while
@@ -967,7 +970,7 @@ top_phase_clamp                     p32_l2   56 s     Passes, 50,386 beats. At Â
                                                       CDR-locked (longest runs 55 to 92), 552 and 565 on
                                                       the cover points. Every lane lost CDR lock near
                                                       Â±2,100 ppm, the group went down, and every lane was
-                                                      clean again 18,467 and 18,445 beats after the
+                                                      clean again 18,461 and 18,439 beats after the
                                                       sweeps, with no wrong symbol in 317,632
 top_relock                          p32_l2   23 s     Fails as its known issue. Lane 1's CDR lock fell at
                                                       beat 8,363, three beats after ``CDR_EN`` was
@@ -996,6 +999,23 @@ top_lock_time by hand               p32_l2   14 s     Passes: cold lock 627 beat
 top_lock_time by hand               p32_l8   62 s     Passes: cold lock 451 beats, seeded 551 beats, no
                                                       ``PHASE_ALARM`` in 10,597 beats
 =================================== ======== ======== ===================================================
+
+After each sweep of ``top_phase_clamp`` F read -3.029 and then +3.012 codes
+a beat, with no master (``MASTER_STATUS`` 0x20), back at 0 ppm. Every lane
+had lost its lock during the sweep, so the transfer had stopped and F held
+the frequency of the sweep, as "Frequency sharing" specifies. The lanes,
+seeded from that F, did not keep a lock until F was cleared 8,192 beats
+after the last healthy lane, and the link then came back from a cold lock,
+which is why each recovery took about 18,400 beats.
+
+``top_relock`` was also run on the RTL of commit d21d3d2, which has the
+relock rule and the armed-watch rule, with the same bench. It passed in
+17,618 beats (31 s of CPU time): the lock fell and rose at the same beats,
+the symbols moved by +1.02 UI, no beat of the lane left unflagged up to its
+next marker's read, and no symbol was wrong. ``top_phase_clamp`` passed on
+that RTL too, with the same steps and lock losses, and every lane was clean
+again 18,467 and 22,535 beats after the sweeps, one marker period later
+than on the design as it stands after the second.
 
 The relock test needs no change of the health settings: the data moves by
 one UI over a third of a marker period while the lane's clock recovery is

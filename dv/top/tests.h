@@ -955,7 +955,7 @@ void test_phase_clamp(Bench<Dut>& bench, const TestArgs& args) {
   const double peak_ppm = peak_codes / codes_per_ppm;
   const int ramp = args.beats > 0 ? int(args.beats) : 1000;
   const int hold = 24;
-  const int64_t recover_beats = 6 * int64_t(cfg.marker_period);
+  const int64_t recover_beats = 8 * int64_t(cfg.marker_period);
   bench.note("sweeping the partner to %+.0f ppm (%.2f codes a beat) and back, %d beats each way, held %d beats",
              peak_ppm, peak_codes, ramp, hold);
 
@@ -1029,7 +1029,14 @@ void test_phase_clamp(Bench<Dut>& bench, const TestArgs& args) {
     }
 
     // A loop held at the clamp falls behind until its lock drops, and every
-    // lane does so at once, so the group may go down before they rejoin
+    // lane does so at once, so the group may go down before they rejoin.
+    // F then holds the frequency of the sweep until no lane has been
+    // healthy for 8,192 beats, and the lanes seeded from it may not lock
+    // before it is cleared, so the bound allows two marker periods more
+    // than that and a cold lock.
+    uint32_t freq = bench.read(reg::FREQ_STATUS), master_status = bench.read(reg::MASTER_STATUS);
+    bench.note("after the %s sweep: F %+.3f codes a beat, MASTER_STATUS 0x%02X", sign > 0 ? "upward" : "downward",
+               double(int32_t(freq << 10) >> 10) / 65536.0, master_status);
     bench.allow_group_down(true);
     int64_t back = bench.cycle();
     bool clean = bench.wait_all_clean(1000, recover_beats);
