@@ -962,7 +962,7 @@ is user time.
 =================================== ======== ======== ===================================================
 Test                                Build    CPU time Result
 =================================== ======== ======== ===================================================
-top_phase_clamp                     p32_l2   56 s     Passes, 50,386 beats. At ±2,148 ppm every lane's
+top_phase_clamp                     p32_l2   93 s     Passes, 50,386 beats. At ±2,148 ppm every lane's
                                                       sampling error moved 9.4 codes in the 24 held beats
                                                       (0.39 codes a beat, the excess over the clamp),
                                                       and no step passed 4 codes. Each lane took 181 to
@@ -1014,7 +1014,7 @@ relock rule and the armed-watch rule, with the same bench. It passed in
 the symbols moved by +1.02 UI, no beat of the lane left unflagged up to its
 next marker's read, and no symbol was wrong. ``top_phase_clamp`` passed on
 that RTL too, with the same steps and lock losses, and every lane was clean
-again 18,467 and 22,535 beats after the sweeps, one marker period later
+again 18,461 and 22,535 beats after the sweeps, one marker period later
 than on the design as it stands after the second.
 
 The relock test needs no change of the health settings: the data moves by
