@@ -998,6 +998,8 @@ top_lock_time by hand               p32_l2   14 s     Passes: cold lock 627 beat
                                                       ``PHASE_ALARM`` in 10,545 beats
 top_lock_time by hand               p32_l8   62 s     Passes: cold lock 451 beats, seeded 551 beats, no
                                                       ``PHASE_ALARM`` in 10,597 beats
+top_lock_time by hand, seeds 23     p64_l4   141 s    Both pass: cold lock 566 and 526 beats, seeded 555
+and 24                                                and 563 beats, no ``PHASE_ALARM``
 =================================== ======== ======== ===================================================
 
 After each sweep of ``top_phase_clamp`` F read -3.029 and then +3.012 codes
@@ -1007,6 +1009,15 @@ the frequency of the sweep, as "Frequency sharing" specifies. The lanes,
 seeded from that F, did not keep a lock until F was cleared 8,192 beats
 after the last healthy lane, and the link then came back from a cold lock,
 which is why each recovery took about 18,400 beats.
+
+The shipped-build runs (``top_phase_step_quarter_shipped``,
+``_low_snr_shipped`` and ``top_lock_time`` with its alarm check) were not
+made, because the shipped bench is built and run only in the machine's one
+slot for large jobs, which other work held through the time available. The
+alarm check has therefore not been seen to fire. The small builds lock at
++200 ppm in under 1,024 beats, within their first trial, and took no phase
+alarm, while the false alarm of a lane on a wrong trial (case V17) was seen
+on the shipped build only.
 
 ``top_relock`` was also run on the RTL of commit d21d3d2, which has the
 relock rule and the armed-watch rule, with the same bench. It passed in
