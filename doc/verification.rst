@@ -395,10 +395,12 @@ top_jitter_25,                                  (``_minus``), described below
 top_jitter_25_minus
 top_lock_time                   long            Cold lock within 30,000 beats at +200 ppm and seeded
                                                 lock of a lane within 3,000 beats. ``LANE_STATUS``
-                                                of every lane is read every 256 beats from bring-up
-                                                to one marker period after the seeded lock, and no
-                                                lane may show ``PHASE_ALARM`` (held at least until
-                                                the lane relocks, so no alarm falls between reads)
+                                                of every lane is read every 256 beats during the
+                                                cold lock and the 5,000 beats after it, and for one
+                                                marker period after the seeded lock, and no lane may
+                                                show ``PHASE_ALARM``. The alarm is held until the
+                                                lane has relocked on two markers, longer than any
+                                                gap between reads
 =============================== =============== =======================================================
 
 The names of the tests on the larger builds end in the build (``_l4``,
@@ -998,8 +1000,9 @@ top_lock_time by hand               p32_l2   14 s     Passes: cold lock 627 beat
                                                       ``PHASE_ALARM`` in 10,545 beats
 top_lock_time by hand               p32_l8   62 s     Passes: cold lock 451 beats, seeded 551 beats, no
                                                       ``PHASE_ALARM`` in 10,597 beats
-top_lock_time by hand, seeds 23     p64_l4   141 s    Both pass: cold lock 566 and 526 beats, seeded 555
-and 24                                                and 563 beats, no ``PHASE_ALARM``
+top_lock_time by hand, seeds 23     p64_l4   141 s    Both pass (the CPU time is of the two): cold lock
+and 24                                                566 and 526 beats, seeded 555 and 563 beats, no
+                                                      ``PHASE_ALARM``
 =================================== ======== ======== ===================================================
 
 After each sweep of ``top_phase_clamp`` F read -3.029 and then +3.012 codes
