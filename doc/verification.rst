@@ -1013,6 +1013,16 @@ seeded from that F, did not keep a lock until F was cleared 8,192 beats
 after the last healthy lane, and the link then came back from a cold lock,
 which is why each recovery took about 18,400 beats.
 
+A half-UI step was also tried by hand on the 2 + 1 build at 26 dB, on a
+copy of the step test with ±0.5 UI in place of ±0.25 UI that is not in the
+project. It asks the loop to move 32 codes either way, and the scoreboard
+found no wrong word in either run. With seed 52 both steps dropped the
+lane's CDR lock and moved its code 110.67 codes down and then 28.87 up, and
+the lane was clean again 10,764 and more than 12,287 beats after the steps,
+beyond the bound of 8,341, as in case V18. With seed 53 the step back went
+the other way (-31.84 codes, a slip of one symbol), the lane's marker lock
+dropped, and it was clean again within the bound after both steps.
+
 The shipped-build runs (``top_phase_step_quarter_shipped``,
 ``_low_snr_shipped`` and ``top_lock_time`` with its alarm check) were not
 made, because the shipped bench is built and run only in the machine's one
