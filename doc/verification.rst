@@ -965,8 +965,9 @@ is user time.
 Test                                Build    CPU time Result
 =================================== ======== ======== ===================================================
 top_phase_clamp                     p32_l2   93 s     Passes, 50,386 beats. At ±2,148 ppm every lane's
-                                                      sampling error moved 9.4 codes in the 24 held beats
-                                                      (0.39 codes a beat, the excess over the clamp),
+                                                      sampling error moved 9.4 to 9.5 codes in the 24
+                                                      held beats (0.39 codes a beat, the excess over the
+                                                      clamp),
                                                       and no step passed 4 codes. Each lane took 181 to
                                                       188 steps of +4 and 182 to 192 of -4 codes while
                                                       CDR-locked (longest runs 55 to 92), 552 and 565 on
