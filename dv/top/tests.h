@@ -784,12 +784,22 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
   }
 }
 
-// Fractional phase step of +0.25 UI on one payload lane, and -0.25 UI some
-// marker periods later, on a locked lane
+// Fractional phase step of +0.25 UI on one payload lane, and -0.25 UI three
+// marker periods later, on a locked lane. Below 25 dB the channel alone
+// leaves wrong symbols, so the scoreboard then fails only shifted or foreign
+// words, and the lane's phase and CDR lock show a slip.
 template <class Dut>
-void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
+void test_phase_step(Bench<Dut>& bench, const TestArgs& args) {
   const BuildConfig& cfg = bench.cfg();
+  const double snr = args.snr_db;
+  const bool strict = snr >= 25.0;
+  bench.channel().set_snr(26.0);
   if (!link_up(bench, 60000)) return;
+  bench.set_strict(strict);
+  if (snr != 26.0) {
+    bench.channel().set_snr(snr);
+    bench.run(2000);
+  }
 
   // Step a payload lane that is not the master, so the common phase does not
   // follow it
@@ -809,11 +819,13 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
   const int window = std::max(2, (32 + k - 1) / k);
   const int closed_eye = 3 + window + 2 + 1;
   const int64_t bound = closed_eye + 2 * int64_t(cfg.marker_period) + 41 + delay + 2 + 8;
-  bench.note("stepping physical lane %d (logical %d), master %d, DESKEW %d, K %d, recovery bound %lld beats",
-             lane, logical, master, delay, k, (long long)bound);
+  bench.note("stepping physical lane %d (logical %d) at %.2f dB (%s scoreboard), master %d, DESKEW %d, K %d, "
+             "recovery bound %lld beats",
+             lane, logical, snr, strict ? "strict" : "counting", master, delay, k, (long long)bound);
 
   std::vector<int64_t> erased_before(cfg.lanes);
   for (int l = 0; l < cfg.lanes; ++l) erased_before[l] = bench.erased_beats(l);
+  int64_t symbols_before = bench.symbols_checked(), errors_before = bench.symbol_errors();
 
   // Per-beat record of the stepped lane
   struct Window {
@@ -861,9 +873,11 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
 
   // A +0.25 UI offset makes the lane sample 0.25 UI later in the partner's
   // stream. A higher phase samples later, so the loop must take 16 codes off
-  // the phase: the code moves down first, and up again after the -0.25 UI step.
+  // the phase: the code moves down first, and up again after the -0.25 UI
+  // step. A slip shows as a whole UI (64 codes) more or less.
   const double step_ui[2] = {0.25, -0.25};
   const int want_codes[2] = {-16, 16};
+  const int64_t period = 3 * int64_t(cfg.marker_period);
   LaneFault& fault = bench.channel().fault(lane);
   for (int i = 0; i < 2; ++i) {
     double before = mean_phase(512);
@@ -880,7 +894,9 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
     current = i;
     bench.run(2000);
     double after = mean_phase(512);
-    bench.run(3 * int64_t(cfg.marker_period) - 2512);
+    bench.run(period - 2512 - 1000);
+    int64_t erased_late = bench.erased_beats(logical);
+    bench.run(1000);
     const Window& w = windows[i];
     double moved = after - before;
     bench.note("step %+.2f UI at beat %lld: phase moved %+.2f codes (expected %+d), %d steps of +4 and %d of -4 "
@@ -891,25 +907,254 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs&) {
     if (std::fabs(moved - want_codes[i]) > 4.0)
       bench.fail("step %+.2f UI: lane %d phase moved %+.2f codes, expected %+d within 4", step_ui[i], lane, moved,
                  want_codes[i]);
-    if (want_codes[i] < 0 && w.minus4 == 0)
-      bench.fail("step %+.2f UI: no step of exactly -4 codes on locked lane %d", step_ui[i], lane);
-    if (want_codes[i] > 0 && w.plus4 == 0)
-      bench.fail("step %+.2f UI: no step of exactly +4 codes on locked lane %d", step_ui[i], lane);
+    if (w.cdr_drops)
+      bench.fail("step %+.2f UI: lane %d lost CDR lock %d times", step_ui[i], lane, w.cdr_drops);
     if (w.last_erased >= 0 && w.last_erased - at > bound)
       bench.fail("step %+.2f UI: lane %d erased %lld beats after the step, beyond the bound of %lld", step_ui[i],
                  logical, (long long)(w.last_erased - at), (long long)bound);
-    if (bench.clean_streak(logical) < 1000) bench.fail("lane %d not clean at the end of the step", logical);
+    // A word of P symbols at SER 1e-4 is wrong too often for a clean streak
+    // of 1,000 beats, so below 25 dB the lane need only be unerased
+    if (strict && bench.clean_streak(logical) < 1000)
+      bench.fail("lane %d not clean at the end of the step", logical);
+    if (bench.erased_beats(logical) != erased_late)
+      bench.fail("lane %d erased in the last 1,000 beats of the step", logical);
   }
   current = -1;
 
   std::string erased;
   for (int l = 0; l < cfg.lanes; ++l)
     erased += " " + std::to_string(l) + ":" + std::to_string(bench.erased_beats(l) - erased_before[l]);
-  bench.note("erased beats per logical lane since the first step:%s", erased.c_str());
+  int64_t checked = bench.symbols_checked() - symbols_before, wrong = bench.symbol_errors() - errors_before;
+  bench.note("erased beats per logical lane since the first step:%s; %lld of %lld payload symbols wrong (SER %.3g) "
+             "at %.2f dB",
+             erased.c_str(), (long long)wrong, (long long)checked, double(wrong) / double(std::max<int64_t>(1, checked)),
+             snr);
   for (int l = 0; l < cfg.lanes; ++l)
     if (l != logical && bench.erased_beats(l) != erased_before[l])
       bench.fail("lane %d erased %lld beats by another lane's phase step", l,
                  (long long)(bench.erased_beats(l) - erased_before[l]));
+}
+
+// The partner's frequency sweeps past what 4 codes a beat can follow and
+// back, once each way. Every lane is pushed against the clamp together, so
+// their phases stay together and no phase watch sees a walk. The loop then
+// falls behind by the excess, and the bench's step check sees every code in
+// every beat.
+template <class Dut>
+void test_phase_clamp(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  const int phys = cfg.phys();
+  std::string log;
+  if (!check_phase_unwrap(log)) bench.fail("phase unwrap self-check");
+  std::printf("%s", log.c_str());
+  if (!link_up(bench, 60000)) return;
+
+  // Sweep: up to the peak over `ramp` beats, held, and back to 0 ppm
+  const double codes_per_ppm = 64.0 * cfg.p * 1e-6;
+  const double peak_codes = 4.4;
+  const double peak_ppm = peak_codes / codes_per_ppm;
+  const int ramp = args.beats > 0 ? int(args.beats) : 1000;
+  const int hold = 24;
+  const int64_t recover_beats = 8 * int64_t(cfg.marker_period);
+  bench.note("sweeping the partner to %+.0f ppm (%.2f codes a beat) and back, %d beats each way, held %d beats",
+             peak_ppm, peak_codes, ramp, hold);
+
+  // Per lane: runs of exact 4-code steps while CDR-locked, lock drops
+  struct Record {
+    int run = 0, run_sign = 0, longest_plus = 0, longest_minus = 0;
+    int64_t plus4 = 0, minus4 = 0;
+    int cdr_drops = 0, marker_drops = 0;
+  };
+  std::vector<Record> records(phys);
+  double ppm_now = 0.0;
+  std::vector<int64_t> last_phase(phys);
+  std::vector<LaneStatus> last_status(phys);
+  for (int p = 0; p < phys; ++p) {
+    last_phase[p] = bench.pi_phase(p);
+    last_status[p] = bench.status(p);
+  }
+  std::vector<int64_t> erased_before(cfg.lanes);
+  for (int l = 0; l < cfg.lanes; ++l) erased_before[l] = bench.erased_beats(l);
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    for (int p = 0; p < phys; ++p) {
+      Record& r = records[p];
+      int step = int(bench.pi_phase(p) - last_phase[p]);
+      last_phase[p] = bench.pi_phase(p);
+      LaneStatus s = bench.status(p);
+      int sign = (s.signal_detect && s.cdr_lock && std::abs(step) == 4) ? (step > 0 ? 1 : -1) : 0;
+      r.run = sign != 0 && sign == r.run_sign ? r.run + 1 : (sign != 0 ? 1 : 0);
+      r.run_sign = sign;
+      if (sign > 0) {
+        ++r.plus4;
+        r.longest_plus = std::max(r.longest_plus, r.run);
+      } else if (sign < 0) {
+        ++r.minus4;
+        r.longest_minus = std::max(r.longest_minus, r.run);
+      }
+      if (last_status[p].cdr_lock && !s.cdr_lock) {
+        ++r.cdr_drops;
+        bench.note("lane %d lost CDR lock at %+.0f ppm", p, ppm_now);
+      }
+      if (last_status[p].marker_lock && !s.marker_lock) ++r.marker_drops;
+      last_status[p] = s;
+    }
+  });
+
+  // Sampling error of a lane against the partner's symbol grid, in codes
+  auto lag = [&](int p) { return 64.0 * phase_error(bench, p); };
+
+  // A fast partner is sampled earlier and earlier, so +ppm drives the codes
+  // down (-4 steps) and -ppm drives them up
+  for (int sign : {+1, -1}) {
+    for (int i = 1; i <= ramp; ++i) {
+      ppm_now = sign * peak_ppm * i / ramp;
+      bench.channel().set_frequency(ppm_now, bench.cycle());
+      bench.step();
+    }
+    std::vector<double> lag_before(phys);
+    for (int p = 0; p < phys; ++p) lag_before[p] = lag(p);
+    bench.run(hold);
+    std::string lags;
+    for (int p = 0; p < phys; ++p) {
+      char text[48];
+      std::snprintf(text, sizeof text, " %d:%+.1f", p, lag(p) - lag_before[p]);
+      lags += text;
+    }
+    bench.note("at %+.0f ppm for %d beats, each lane's sampling error moved by (codes)%s", sign * peak_ppm, hold,
+               lags.c_str());
+    for (int i = ramp - 1; i >= 0; --i) {
+      ppm_now = sign * peak_ppm * i / ramp;
+      bench.channel().set_frequency(ppm_now, bench.cycle());
+      bench.step();
+    }
+
+    // A loop held at the clamp falls behind until its lock drops, and every
+    // lane does so at once, so the group may go down before they rejoin.
+    // F then holds the frequency of the sweep until no lane has been
+    // healthy for 8,192 beats, and the lanes seeded from it may not lock
+    // before it is cleared, so the bound allows two marker periods more
+    // than that and a cold lock.
+    uint32_t freq = bench.read(reg::FREQ_STATUS), master_status = bench.read(reg::MASTER_STATUS);
+    bench.note("after the %s sweep: F %+.3f codes a beat, MASTER_STATUS 0x%02X", sign > 0 ? "upward" : "downward",
+               double(int32_t(freq << 10) >> 10) / 65536.0, master_status);
+    bench.allow_group_down(true);
+    int64_t back = bench.cycle();
+    bool clean = bench.wait_all_clean(1000, recover_beats);
+    bench.allow_group_down(false);
+    bench.note("every lane %s %lld beats after the %s sweep", clean ? "clean again" : "still not clean",
+               (long long)(bench.cycle() - back), sign > 0 ? "upward" : "downward");
+    if (!clean)
+      bench.fail("bonded output not clean on every lane within %lld beats after the sweep", (long long)recover_beats);
+  }
+
+  // Every lane must have ridden the clamp both ways while CDR-locked
+  for (int p = 0; p < phys; ++p) {
+    const Record& r = records[p];
+    bench.note("lane %d: %lld steps of +4 and %lld of -4 codes while CDR-locked, longest runs %d and %d, %d CDR "
+               "and %d marker lock drops",
+               p, (long long)r.plus4, (long long)r.minus4, r.longest_plus, r.longest_minus, r.cdr_drops,
+               r.marker_drops);
+    if (r.longest_plus < 8 || r.longest_minus < 8)
+      bench.fail("lane %d took no run of 8 steps of +4 and of -4 codes while CDR-locked", p);
+  }
+  std::string erased;
+  for (int l = 0; l < cfg.lanes; ++l)
+    erased += " " + std::to_string(l) + ":" + std::to_string(bench.erased_beats(l) - erased_before[l]);
+  bench.note("erased beats per logical lane during the sweeps:%s", erased.c_str());
+}
+
+// The ADC beat in which the partner's next marker reaches physical lane p
+template <class Dut>
+int64_t next_marker_word(Bench<Dut>& bench, int p) {
+  const BuildConfig& cfg = bench.cfg();
+  double position = bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+  int64_t partner_beat = int64_t(std::floor(position / cfg.p));
+  return bench.cycle() + bench.partner().marker_at_or_before(partner_beat) + cfg.marker_period - partner_beat;
+}
+
+// A marker-locked payload lane has its clock recovery switched off just after
+// a marker, which disarms its phase watch and holds it on the common phase,
+// while its data moves by one UI. With CDR_EN set again it locks on the
+// neighbouring symbol before its next marker, so its symbols have moved by
+// one. From the lock loss on it must stay erased at least until that marker
+// has passed, because the marker is no longer at the lane's locked position.
+// The data moves slowly enough that the fast quality checks at their reset
+// values do not fire.
+template <class Dut>
+void test_relock(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  if (!link_up(bench, 60000)) return;
+
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  int master = master_lane(bench.read(reg::MASTER_STATUS));
+  int logical = cfg.lanes - 1;
+  while (logical > 0 && mapped_phys(map, logical) == master) --logical;
+  const int lane = mapped_phys(map, logical);
+  const int still = mapped_phys(map, logical == 0 ? 1 : 0);
+  const int delay = int(bench.read(reg::lane(lane, reg::DESKEW)) & 0xFF);
+
+  // Start just after a marker of the lane
+  int64_t marker = next_marker_word(bench, lane);
+  while (bench.cycle() < marker + 64) bench.step();
+  const int64_t next = marker + cfg.marker_period;
+  const int ramp = cfg.marker_period / 3;
+  bench.note("relock of physical lane %d (logical %d), master %d, DESKEW %d, still lane %d, next marker at beat %lld",
+             lane, logical, master, delay, still, (long long)next);
+
+  // Per-beat record of the lane
+  int64_t fall = -1, rise = -1, marker_fall = -1;
+  int64_t unflagged = 0;
+  LaneStatus last = bench.status(lane);
+  int64_t erased_other = bench.erased_beats(logical == 0 ? 1 : 0);
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    LaneStatus s = bench.status(lane);
+    if (last.cdr_lock && !s.cdr_lock && fall < 0) fall = bench.cycle();
+    if (!last.cdr_lock && s.cdr_lock && fall >= 0 && rise < 0) rise = bench.cycle();
+    if (last.marker_lock && !s.marker_lock && marker_fall < 0) marker_fall = bench.cycle();
+    last = s;
+    bool counted = fall >= 0 && bench.cycle() >= fall + 8 && bench.cycle() <= next + 41 + delay;
+    if (counted && bench.dut().m_axis_tvalid && !get_bits(bench.dut().m_axis_tuser, logical, 1)) ++unflagged;
+  });
+
+  auto position = [&](int p) {
+    return bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+  };
+  double lane_start = position(lane), still_start = position(still);
+
+  // Clock recovery off, the data moves one UI, clock recovery on
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3A);
+  LaneFault& fault = bench.channel().fault(lane);
+  fault.jump_beat = bench.cycle() + 1;
+  fault.jump_ramp_beats = ramp;
+  fault.jump_ui = 1.0;
+  while (bench.cycle() < fault.jump_beat + ramp + 32) bench.step();
+  int64_t enabled = bench.cycle();
+  bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3E);
+  bool relocked = bench.wait_until([&] { return rise >= 0; }, std::max<int64_t>(0, next - bench.cycle()));
+  bench.run(200);
+  double shift = (position(lane) - lane_start) - (position(still) - still_start);
+  bench.note("CDR_EN cleared at beat %lld and set at %lld: CDR lock fell at %lld and rose at %lld, marker lock fell "
+             "at %lld, the lane's symbols moved by %+.2f UI against lane %d",
+             (long long)(fault.jump_beat - 1), (long long)enabled, (long long)fall, (long long)rise,
+             (long long)marker_fall, shift, still);
+
+  // The sequence must have happened, or the test shows nothing
+  if (fall < 0) bench.fail("lane %d kept CDR lock with its clock recovery off", lane);
+  if (!relocked) bench.fail("lane %d did not take CDR lock again before its next marker", lane);
+  if (std::fabs(shift - 1.0) > 0.25) bench.fail("lane %d's symbols moved %+.2f UI, not one UI", lane, shift);
+
+  // Erased from the lock loss until the marker after the relock has been
+  // read. The 8 beats cover the crossbar and output registers.
+  while (bench.cycle() <= next + 41 + delay) bench.step();
+  bench.note("lane %d: %lld unflagged beats from its CDR lock loss to its next marker's read", logical,
+             (long long)unflagged);
+  if (unflagged)
+    bench.fail("lane %d left %lld beats unflagged after its CDR lock loss and before its next marker", logical,
+               (long long)unflagged);
+  if (!bench.wait_all_clean(1000, 4 * int64_t(cfg.marker_period)))
+    bench.fail("lane %d not clean again within four marker periods of its next marker", logical);
+  if (bench.erased_beats(logical == 0 ? 1 : 0) != erased_other)
+    bench.fail("lane %d erased by lane %d's relock", logical == 0 ? 1 : 0, lane);
 }
 
 // Every lane but one loses its signal
@@ -1697,25 +1942,87 @@ void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
               double(wrong) / double(std::max<int64_t>(1, checked)), (long long)(bench.cycle() - now), bench.errors());
 }
 
-// Cold lock and seeded lock times
+// Cold lock and seeded lock times. The channel has no step or walk, so no
+// lane may show PHASE_ALARM at any time. For each alarm the note gives how
+// far the lane's own sampling phase moved against the partner's symbol grid
+// over its last two markers, which tells a lane that walked on a wrong trial
+// from one whose reference moved.
 template <class Dut>
 void test_lock_time(Bench<Dut>& bench, const TestArgs&) {
   const BuildConfig& cfg = bench.cfg();
+  const int phys = cfg.phys();
   bench.channel().set_frequency(200.0, 0);
   reset_with_access(bench);
+
+  // Per lane: unwrapped sampling error against the partner's grid, and its
+  // widest excursion since the last marker the lane sampled and in the
+  // interval before that
+  std::vector<double> error(phys, 0.0), at_marker(phys, 0.0), widest(phys, 0.0), widest_before(phys, 0.0);
+  std::vector<int64_t> marker_seen(phys, -1);
+  std::vector<bool> started(phys, false);
+  int64_t all_locked = -1;
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    bool every = true;
+    for (int p = 0; p < phys; ++p) {
+      double u = bench.channel().sampling_position(p, bench.cycle(), double(bench.pi_phase(p)), 0);
+      double wrapped = u - std::round(u);
+      if (!started[p]) {
+        error[p] = wrapped;
+        started[p] = true;
+      } else {
+        double previous = error[p] - std::round(error[p]);
+        double change = wrapped - previous;
+        change -= std::round(change);
+        error[p] += change;
+      }
+      int64_t beat = int64_t(std::floor(u / cfg.p));
+      if (beat != marker_seen[p] && bench.partner().is_marker(beat)) {
+        marker_seen[p] = beat;
+        at_marker[p] = error[p];
+        widest_before[p] = widest[p];
+        widest[p] = 0.0;
+      }
+      widest[p] = std::max(widest[p], std::fabs(error[p] - at_marker[p]));
+      if (p < cfg.lanes && !bench.status(p).cdr_lock) every = false;
+    }
+    if (every && all_locked < 0) all_locked = bench.cycle();
+  });
+
+  // LANE_STATUS.PHASE_ALARM is held until the lane's marker lock rises again,
+  // at least one marker period, so a poll every 256 beats sees every alarm
+  int alarms = 0, steady = 0;
+  std::vector<bool> alarm_up(phys, false);
+  auto poll_alarms = [&] {
+    for (int p = 0; p < phys; ++p) {
+      bool up = (bench.read(reg::lane(p, reg::LANE_STATUS)) & reg::ST_PHASE_ALARM) != 0;
+      if (up && !alarm_up[p]) {
+        ++alarms;
+        double moved = 64.0 * std::max(widest[p], widest_before[p]);
+        steady += moved < 16.0;
+        bench.fail("lane %d shows PHASE_ALARM, its sampling phase having moved up to %.1f codes against the "
+                   "partner over its last two markers",
+                   p, moved);
+      }
+      alarm_up[p] = up;
+    }
+  };
+  auto run_polled = [&](const std::function<bool()>& done, int64_t max_beats) {
+    int64_t begin = bench.cycle();
+    while (!done() && bench.cycle() - begin < max_beats) {
+      bench.step();
+      if ((bench.cycle() - begin) % 256 == 0) poll_alarms();
+    }
+    return done();
+  };
+
   bench.bring_up();
   int64_t start = bench.cycle();
-  bool cold = bench.wait_until(
-      [&] {
-        for (int p = 0; p < cfg.lanes; ++p)
-          if (!bench.status(p).cdr_lock) return false;
-        return true;
-      },
-      60000);
-  int64_t cold_beats = bench.cycle() - start;
+  bool cold = run_polled([&] { return all_locked >= 0; }, 60000);
+  int64_t cold_beats = (cold ? all_locked : bench.cycle()) - start;
   std::printf("cold lock: %lld beats to CDR lock on every lane (target 30000)\n", (long long)cold_beats);
   if (!cold || cold_beats > 30000) bench.fail("cold lock took %lld beats", (long long)cold_beats);
-  bench.run(5000);
+  int64_t until = bench.cycle() + 5000;
+  run_polled([&] { return bench.cycle() >= until; }, 6000);
   if (!(bench.read(reg::MASTER_STATUS) & 0x20)) bench.fail("F not valid after cold lock");
 
   // Seeded: soft reset one lane while F is valid
@@ -1730,6 +2037,10 @@ void test_lock_time(Bench<Dut>& bench, const TestArgs&) {
   int64_t seeded_beats = bench.cycle() - start;
   std::printf("seeded lock: %lld beats to CDR lock (target 3000)\n", (long long)seeded_beats);
   if (!seeded || seeded_beats > 3000) bench.fail("seeded lock took %lld beats", (long long)seeded_beats);
+  until = bench.cycle() + int64_t(cfg.marker_period);
+  run_polled([&] { return bench.cycle() >= until; }, 2 * int64_t(cfg.marker_period));
+  std::printf("phase alarms: %d (%d on lanes that stayed within 16 codes of the partner's grid)\n", alarms,
+              steady);
 }
 
 // Model self-check: marker format, MLSE against theory, floating-point link
@@ -2240,6 +2551,8 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"phase_jump", test_phase_jump<Dut>},
       {"skew_drift", test_skew_drift<Dut>},
       {"phase_step", test_phase_step<Dut>},
+      {"phase_clamp", test_phase_clamp<Dut>},
+      {"relock", test_relock<Dut>},
       {"one_lane_left", test_one_lane_left<Dut>},
       {"master_fail_step", test_master_fail_step<Dut>},
       {"marker_on_swap", test_marker_on_swap<Dut>},
