@@ -50,7 +50,11 @@ module tb_timing_dut
     output logic                                  swap_pending,
     output logic        [MAX_TAPS-1:0][TAP_W-1:0] active_taps,
     output logic        [        31:0]            build_p,
-    output logic        [        31:0]            build_k
+    output logic        [        31:0]            build_k,
+    output logic                                  pd_sum_valid,
+    output logic signed [        31:0]            pd_sum,
+    output logic signed [        31:0]            pd_post,
+    output logic signed [        31:0]            pd_pre
 );
 
   assign build_p = CFG.P;
@@ -142,6 +146,26 @@ module tb_timing_dut
       .pd_tag(pd_tag),
       .pd(pd)
   );
+
+  // Detector sum for the S-curve, summed here from the positions rather than read from clock
+  // recovery, so that the measurement does not depend on the unit's own sum
+  function automatic int level_value(logic [1:0] level);
+    return 2 * int'(level) - 3;
+  endfunction
+
+  // The two halves: the post-cursor term err·v(d') and the pre-cursor term -err'·v(d)
+  always_comb begin
+    pd_post = '0;
+    pd_pre  = '0;
+    for (int k = 0; k < CFG.K; k++) begin
+      pd_post += int'(pd[k].err) * level_value(pd[k].level_prev);
+      pd_pre -= int'(pd[k].err_prev) * level_value(pd[k].level);
+    end
+  end
+
+  assign pd_sum = pd_post + pd_pre;
+
+  assign pd_sum_valid = pd_valid;
 
   // Clock recovery
   ajr_cdr #(

@@ -23,6 +23,8 @@ constexpr double kMaxRmsUi = 0.02;
 
 struct Options {
   std::string mode = "jitter";
+  // Samples per beat of the build, checked against the model
+  int p = 160;
   int64_t beats = 20000;
   int64_t settle = 4000;
   int runs = 1;
@@ -43,6 +45,13 @@ struct Options {
   double phase_from = 0.0;
   double phase_to = 1.0;
   bool seeded = false;
+  // S-curve: SNRs to measure at, beats held at each offset and beats skipped after each move
+  std::string snr_list;
+  int64_t hold = 400;
+  int64_t skip = 16;
+  // Phase step of the partner in UI, and the beats run after each step
+  double step_ui = 0.25;
+  int64_t step_beats = 6000;
   std::string sweep;
   bool check_rms = false;
   int64_t lock_limit = 60000;
@@ -60,6 +69,12 @@ Options parse(VerilatedContext* ctx) {
   Options o;
   std::string v;
   if (!(v = plusarg(ctx, "mode")).empty()) o.mode = v;
+  if (!(v = plusarg(ctx, "p")).empty()) o.p = std::stoi(v);
+  if (!(v = plusarg(ctx, "snr_list")).empty()) o.snr_list = v;
+  if (!(v = plusarg(ctx, "hold")).empty()) o.hold = std::stoll(v);
+  if (!(v = plusarg(ctx, "skip")).empty()) o.skip = std::stoll(v);
+  if (!(v = plusarg(ctx, "step_ui")).empty()) o.step_ui = std::stod(v);
+  if (!(v = plusarg(ctx, "step_beats")).empty()) o.step_beats = std::stoll(v);
   if (!(v = plusarg(ctx, "beats")).empty()) o.beats = std::stoll(v);
   if (!(v = plusarg(ctx, "settle")).empty()) o.settle = std::stoll(v);
   if (!(v = plusarg(ctx, "runs")).empty()) o.runs = std::stoi(v);
@@ -164,8 +179,18 @@ class Lane {
   // Symbol offset of the mid-beat sample of the word set by this beat's code
   double offset() const {
     double nominal = static_cast<double>(p()) * static_cast<double>(beat_ + 1) + p() / 2.0;
-    return channel_.position(nominal + phase_ / 64.0) - nominal;
+    return channel_.position(nominal + phase_ / 64.0 + shift_ui_) - nominal;
   }
+
+  // Open loop: the PHY holds `phase` codes and ignores the lane's code
+  void freeze(double phase) {
+    frozen_ = true;
+    phase_ = phase;
+  }
+  void unfreeze() { frozen_ = false; }
+
+  // Partner phase step: a positive shift makes the lane sample later in the partner's stream
+  void shift(double ui) { shift_ui_ += ui; }
 
   void set_word() {
     for (int i = 0; i < static_cast<int>(sizeof(dut_->adc_data) / sizeof(dut_->adc_data[0]));
@@ -192,12 +217,14 @@ class Lane {
     } else {
       int move = ((code - code_ + 32) & 63) - 32;
       if (move < -4 || move > 4) code_jumps_++;
-      phase_ += move;
+      if (move > largest_move_) largest_move_ = move;
+      if (-move > largest_move_) largest_move_ = -move;
+      if (!frozen_) phase_ += move;
     }
     code_ = code;
     dut_->clk = 1;
     dut_->eval();
-    channel_.word(beat_ + 1, phase_ + extra_phase, word_);
+    channel_.word(beat_ + 1, phase_ + extra_phase + 64.0 * shift_ui_, word_);
     set_word();
     beat_++;
   }
@@ -208,6 +235,8 @@ class Lane {
   }
 
   int code_jumps() const { return code_jumps_; }
+  int largest_move() const { return largest_move_; }
+  void clear_largest_move() { largest_move_ = 0; }
 
  private:
   std::unique_ptr<Vtb_timing_dut> dut_;
@@ -218,6 +247,9 @@ class Lane {
   uint32_t step_ = 0;
   int64_t beat_ = 0;
   int code_jumps_ = 0;
+  int largest_move_ = 0;
+  bool frozen_ = false;
+  double shift_ui_ = 0.0;
 };
 
 // Noise in level units: +noise directly, otherwise from +snr as E[a^2]/sigma^2 with E[a^2] = 5
@@ -264,6 +296,12 @@ Setup make_setup(const Options& o, int p, int num_taps, int pre, uint64_t seed,
 
 void configure(Lane& lane, const Options& o, const Setup& s) {
   auto& d = lane.dut();
+  d.eval();
+  if (static_cast<int>(d.build_p) != o.p) {
+    std::printf("ERROR: the harness runs P = %d on a build of P = %u\n", o.p, d.build_p);
+    std::printf("TEST FAILED\n");
+    std::exit(1);
+  }
   d.rst_n = 0;
   d.soft_reset = 0;
   d.adc_valid = 1;
@@ -389,7 +427,7 @@ JitterResult jitter_run(VerilatedContext* ctx, const Options& o, int run) {
   uint64_t seed = o.seed + run;
   Options local = o;
   local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
-  Setup s = make_setup(local, 160, 12, 3, seed, 0.37 * run);
+  Setup s = make_setup(local, o.p, 12, 3, seed, 0.37 * run);
   Lane lane(ctx, "lane", s.params);
   configure(lane, local, s);
   lane.start();
@@ -417,7 +455,7 @@ JitterResult jitter_run(VerilatedContext* ctx, const Options& o, int run) {
       "mean_ui=%+.4f slips=%lld lock_drops=%lld integrator=%.4f codes/beat freq_needed=%.4f\n",
       run, o.channel.c_str(), lane.dut().build_k, snr_of(o), noise_rms(o), local.ppm, o.sj_ui_pp,
       o.sj_hz / 1e6, o.kp_shift, o.ki_shift, static_cast<long long>(r.lock),
-      static_cast<long long>(o.beats), static_cast<long long>(o.beats * 160), r.rms, r.mean,
+      static_cast<long long>(o.beats), static_cast<long long>(o.beats * o.p), r.rms, r.mean,
       static_cast<long long>(r.slips), static_cast<long long>(r.lock_drops),
       integrator_codes(lane.dut()), static_cast<double>(s.freq) / (1 << kStepFrac));
   std::fflush(stdout);
@@ -502,7 +540,7 @@ int run_cold(VerilatedContext* ctx, const Options& o) {
     Options local = o;
     local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
     double start_phase = o.phase_range ? range_phase(o, run) : 0.29 * run + 0.11;
-    Setup s = make_setup(local, 160, 12, 3, seed, start_phase);
+    Setup s = make_setup(local, o.p, 12, 3, seed, start_phase);
     Lane lane(ctx, "lane", s.params);
     configure(lane, local, s);
     lane.start();
@@ -582,7 +620,7 @@ int run_seeded(VerilatedContext* ctx, const Options& o) {
     uint64_t seed = o.seed + run;
     Options local = o;
     local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
-    Setup s = make_setup(local, 160, 12, 3, seed, range_phase(o, run));
+    Setup s = make_setup(local, o.p, 12, 3, seed, range_phase(o, run));
     Lane lane(ctx, "lane", s.params);
     configure(lane, local, s);
     auto& d = lane.dut();
@@ -644,7 +682,7 @@ int run_lms(VerilatedContext* ctx, const Options& o) {
   for (int run = 0; run < o.runs; run++) {
     Options local = o;
     local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
-    Setup s = make_setup(local, 160, kTaps, kPre, o.seed + run, 0.23 * run + 0.05);
+    Setup s = make_setup(local, o.p, kTaps, kPre, o.seed + run, 0.23 * run + 0.05);
     Lane lane(ctx, "lane", s.params);
     configure(lane, local, s);
     auto& d = lane.dut();
@@ -718,7 +756,7 @@ int run_lms(VerilatedContext* ctx, const Options& o) {
         "phase_block_high=%+.4f phase_block_rms=%.4f tap_wander=%d held_moved=%d\n",
         run, o.channel.c_str(), d.build_k, snr_of(o), local.ppm, o.lms_shift,
         static_cast<long long>(track), static_cast<long long>(o.beats),
-        static_cast<long long>(o.beats * 160), stats.rms(), static_cast<long long>(stats.slips),
+        static_cast<long long>(o.beats * o.p), stats.rms(), static_cast<long long>(stats.slips),
         static_cast<long long>(lock_drops), block_low, block_high, block_rms, tap_wander, held_moved ? 1 : 0);
     std::printf("RESULT lms run=%d taps start[low,high]:%s loaded:", run, taps_text.c_str());
     for (int j = 0; j < kTaps; j++) std::printf(" %d", s.taps[j]);
@@ -743,7 +781,7 @@ int run_lms(VerilatedContext* ctx, const Options& o) {
 int run_round_trip(VerilatedContext* ctx, const Options& o) {
   int worst = 0;
   for (int run = 0; run < o.runs; run++) {
-    Setup s = make_setup(o, 160, 12, 3, o.seed + run, 0.2);
+    Setup s = make_setup(o, o.p, 12, 3, o.seed + run, 0.2);
     Lane a(ctx, "a", s.params);
     Lane b(ctx, "b", s.params);
     Lane* lanes[2] = {&a, &b};
@@ -796,9 +834,228 @@ int run_round_trip(VerilatedContext* ctx, const Options& o) {
   return 0;
 }
 
+// Seeded start: F exact and valid from reset, as for a lane that comes up beside locked ones.
+// Returns the beat of lock or -1.
+int64_t seeded_lock(Lane& lane, const Options& o, const Setup& s) {
+  configure(lane, o, s);
+  auto& d = lane.dut();
+  int32_t freq = static_cast<int32_t>(s.freq) & 0x3FFFFF;
+  d.freq = freq;
+  d.freq_valid = 1;
+  d.common_step = freq;
+  lane.start();
+  release_reset(lane);
+  load_bank(lane, s);
+  return wait_lock(lane, 4 * kMaxLockBeats);
+}
+
+std::vector<double> number_list(const std::string& text, double fallback) {
+  std::vector<double> values;
+  size_t start = 0;
+  while (start < text.size()) {
+    size_t end = text.find(',', start);
+    if (end == std::string::npos) end = text.size();
+    values.push_back(std::stod(text.substr(start, end - start)));
+    start = end + 1;
+  }
+  if (values.empty()) values.push_back(fallback);
+  return values;
+}
+
+// Zero crossing between offsets a and b with detector means pa and pb, in codes
+double crossing(int a, double pa, int b, double pb) {
+  if (pa == pb) return 0.5 * (a + b);
+  return a + (b - a) * pa / (pa - pb);
+}
+
+// Detector S-curve. The lane locks at 0 ppm without jitter, and the PHY phase at lock is the
+// lock point. The loop is then opened: the PHY holds the lock point plus each offset from -32
+// to +31 codes in turn, and the bench's own detector sum is averaged over +hold beats at each,
+// after +skip beats for the pipeline. A positive offset samples later. The loop is restoring
+// where the mean is positive on the early side and negative on the late side, and the stable
+// range runs from the first reversal on each side of the lock point.
+int run_scurve(VerilatedContext* ctx, const Options& o) {
+  for (double snr : number_list(o.snr_list, o.snr_db)) {
+    Options local = o;
+    local.snr_db = snr;
+    local.noise = -1.0;
+    local.ppm = 0.0;
+    local.sj_ui_pp = 0.0;
+    Setup s = make_setup(local, o.p, 12, 3, o.seed, o.start_phase);
+    Lane lane(ctx, "lane", s.params);
+    auto& d = lane.dut();
+    int64_t lock = seeded_lock(lane, local, s);
+    check(lock >= 0, "S-curve lane did not lock");
+    if (lock < 0) continue;
+    for (int64_t i = 0; i < o.settle; i++) lane.cycle();
+
+    // Lock point: mean PHY phase, and the mean sampling position against the main cursor
+    const int kLockBeats = 2000;
+    double phase_sum = 0.0;
+    double position_sum = 0.0;
+    double closed_sum = 0.0;
+    int64_t closed_count = 0;
+    for (int i = 0; i < kLockBeats; i++) {
+      lane.cycle();
+      phase_sum += lane.phase();
+      double offset = lane.offset();
+      position_sum += offset - std::floor(offset + 0.5);
+      if (d.pd_sum_valid) {
+        closed_sum += static_cast<int32_t>(d.pd_sum);
+        closed_count++;
+      }
+    }
+    const double lock_phase = phase_sum / kLockBeats;
+    const double lock_ui = position_sum / kLockBeats;
+    const double per16 = 16.0 / d.build_k;
+    // Proportional step per unit of the mean, at the run's KP, in codes per beat
+    const double pull_scale = per16 * std::pow(2.0, 12 - std::min(o.kp_shift, 7)) / (1 << kStepFrac);
+
+    std::vector<double> mean(64, 0.0);
+    for (int index = 0; index < 64; index++) {
+      int offset = index - 32;
+      lane.freeze(lock_phase + offset);
+      for (int64_t i = 0; i < o.skip; i++) lane.cycle();
+      double sum = 0.0;
+      double post = 0.0;
+      int64_t count = 0;
+      for (int64_t i = 0; i < o.hold; i++) {
+        lane.cycle();
+        if (d.pd_sum_valid) {
+          sum += static_cast<int32_t>(d.pd_sum);
+          post += static_cast<int32_t>(d.pd_post);
+          count++;
+        }
+      }
+      check(count > 0, "no detector output at an S-curve offset");
+      double scale = count ? per16 / static_cast<double>(count) : 0.0;
+      mean[index] = sum * scale;
+      std::printf("RESULT scurve_point p=%d K=%u snr_db=%.2f offset_codes=%+d offset_ui=%+.4f "
+                  "pd_per16=%+.2f post_per16=%+.2f pre_per16=%+.2f pull_codes=%+.4f%s\n",
+                  o.p, d.build_k, snr_of(local), offset, offset / 64.0, mean[index], post * scale,
+                  (sum - post) * scale, mean[index] * pull_scale, offset == 0 ? " lock_point" : "");
+    }
+    lane.unfreeze();
+
+    // First reversal on each side of the lock point, interpolated, or the edge of the UI
+    auto at = [&](int offset) { return mean[offset + 32]; };
+    double early = -32.0;
+    for (int offset = -1; offset > -32; offset--) {
+      if (at(offset) <= 0.0) {
+        early = crossing(offset, at(offset), offset + 1, at(offset + 1));
+        break;
+      }
+    }
+    double late = 31.0;
+    for (int offset = 1; offset < 32; offset++) {
+      if (at(offset) >= 0.0) {
+        late = crossing(offset - 1, at(offset - 1), offset, at(offset));
+        break;
+      }
+    }
+    double zero = crossing(-1, at(-1), 1, at(1));
+    double peak_early = 0.0;
+    double peak_late = 0.0;
+    for (int offset = -32; offset < 32; offset++) {
+      if (offset < 0) peak_early = std::max(peak_early, at(offset));
+      if (offset > 0) peak_late = std::min(peak_late, at(offset));
+    }
+    std::printf(
+        "RESULT scurve p=%d K=%u snr_db=%.2f lock_beats=%lld lock_point_ui=%+.4f "
+        "closed_loop_pd_per16=%+.2f zero_codes=%+.2f early_edge_codes=%+.2f late_edge_codes=%+.2f "
+        "early_edge_ui=%+.4f late_edge_ui=%+.4f range_ui=%.4f centre_ui=%+.4f peak_early=%+.1f "
+        "peak_late=%+.1f\n",
+        o.p, d.build_k, snr_of(local), static_cast<long long>(lock), lock_ui,
+        closed_count ? per16 * closed_sum / static_cast<double>(closed_count) : 0.0, zero, early,
+        late, early / 64.0, late / 64.0, (late - early) / 64.0, 0.5 * (early + late) / 64.0,
+        peak_early, peak_late);
+    std::fflush(stdout);
+    // The range itself is printed, and the step tests hold the loop to it
+    check(at(-2) > 0.0 && at(2) < 0.0, "detector not restoring next to the lock point");
+    check(early < -2.0 && late > 2.0, "no stable range around the lock point");
+  }
+  return 0;
+}
+
+// Quarter-UI phase step. A lane locks with F exact (+ppm and -ppm in turn, the jitter of the
+// jitter runs), then the partner's phase steps by +step_ui and, step_beats later, back. The lane
+// must hold CDR lock and slip no symbol throughout, and return to its sampling position.
+int run_step(VerilatedContext* ctx, const Options& o) {
+  constexpr int kAverage = 64;
+  for (int run = 0; run < o.runs; run++) {
+    Options local = o;
+    local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
+    Setup s = make_setup(local, o.p, 12, 3, o.seed + run, 0.37 * run + 0.05);
+    Lane lane(ctx, "lane", s.params);
+    auto& d = lane.dut();
+    int64_t lock = seeded_lock(lane, local, s);
+    check(lock >= 0, "step lane did not lock");
+    if (lock < 0) continue;
+    for (int64_t i = 0; i < o.settle + 97 * run; i++) lane.cycle();
+
+    // The reference is the mean position before the step, so that the jitter of a single beat
+    // does not move the slip threshold
+    double before = 0.0;
+    for (int i = 0; i < 2000; i++) {
+      lane.cycle();
+      before += lane.offset();
+    }
+    before /= 2000.0;
+    PhaseStats stats;
+    stats.have_ref = true;
+    stats.ref = before;
+    int64_t lock_drops = d.cdr_lock ? 0 : 1;
+    bool locked = d.cdr_lock;
+    auto beat = [&]() {
+      lane.cycle();
+      stats.add(lane.offset());
+      if (locked && !d.cdr_lock) lock_drops++;
+      locked = d.cdr_lock;
+    };
+    lane.clear_largest_move();
+
+    const double steps[2] = {o.step_ui, -o.step_ui};
+    for (int which = 0; which < 2; which++) {
+      int64_t drops_before = lock_drops;
+      int64_t slips_before = stats.slips;
+      lane.shift(steps[which]);
+      double peak = 0.0;
+      int64_t recovered = -1;
+      double window = 0.0;
+      std::vector<double> recent(kAverage, 0.0);
+      double tail = 0.0;
+      for (int64_t i = 0; i < o.step_beats; i++) {
+        beat();
+        double error = lane.offset() - before;
+        if (std::fabs(error) > std::fabs(peak)) peak = error;
+        window += error - recent[i % kAverage];
+        recent[i % kAverage] = error;
+        if (recovered < 0 && i >= kAverage && std::fabs(window / kAverage) < 0.03) recovered = i;
+        if (i >= o.step_beats - 1000) tail += error;
+      }
+      tail /= 1000.0;
+      std::printf("RESULT step run=%d p=%d K=%u snr_db=%.2f ppm=%+.0f step_ui=%+.2f lock_beat=%lld "
+                  "peak_error_ui=%+.4f recovered_beats=%lld final_error_ui=%+.4f lock_drops=%lld "
+                  "slips=%lld largest_move=%d integrator=%.4f\n",
+                  run, o.p, d.build_k, snr_of(local), local.ppm, steps[which],
+                  static_cast<long long>(lock), peak, static_cast<long long>(recovered), tail,
+                  static_cast<long long>(lock_drops - drops_before),
+                  static_cast<long long>(stats.slips - slips_before), lane.largest_move(),
+                  integrator_codes(d));
+      std::fflush(stdout);
+      lane.clear_largest_move();
+      check(lock_drops == drops_before, "CDR lock dropped on a phase step");
+      check(stats.slips == slips_before, "cycle slip on a phase step");
+      check(std::fabs(tail) < 0.05, "lane did not return to its sampling position after the step");
+    }
+    check(lane.code_jumps() == 0, "code moved more than 4 codes in a beat");
+  }
+  return 0;
+}
+
 // Prints the loop state every few beats, for tuning by hand
 int run_trace(VerilatedContext* ctx, const Options& o) {
-  Setup s = make_setup(o, 160, 12, 3, o.seed, o.start_phase);
+  Setup s = make_setup(o, o.p, 12, 3, o.seed, o.start_phase);
   Lane lane(ctx, "lane", s.params);
   configure(lane, o, s);
   auto& d = lane.dut();
@@ -846,6 +1103,10 @@ int main(int argc, char** argv) {
     check(false, "trace is not a test");
   } else if (o.mode == "round_trip") {
     run_round_trip(ctx.get(), o);
+  } else if (o.mode == "scurve") {
+    run_scurve(ctx.get(), o);
+  } else if (o.mode == "step") {
+    run_step(ctx.get(), o);
   } else {
     check(false, "unknown mode");
   }
