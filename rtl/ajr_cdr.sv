@@ -591,6 +591,10 @@ module ajr_cdr #(
   // QUIET_BEATS quiet beats in a row release the integrator. Without F a trial that stays noisy
   // for TRIAL_BEATS is replaced by the next one, and so is a released loop that is noisy and
   // unlocked at the end of its own TRIAL_BEATS.
+  // A lock loss goes back to acquisition in the same beat. Past the detector's stable range the
+  // mean detector sum has the wrong sign, and an integrator left running on it walks the lane
+  // by several UI. The search then holds F alone, or without F the last integrator value seen
+  // while locked and quiet, for one trial before the trials start again.
   acq_e acq_next;
   logic [TRIAL_W-1:0] trial;
   logic [TRIAL_W-1:0] trial_next;
@@ -599,6 +603,10 @@ module ajr_cdr #(
   logic [QUIET_W-1:0] quiet_beats;
   logic trial_end;
   logic quiet;
+  logic lock_loss;
+  logic resume;
+  logic resume_next;
+  logic signed [INTEG_W-1:0] integ_good;
 
   assign trial_after = freq_valid ? '0 : ((32'(trial) == NUM_TRIALS - 1) ? '0 : trial + 1'b1);
   assign trial_end   = pd_hold_valid && trial_beats == '1;
@@ -620,9 +628,39 @@ module ajr_cdr #(
       end else if (trial_end) begin
         trial_next = trial_after;
       end
+    end else if (lock_loss) begin
+      acq_next   = ACQ_SEARCH;
+      trial_next = '0;
     end else if (trial_end && !quiet && !cdr_lock) begin
       acq_next   = ACQ_SEARCH;
       trial_next = trial_after;
+    end
+  end
+
+  // Held frequency after a lock loss
+  always_comb begin
+    if (!track_now || !tracking || freq_valid) begin
+      resume_next = 1'b0;
+    end else if (lock_loss) begin
+      resume_next = 1'b1;
+    end else if (acq == ACQ_SEARCH && (acq_next == ACQ_TRACK || trial_end)) begin
+      resume_next = 1'b0;
+    end else begin
+      resume_next = resume;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume <= 1'b0;
+      integ_good <= '0;
+    end else begin
+      resume <= resume_next;
+      if (!track_now || !tracking) begin
+        integ_good <= '0;
+      end else if (pd_hold_valid && cdr_lock && below) begin
+        integ_good <= integrator;
+      end
     end
   end
 
@@ -635,7 +673,7 @@ module ajr_cdr #(
     end else begin
       acq   <= acq_next;
       trial <= trial_next;
-      if (acq_next != acq || trial_next != trial || !tracking) begin
+      if (acq_next != acq || trial_next != trial || resume_next != resume || !tracking) begin
         trial_beats <= '0;
         quiet_beats <= '0;
       end else if (pd_hold_valid) begin
@@ -664,7 +702,7 @@ module ajr_cdr #(
     if (track_now && !tracking) begin
       integ_next = '0;
     end else if (acq_next == ACQ_SEARCH && tracking && track_now) begin
-      integ_next = trial_frequency(trial_next);
+      integ_next = resume_next ? integ_good : trial_frequency(trial_next);
     end else if (integ_sum > INTEG_SUM_W'(INTEG_MAX)) begin
       integ_next = INTEG_MAX;
     end else if (integ_sum < INTEG_SUM_W'(INTEG_MIN)) begin
@@ -740,6 +778,7 @@ module ajr_cdr #(
   assign below = 32'(magnitude) < 32'(thresh_low) && quiet && acq == ACQ_TRACK;
   assign above = 32'(magnitude) > 32'(thresh_high) ||
       32'(big_average >> BIG_FILTER_SHIFT) >= 2 * BIG_LIMIT;
+  assign lock_loss = pd_hold_valid && cdr_lock && above && 32'(unlock_dwell) == UNLOCK_DWELL - 1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -841,6 +880,14 @@ module ajr_cdr #(
 
   a_lock_needs_tracking :
   assert property (@(posedge clk) disable iff (!rst_n) cdr_lock |-> tracking);
+
+  a_loss_holds_frequency :
+  assert property (@(posedge clk) disable iff (!rst_n) track_now && tracking && lock_loss |=>
+      acq == ACQ_SEARCH && integrator == ($past(
+      freq_valid
+  ) ? '0 : $past(
+      integ_good
+  )));
 
   a_start_clears :
   assert property (@(posedge clk) disable iff (!rst_n) track_now && !tracking |=> integrator == '0);

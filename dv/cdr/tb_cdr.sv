@@ -209,6 +209,7 @@ module tb_cdr
     bit quiet;
     bit leave_search;
     bit released;
+    bit loss;
     longint magnitude;
     bit below;
     bit above;
@@ -242,11 +243,19 @@ module tb_cdr
       leave_search = 1;
     end
 
+    // Lock filter thresholds of this beat, and a lock loss, which goes back to acquisition at
+    // once with the integrator held at F alone
+    magnitude = (m_pd_average < 0 ? -m_pd_average : m_pd_average) >>> 6;
+    below = magnitude < ((longint'(m_lock_thresh) << (1 + LOG2K)) >> 4) && quiet && !m_search;
+    above = magnitude > ((longint'(m_lock_thresh) << (2 + LOG2K)) >> 4) ||
+        (m_big_average >> 5) >= 2 * ((K + 7) / 8);
+    loss = m_tracking && track_now && m_pd_prev_valid && m_lock && above && m_unlock_dwell == 15;
+
     integ_next = m_integ;
     if (m_pd_prev_valid && !m_search) integ_next += scale(m_pd_prev, KI_LEFT, m_ki);
     if (m_tracking) integ_next -= longint'(transfer);
     integ_next = saturate_integ(integ_next);
-    if (m_tracking && track_now && m_search && !leave_search) integ_next = 0;
+    if (m_tracking && track_now && ((m_search && !leave_search) || loss)) integ_next = 0;
     if (soft_reset || (track_now && !m_tracking)) integ_next = 0;
 
     // F + Ip from the registers of the last beat less the gain-error correction, F alone at a
@@ -256,10 +265,6 @@ module tb_cdr
 
     // Lock filter: LOCK_DWELL beats in a row below the threshold lock, UNLOCK_DWELL beats in a
     // row above twice the threshold unlock
-    magnitude = (m_pd_average < 0 ? -m_pd_average : m_pd_average) >>> 6;
-    below = magnitude < ((longint'(m_lock_thresh) << (1 + LOG2K)) >> 4) && quiet && !m_search;
-    above = magnitude > ((longint'(m_lock_thresh) << (2 + LOG2K)) >> 4) ||
-        (m_big_average >> 5) >= 2 * ((K + 7) / 8);
     if (!track_now || !m_tracking) begin
       m_pd_average = 0;
       m_dwell = 0;
@@ -291,6 +296,9 @@ module tb_cdr
     end else begin
       if (leave_search) begin
         m_search = 0;
+        m_quiet_beats = 0;
+      end else if (loss) begin
+        m_search = 1;
         m_quiet_beats = 0;
       end else if (m_pd_prev_valid) begin
         if (!quiet) m_quiet_beats = 0;
@@ -596,6 +604,112 @@ module tb_cdr
     end
   endtask
 
+  // A lock loss holds the frequency that the loop had and acquires again: F alone when F is
+  // valid, otherwise the integrator of the last locked and quiet beat. The detector stays
+  // reversed after the loss, and the integrator must not follow it.
+  task automatic lock_loss_phase(bit with_f);
+    int lock_beat = -1;
+    int loss_beat = -1;
+    int relock_beat = -1;
+    longint settled;
+    longint held;
+    longint moved;
+    longint bound;
+    @(negedge clk);
+    cdr_run = 1'b0;
+    freq = with_f ? STEP_W'(98304) : '0;
+    freq_valid = with_f;
+    common_step = freq;
+    transfer = '0;
+    signal_detect = 1'b1;
+    soft_reset = 1'b0;
+    kp_shift = 4'd4;
+    ki_shift = 4'd10;
+    @(negedge clk);
+    cdr_run = 1'b1;
+
+    // Quiet detector with a small bias, so that the integrator has left zero by the lock
+    for (int i = 0; i < 2000 && lock_beat < 0; i++) begin
+      @(negedge clk);
+      pd_valid = 1'b1;
+      for (int k = 0; k < K; k++) begin
+        pd[k].err = (k < 2) ? 8'sd2 : ERR_W'(random_range(-1, 1));
+        pd[k].err_prev = (k < 2) ? 8'sd0 : ERR_W'(random_range(-1, 1));
+        pd[k].level_prev = (k < 2) ? 2'd3 : 2'(next_random());
+        pd[k].level = 2'(next_random());
+      end
+      @(posedge clk);
+      #1;
+      if (cdr_lock) lock_beat = i;
+    end
+    repeat (100) begin
+      @(negedge clk);
+      @(posedge clk);
+      #1;
+    end
+    settled = longint'(integrator);
+
+    // Reversed detector with large errors: the lock drops within the unlock dwell
+    held = 0;
+    moved = 0;
+    for (int i = 0; i < 400; i++) begin
+      @(negedge clk);
+      for (int k = 0; k < K; k++) begin
+        pd[k].err = 12;
+        pd[k].err_prev = 0;
+        pd[k].level_prev = 2'd3;
+      end
+      @(posedge clk);
+      #1;
+      if (loss_beat < 0 && !cdr_lock) begin
+        loss_beat = i;
+      end else if (loss_beat >= 0 && i == loss_beat + 1) begin
+        held = longint'(integrator);
+      end else if (loss_beat >= 0 && i > loss_beat + 1) begin
+        if ((longint'(integrator) - held) > moved) moved = longint'(integrator) - held;
+        if ((held - longint'(integrator)) > moved) moved = held - longint'(integrator);
+      end
+    end
+
+    // Quiet again: the lane acquires and locks again
+    for (int i = 0; i < 2000 && relock_beat < 0; i++) begin
+      @(negedge clk);
+      for (int k = 0; k < K; k++) begin
+        pd[k].err = ERR_W'(random_range(-1, 1));
+        pd[k].err_prev = ERR_W'(random_range(-1, 1));
+        pd[k].level_prev = 2'(next_random());
+        pd[k].level = 2'(next_random());
+      end
+      @(posedge clk);
+      #1;
+      if (cdr_lock) relock_beat = i;
+    end
+
+    // Sixteen beats of the reversed detector's integral term, (16/K) * 36K * 2^(14 - KI), bound
+    // the drift before the lock filter's average leaves the lock threshold
+    bound = 16 * (16 * 36 * (64'sd1 << (14 - 10)));
+    $display(
+        "lock loss with F %0s: lock after %0d beats, integrator %0d, loss after %0d beats, held %0d, moved %0d after the loss, lock again after %0d beats",
+        with_f ? "valid" : "not valid", lock_beat, settled, loss_beat, held, moved, relock_beat);
+    checks++;
+    if (lock_beat < 0 || loss_beat < 0 || relock_beat < 0) begin
+      errors++;
+      $display("ERROR: no lock, no lock loss or no lock again");
+    end
+    if (moved != 0) begin
+      errors++;
+      $display("ERROR: the integrator ran on the reversed detector after the lock loss");
+    end
+    if (with_f && held != 0) begin
+      errors++;
+      $display("ERROR: the integrator did not hold F alone after the lock loss");
+    end
+    if (!with_f && (held - settled > bound || settled - held > bound)) begin
+      errors++;
+      $display("ERROR: held integrator %0d too far from %0d before the reversal", held, settled);
+    end
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) rng_state ^= longint'(seed) * 64'h2545_F491_4F6C_DD1D;
@@ -609,6 +723,8 @@ module tb_cdr
     guard_phase();
     steer_phase();
     lock_phase();
+    lock_loss_phase(1'b1);
+    lock_loss_phase(1'b0);
     acquisition_phase();
     // Reset in mid-traffic, then an access in the first beat after it
     @(negedge clk);
