@@ -329,15 +329,30 @@ module ajr_cdr #(
   logic signed [BASE_W-1:0] base;
   logic signed [TOTAL_W-1:0] room_up;
   logic signed [TOTAL_W-1:0] room_down;
-  logic signed [TOTAL_W-1:0] idle_total;
+  logic signed [STEP_W-1:0] idle_step;
   logic signed [TOTAL_W-1:0] limit_up;
   logic signed [TOTAL_W-1:0] lift_down;
   logic signed [STEP_W-1:0] step_next;
   logic over;
   logic under;
 
-  assign idle_total = TOTAL_W'(common_step) + TOTAL_W'(steer);
-  assign limit_up   = room_up >>> up_shift;
+  assign idle_step = common_step + steer;
+
+  // The common step also enters late, so the idle clamp compares it with the limits less the
+  // registered steering term
+  logic signed [TOTAL_W-1:0] idle_up;
+  logic signed [TOTAL_W-1:0] idle_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_up   <= TOTAL_MAX;
+      idle_down <= TOTAL_MIN;
+    end else begin
+      idle_up   <= TOTAL_MAX - TOTAL_W'(steer_next);
+      idle_down <= TOTAL_MIN - TOTAL_W'(steer_next);
+    end
+  end
+  assign limit_up = room_up >>> up_shift;
 
   // Clamp compares on the carry-save rows. The limits are held to just outside the range of
   // the detector sum, which leaves the answer as it is, and over is the sign of PD + ~limit_up,
@@ -386,8 +401,8 @@ module ajr_cdr #(
 
   always_comb begin
     if (!tracking) begin
-      over  = idle_total > TOTAL_MAX;
-      under = idle_total < TOTAL_MIN;
+      over  = TOTAL_W'(common_step) > idle_up;
+      under = TOTAL_W'(common_step) < idle_down;
     end else if (!pd_valid) begin
       over  = room_up < 0;
       under = room_down > 0;
@@ -427,8 +442,8 @@ module ajr_cdr #(
 
   always_comb begin
     if (!tracking) begin
-      phase_track = phase + ACC_W'(idle_total);
-      step_track  = STEP_W'(idle_total);
+      phase_track = phase + ACC_W'(common_step) + ACC_W'(steer);
+      step_track  = idle_step;
     end else if (!pd_valid) begin
       phase_track = phase + base_bits;
       step_track  = STEP_W'(base_bits);
@@ -687,28 +702,88 @@ module ajr_cdr #(
     end
   end
 
-  // Integrator
-  logic signed [INTEG_SUM_W-1:0] integ_sum;
+  // Integrator. The transfer comes from the frequency unit late in the beat, but it is never
+  // larger than TRANSFER_LIMIT, so the sum of the registers is formed first and the transfer
+  // only enters the low bits. The upper bits select that sum's upper part, one more or one less,
+  // and saturation is decided from the sum's distance to each limit against the transfer. Only
+  // the integrator's own bits are formed this way, as saturation covers the rest.
+  localparam int unsigned TRANSFER_LIMIT = 1 << (STEP_FRAC - 8);
+  localparam int unsigned LOW_W = $clog2(TRANSFER_LIMIT) + 2;
+  localparam int unsigned HIGH_W = INTEG_W - LOW_W;
+  localparam int unsigned NEAR_W = LOW_W + 2;
+  localparam logic signed [STEP_W-1:0] TRANSFER_MAX = STEP_W'(TRANSFER_LIMIT);
+  localparam logic signed [INTEG_SUM_W-1:0] SUM_MAX = INTEG_SUM_W'(INTEG_MAX);
+  localparam logic signed [INTEG_SUM_W-1:0] SUM_MIN = INTEG_SUM_W'(INTEG_MIN);
+  localparam logic signed [INTEG_SUM_W-1:0] SUM_TRANSFER = INTEG_SUM_W'(TRANSFER_LIMIT);
+
+  logic signed [INTEG_SUM_W-1:0] partial;
+  logic signed [STEP_W-1:0] transfer_used;
+  logic [LOW_W:0] low_sum;
+  logic [HIGH_W-1:0] high_same;
+  logic [HIGH_W-1:0] high_up;
+  logic [HIGH_W-1:0] high_down;
+  logic [HIGH_W-1:0] high_next;
+  logic signed [INTEG_W-1:0] integ_sum;
   logic signed [INTEG_W-1:0] integ_next;
+  logic far_over;
+  logic far_under;
+  logic near_over;
+  logic near_under;
+  logic signed [NEAR_W-1:0] room_over;
+  logic signed [NEAR_W-1:0] room_under;
+  logic integ_over;
+  logic integ_under;
 
   always_comb begin
-    integ_sum = INTEG_SUM_W'(integrator);
+    partial = INTEG_SUM_W'(integrator);
     if (pd_hold_valid && acq == ACQ_TRACK) begin
-      integ_sum = integ_sum + INTEG_SUM_W'(ki_term);
+      partial = partial + INTEG_SUM_W'(ki_term);
     end
-    if (tracking) begin
-      integ_sum = integ_sum - INTEG_SUM_W'(transfer);
-    end
+  end
+
+  assign transfer_used = tracking ? transfer : '0;
+
+  // Partial sum minus the transfer: the low bits add the complement and a one, and the
+  // transfer's sign and the carry out of the low bits move the upper part by -1, 0 or +1
+  assign low_sum = {1'b0, partial[LOW_W-1:0]} + {1'b0, ~transfer_used[LOW_W-1:0]} + (LOW_W + 1)'(1);
+  assign high_same = partial[INTEG_W-1:LOW_W];
+  assign high_up = high_same + HIGH_W'(1);
+  assign high_down = high_same - HIGH_W'(1);
+
+  always_comb begin
+    case ({
+      transfer_used[STEP_W-1], low_sum[LOW_W]
+    })
+      2'b00:   high_next = high_down;
+      2'b11:   high_next = high_up;
+      default: high_next = high_same;
+    endcase
+  end
+
+  assign integ_sum = {high_next, low_sum[LOW_W-1:0]};
+
+  // Saturation. Beyond the transfer limit of either end the answer does not depend on the
+  // transfer, and within it the distance to the limit is a short number.
+  assign far_over = partial > SUM_MAX + SUM_TRANSFER;
+  assign far_under = partial < SUM_MIN - SUM_TRANSFER;
+  assign near_over = partial >= SUM_MAX - SUM_TRANSFER;
+  assign near_under = partial <= SUM_MIN + SUM_TRANSFER;
+  assign room_over = NEAR_W'(partial - SUM_MAX);
+  assign room_under = NEAR_W'(partial - SUM_MIN);
+  assign integ_over = far_over || (near_over && room_over > NEAR_W'(transfer_used));
+  assign integ_under = far_under || (near_under && room_under < NEAR_W'(transfer_used));
+
+  always_comb begin
     if (track_now && !tracking) begin
       integ_next = '0;
     end else if (acq_next == ACQ_SEARCH && tracking && track_now) begin
       integ_next = resume_next ? integ_good : trial_frequency(trial_next);
-    end else if (integ_sum > INTEG_SUM_W'(INTEG_MAX)) begin
+    end else if (integ_over) begin
       integ_next = INTEG_MAX;
-    end else if (integ_sum < INTEG_SUM_W'(INTEG_MIN)) begin
+    end else if (integ_under) begin
       integ_next = INTEG_MIN;
     end else begin
-      integ_next = INTEG_W'(integ_sum);
+      integ_next = integ_sum;
     end
   end
 
@@ -726,15 +801,14 @@ module ajr_cdr #(
   // F + Ip, a beat ahead. Both come from registers, so this stage is one adder, and a transfer
   // that moves F and the integrator at the same edge leaves the sum unchanged. A start takes F
   // at once, as the integrator is cleared at the same edge.
+  // F enters late in the beat, so it is added once to each sum, and the part from registers
+  // is formed first.
+  logic signed [BASE_W-1:0] base_offset;
   logic signed [BASE_W-1:0] base_next;
 
-  always_comb begin
-    if (soft_reset || (track_now && !tracking)) begin
-      base_next = BASE_W'(freq);
-    end else begin
-      base_next = BASE_W'(freq) + BASE_W'(integrator) - BASE_W'(kp_comp);
-    end
-  end
+  assign base_offset = (soft_reset || (track_now && !tracking)) ? '0 :
+      BASE_W'(integrator) - BASE_W'(kp_comp);
+  assign base_next = BASE_W'(freq) + base_offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -744,9 +818,9 @@ module ajr_cdr #(
       lift_down <= TOTAL_MAX;
     end else begin
       base <= base_next;
-      room_up <= TOTAL_MAX - TOTAL_W'(base_next);
-      room_down <= TOTAL_MIN - TOTAL_W'(base_next);
-      lift_down <= TOTAL_MAX + TOTAL_W'(base_next);
+      room_up <= TOTAL_MAX - TOTAL_W'(base_offset) - TOTAL_W'(freq);
+      room_down <= TOTAL_MIN - TOTAL_W'(base_offset) - TOTAL_W'(freq);
+      lift_down <= TOTAL_MAX + TOTAL_W'(base_offset) + TOTAL_W'(freq);
     end
   end
 
@@ -870,6 +944,10 @@ module ajr_cdr #(
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(up_shift) == KP_LEFT - KP_MAX + 32'(fine_shift));
 
+  a_idle_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_up == TOTAL_MAX - TOTAL_W'(steer) && idle_down == TOTAL_MIN - TOTAL_W'(steer));
+
   a_room_matches_base :
   assert property (@(posedge clk) disable iff (!rst_n)
       room_up == TOTAL_MAX - TOTAL_W'(base) && room_down == TOTAL_MIN - TOTAL_W'(base) &&
@@ -888,6 +966,10 @@ module ajr_cdr #(
   ) ? '0 : $past(
       integ_good
   )));
+
+  a_transfer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      transfer >= -TRANSFER_MAX && transfer <= TRANSFER_MAX);
 
   a_start_clears :
   assert property (@(posedge clk) disable iff (!rst_n) track_now && !tracking |=> integrator == '0);

@@ -604,6 +604,50 @@ module tb_cdr
     end
   endtask
 
+  // Integrator at both limits with the largest transfers of either sign, against the model
+  task automatic saturation_phase(bit upward);
+    int at_limit = 0;
+    @(negedge clk);
+    cdr_run = 1'b0;
+    freq = '0;
+    freq_valid = 1'b1;
+    common_step = '0;
+    transfer = '0;
+    signal_detect = 1'b1;
+    soft_reset = 1'b0;
+    kp_shift = 4'd4;
+    ki_shift = 4'd6;
+    tick("saturation");
+    @(negedge clk);
+    cdr_run = 1'b1;
+    tick("saturation");
+    for (int i = 0; i < 3000; i++) begin
+      @(negedge clk);
+      pd_valid = 1'b1;
+      // A steady detector of 24 per position drives the integrator to the limit, and then a
+      // small one of either sign holds it within a transfer of the limit
+      if (i == 1000) ki_shift = 4'd14;
+      for (int k = 0; k < K; k++) begin
+        pd[k].err = (i < 1000) ? 8'sd8 : ERR_W'(random_range(-1, 1));
+        pd[k].err_prev = 0;
+        pd[k].level_prev = upward ? 2'd3 : 2'd0;
+        pd[k].level = 2'(next_random());
+      end
+      transfer = STEP_W'(random_range(-256, 256));
+      if (next_random() % 4 == 0)
+        transfer = (next_random() % 2 == 0) ? STEP_W'(256) : -STEP_W'(256);
+      tick("saturation");
+      if (integrator == INTEG_W'(upward ? INTEG_LIMIT - 1 : -INTEG_LIMIT)) at_limit++;
+    end
+    $display("saturation %0s: %0d beats at the limit", upward ? "up" : "down", at_limit);
+    checks++;
+    if (at_limit < 100) begin
+      errors++;
+      $display("ERROR: the integrator did not reach its limit");
+    end
+    transfer = '0;
+  endtask
+
   // A lock loss holds the frequency that the loop had and acquires again: F alone when F is
   // valid, otherwise the integrator of the last locked and quiet beat. The detector stays
   // reversed after the loss, and the integrator must not follow it.
@@ -722,6 +766,8 @@ module tb_cdr
     steer_phase();
     guard_phase();
     steer_phase();
+    saturation_phase(1'b1);
+    saturation_phase(1'b0);
     lock_phase();
     lock_loss_phase(1'b1);
     lock_loss_phase(1'b0);
