@@ -166,7 +166,9 @@ ajr_cdr
   ``lock_thresh``, ``pd_valid``, ``pd[K]``, ``freq``, ``freq_valid``,
   ``common_step``, ``transfer``.
   out: ``pi_code``, ``step``, ``integrator``, ``tracking``, ``cdr_lock``.
-  The accumulator is reset only by ``rst_n``.
+  The accumulator is reset only by ``rst_n``. ``transfer`` must stay within
+  ±1/256 code per beat, the frequency unit's clamp, because the integrator
+  adds it to its low bits only.
 
 ajr_marker
   in: ``soft_reset``, ``in_valid``, ``in_data[P][SYM_W]``, ``force_unlock``,
