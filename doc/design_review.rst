@@ -9,7 +9,8 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T4. Each row
+to T4. C1 is a change of clock recovery made after its S-curve and its late
+inputs had been measured. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -518,35 +519,25 @@ so.
        UI away. It is erased throughout, so no wrong word leaves, but it
        joins one marker period late.
      - Medium
-     - None yet. At P = 32 the step is wider than the detector's range on
-       the early side. With the phase of lane 1 held and swept over one UI
-       (seed 52), the mean detector sum per beat (K = 8) peaks at +57 to
-       +86 about seven codes early and at -103 to -116 about ten codes late,
-       but it crosses zero 12.5 to 15 codes early and is negative over
-       nearly all the rest of the UI (mean -17). After the step at beat
-       22,749 the lane samples 16 codes early, where the sum is -12 to -18,
-       so the code drifts from 49 to 41 while the lane is still locked, and
-       lock drops at beat 22,803 with the integrator at -12,561 (-0.19
-       codes per beat). The integrator then integrates the negative mean of the
-       slipping phase, to -110,726 (-1.7 codes per beat) at beat 22,939,
-       until the loop goes back to acquisition at the end of its 1,024-beat
-       trial count (beat 22,975). By then the lane has walked 227 of its
-       239 codes. The gain-error correction plays no part, since held at
-       zero the lane slips the same way (-240.6 codes). Whether the earlier
-       step matters is not settled. With seed 52 an early step was followed
-       at 7 of 12 tries, and the 5 that failed were second steps. A
-       step at beat 22,749 was followed in both directions when it came
-       first, with the same taps, levels, AGC gain and settings before it
-       as in the run with the earlier step. A late step failed once in 6
-       tries, as a second step whose overshoot crossed the early edge.
-       Returning to acquisition in the beat lock drops cut the slips of
-       seeds 52 to 54 and of the reversed order to one UI (from 4, 5, 2 and
-       4 UI), but the lane still slips, so that change is not in the RTL.
-     - ``top_phase_step_quarter`` and ``_l4`` (known issues). The sweeps
-       (one slow, one of 40-beat holds between returns to the lock point)
-       and the steps at other beats were run by hand on copies of the unit
-       and the test that are not in the project. The four-lane build was
-       not swept
+     - Partly fixed. The detector's S-curve (``timing_scurve_*``) reverses
+       0.21 to 0.22 UI early of the lock point at every K and at 19.45 and
+       26 dB, so the step back, 16 codes early, lands past it, and the
+       integrator then ran on the reversed mean until its trial count
+       ended, which walked the lane by several UI (24 UI in the timing-loop
+       testbench). A lock loss now returns to acquisition in the same beat
+       and holds F alone, or without F the integrator of the last locked
+       and quiet beat, so the proportional path alone takes the lane to the
+       nearest stable point, at most one UI away. The step itself is still
+       lost at 3 to 6 of 8 steps in the timing-loop testbench with 0.2 UIpp
+       of jitter. Widening the early edge to about 0.4 UI needs better
+       decisions or errors in the timing branch, where the detector's
+       pre-cursor half carries a mean of -32 to -40 per 16 positions at the
+       lock point. Moving the lock point to the range's centre would sample
+       0.28 UI late and was not tried.
+     - ``cdr_*`` (lock loss with and without F, fails on the old RTL),
+       ``timing_scurve_*``, ``timing_step_quarter_*`` (known issues, every
+       slip one UI). ``top_phase_step_quarter`` and ``_l4`` were not run
+       on this RTL: open
    * - T1
      - The frequency-sharing unit missed the clock before repair (-112 ps
        at ``freq``). The lanes' health reaches the transfer gate late in
@@ -640,3 +631,23 @@ so.
        ``deskew_window``, the top-level ci tests, the long repair and
        dark-spare runs on the 2 + 1 and four-lane builds, ``make synth``
        (+1,100 ps and +623 ps)
+   * - C1
+     - Clock recovery missed the clock before repair at ``phase`` (-265 ps
+       in the shipped build), and by 283 ps in the flat lane on the path
+       from the frequency unit's ``transfer``, which enters with the full
+       input delay. The transfer went through a three-input sum and then
+       the integrator's saturation compares, and F and the common step
+       each went through a sum and then a second sum or compare.
+     - Medium
+     - The integrator adds the registered terms first, and the transfer
+       (never above 1/256 code) enters only the low ten bits, with the upper
+       bits chosen from the partial sum, one more or one less. Saturation
+       is decided from the partial sum and a 12-bit compare with the
+       transfer. F enters each of its sums once as the last operand, and an
+       idle lane compares the common step with registered limits. The
+       results are unchanged. The detector tree and the phase sum, which
+       hold the round trip at 5 beats, are as before.
+     - ``cdr_*`` against the model, with the integrator held at both
+       limits under transfers of ±256 (a swapped upper-bit choice fails
+       it), the timing-loop ci tests. Synthesis of the unit alone: see the
+       chapter "Lane adaptation and clock recovery", section "Timing"

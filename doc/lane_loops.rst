@@ -243,10 +243,24 @@ let the proportional path pull the phase in:
 3. Without F, a trial that has not been released after 1,024 beats is
    replaced by the next one. A released loop that is noisy and unlocked at
    the end of its own 1,024 beats goes back to the next trial.
+4. A loss of CDR lock goes back to step 1 in the beat the lock drops. With
+   F valid the integrator is held at F alone. Without F it is held at its
+   value in the last beat in which the lane was locked and the averaged
+   detector was below the lock threshold, for one trial of 1,024 beats, and
+   the trials of step 3 follow if that trial is not released.
 
 Trials one code apart captured in every cold-lock run of the testbench. A
 lane that starts while F is valid only acquires phase, which is the seeded
 start. F + Ip follows a trial change one beat later.
+
+The lock-loss rule exists because the detector's stable range is narrow on
+the early side (see the S-curve below). A lane pushed past it sees a mean
+detector of the wrong sign, and an integrator that kept running on it until
+the end of its trial walked the lane by up to 24 UI, where the recentring
+guard stopped it (case V18 of the review). With the frequency held, the
+proportional path alone moves the lane to the nearest stable point, which is
+less than one UI away. Only the drift of the integrator between the step and
+the lock loss (about 20 beats) is lost, and with F valid not even that.
 
 At 0 ppm only the first trial is right, and near -0.35 UI the detector
 pulls weakly. A seeded lane that starts there took up to 1,981 beats to lock
@@ -354,6 +368,22 @@ stage, from the setting as it enters. It is the same term as before, when
 the registered sum was shifted by the registered setting in the
 integrator's own stage. F + Ip is one sum of registers.
 
+Three inputs come from other units late in the beat: ``transfer`` and
+``freq`` from the frequency unit and ``common_step``. Each passes through
+one short sum. The integrator adds the registered integral term first, and
+``transfer``, which the frequency unit never lets exceed 1/256 code
+(256 LSB), enters only the low ten bits. The carry out of those bits and
+the transfer's sign then pick the upper bits from the partial sum, the
+partial sum plus one or the partial sum minus one. Saturation is decided
+from the partial sum alone when it is more than the transfer limit from
+either end, and otherwise from a 12-bit compare of its distance to the limit
+with the transfer. ``freq`` enters F + Ip and the three rooms of the clamp
+as the last operand of one sum each. An idle lane compares ``common_step``
+with the limits less the registered steering term instead of with the sum
+of the two. All of this gives the same results as the plain sums, which the
+unit test checks beat by beat, with the integrator held at both limits
+under transfers of ±256.
+
 One tree instead of three (the detector sum, the phase and the step each
 had their own, over all 6·K parts) halves the unit's cells and cuts the load
 on the detector's bits, which in the lane also feed the adaptation unit and
@@ -390,7 +420,9 @@ Timing-loop testbench
 
 The testbench in dv/timing runs one lane's front end, adaptation sequencer,
 slicer and clock recovery against a C++ model of the partner, channel and
-PHY. The model follows the PHY contract of the interface specification:
+PHY. It is built at P = 160 (K = 32) unless a test builds it at P = 64
+(K = 16) or P = 32 (K = 8) and passes the same P to the harness, which
+checks it against the build. The model follows the PHY contract of the interface specification:
 sample k of the word delivered in beat b + 1 is taken at
 (P·(b + 1) + k + Φ(b)/64)·Tref, the partner's symbols arrive every
 Tref/(1 + δ) with a sinusoidal jitter added to their timing, and Φ is the
@@ -478,6 +510,90 @@ outside reset. The lock times count from the release of ``rst_n`` for a cold
 start (AGC settling included) and from the first tracking beat for a seeded
 one.
 
+Detector S-curve
+~~~~~~~~~~~~~~~~
+
+``timing_scurve_p32``, ``_p64`` and ``_p160`` (make test) measure the mean
+pull of the detector against a static phase offset. The lane locks with F
+exact at 0 ppm and without jitter, and the PHY phase averaged over 2,000
+beats is the lock point. The harness then opens the loop. The PHY holds the
+lock point plus an offset, for each of the 64 offsets of one UI in turn, and
+the detector sum that the testbench forms from the K positions is averaged
+over 400 beats at each offset, after 16 beats for the pipeline. A positive
+offset samples later. The mean is given per 16 positions, as the gains
+count, and it is restoring where it is positive on the early side and
+negative on the late side. The test fails when the lane does not lock or
+the mean is not restoring two codes either side of the lock point.
+
+======== ======== ============= ============ ============ ============ ==============
+P (K)    SNR (dB) Lock point    Detector     Early edge   Late side    Peak mean,
+                  (UI from the  zero (codes  (UI)                      early and late
+                  main cursor)  from lock)
+======== ======== ============= ============ ============ ============ ==============
+160 (32) 19.45    +0.002        -0.95        -0.216       no reversal  +121, -201
+160 (32) 26       +0.002        -0.92        -0.219       no reversal  +165, -253
+64 (16)  19.45    +0.001        -0.94        -0.217       no reversal  +134, -203
+64 (16)  26       +0.001        -0.93        -0.216       no reversal  +186, -254
+32 (8)   19.45    +0.002        -0.94        -0.214       no reversal  +128, -188
+32 (8)   26       +0.001        -0.94        -0.220       no reversal  +165, -243
+======== ======== ============= ============ ============ ============ ==============
+
+The lane samples within 0.002 UI of the main cursor's peak. The detector
+itself crosses zero about one code early of the lock point, because the
+loop balances it against the gain-error correction, whose mean is -24 to
+-30 per 16 positions here. The early edge is the interpolated first
+reversal below the lock point. On the late side the mean stays negative up
+to the end of the half UI measured (+0.48 UI) and on through the wrap to the
+early edge, so the curve has one stable and one unstable point, and a lane
+anywhere between them is pulled to the lock point. The stable range is
+therefore about -0.22 to +0.78 UI around the lock point, and its centre lies
+0.28 UI late. The curve is the same at every K to within 0.006 UI, so the
+number of positions is not what limits it.
+
+The testbench also gives the two halves of the sum. The post-cursor half
+Σ err·v(d') alone reverses 17 to 20 codes early and 19 to 21 codes late of
+the lock point at 19.45 dB. The pre-cursor half -Σ err'·v(d) has a mean of
+-32 to -40 per 16 positions at the lock point and of -45 to -58 at 16 codes
+early, with little slope, so on the early side it acts mostly as an offset
+that pulls the whole curve's edge in. Where that offset comes from in the
+timing branch's decisions and errors has not been analysed.
+
+Quarter-UI phase step
+~~~~~~~~~~~~~~~~~~~~~
+
+``timing_step_quarter_p32``, ``_p64`` and ``_p160``, each at 19.45 dB and
+with the suffix ``_26db`` at 26 dB (make test), lock a lane with F exact at
+±200 ppm and 0.2 UIpp of 2 MHz jitter. They step the partner's phase by
++0.25 UI, so that the lane samples 16 codes late, and 6,000 beats later
+back by -0.25 UI. CDR lock must never drop, no symbol may slip, and the lane
+must return to within 0.05 UI of its position before the steps. Each test
+makes four runs of two steps. All six fail and are listed as known issues:
+
+================================== ============= ============ ============
+Test                               Steps with a  Steps that   Of the
+                                   lock loss     slipped      lock losses,
+                                                 one UI       steps back
+================================== ============= ============ ============
+``timing_step_quarter_p32``        3 of 8        1            2
+``timing_step_quarter_p32_26db``   4 of 8        3            3
+``timing_step_quarter_p64``        4 of 8        3            3
+``timing_step_quarter_p64_26db``   5 of 8        4            4
+``timing_step_quarter_p160``       5 of 8        4            3
+``timing_step_quarter_p160_26db``  6 of 8        4            4
+================================== ============= ============ ============
+
+No step slipped by more than one UI, which is the lock-loss rule at work.
+Before that rule the first run at P = 32 walked 24 UI on the +0.25 UI step,
+until the recentring guard stopped it. The step back lands 16 codes early,
+past the early edge of the S-curve, and the overshoot that follows the first
+step reaches that edge too once the jitter adds its 0.1 UI. Hand runs of the
+P = 32 and P = 160 tests without jitter (``+sj_ui_pp=0``) still lost lock
+on the step back in 3 of 4 runs at P = 32 and in all 4 at P = 160. The edge would have to lie near
+-0.4 UI to carry a quarter-UI step with this jitter. Moving the lock point
+that far towards the centre of the range would sample about 0.2 UI off the
+main cursor, so it was not tried, and the remedy is left to the timing
+branch's decisions (README, known issues).
+
 Loop-gain sweep
 ~~~~~~~~~~~~~~~
 
@@ -554,7 +670,16 @@ during the quiet wait, the trial sequence of a cold start that never captures, a
 and loss times. With F valid it checks that an idle lane returns to the
 common phase at one code per beat and then moves by exactly the common step,
 and that a tracking lane pushed away stops at the 1,536-code guard (at most
-12 codes past it), is steered back and starts again.
+12 codes past it), is steered back and starts again. It holds the
+integrator at both of its limits under transfers of up to ±256 in every
+beat against the model. After a lock on a quiet detector it reverses the
+detector with large errors. With F valid the integrator must then hold F
+alone from the lock loss on, and without F the value it had before the
+reversal (within 16 beats of the integral term). In both cases it must not
+move while the detector stays reversed, and the lane must lock again once
+the detector is quiet. On the RTL before the lock-loss rule the integrator ran on
+by more than 2.6·10^6 LSB, and with F valid the lane did not lock again
+within 2,000 beats.
 
 dv/adapt checks ``ajr_adapt`` against a model of the shadow and the training
 sequence in the shipped build and at P = 32 with 8 taps and P = 64 with 16
