@@ -675,9 +675,10 @@ integrator at both of its limits under transfers of up to ±256 in every
 beat against the model. After a lock on a quiet detector it reverses the
 detector with large errors. With F valid the integrator must then hold F
 alone from the lock loss on, and without F the value it had before the
-reversal (within 16 beats of the integral term). In both cases it must not
-move while the detector stays reversed, and the lane must lock again once
-the detector is quiet. On the RTL before the lock-loss rule the integrator ran on
+reversal (within 16 beats of the integral term) for exactly one trial,
+after which the next trial (+1 code per beat) must follow. In both cases it
+must not move while the detector stays reversed, and the lane must lock
+again once the detector is quiet. On the RTL before the lock-loss rule the integrator ran on
 by more than 2.6·10^6 LSB, and with F valid the lane did not lock again
 within 2,000 beats.
 

@@ -659,6 +659,7 @@ module tb_cdr
     longint held;
     longint moved;
     longint bound;
+    int next_trial;
     @(negedge clk);
     cdr_run = 1'b0;
     freq = with_f ? STEP_W'(98304) : '0;
@@ -693,10 +694,12 @@ module tb_cdr
     end
     settled = longint'(integrator);
 
-    // Reversed detector with large errors: the lock drops within the unlock dwell
+    // Reversed detector with large errors: the lock drops within the unlock dwell. Without F
+    // it stays reversed past the held trial, after which the next trial (+1 code) follows.
     held = 0;
     moved = 0;
-    for (int i = 0; i < 400; i++) begin
+    next_trial = -1;
+    for (int i = 0; i < (with_f ? 400 : 1200); i++) begin
       @(negedge clk);
       for (int k = 0; k < K; k++) begin
         pd[k].err = 12;
@@ -709,7 +712,9 @@ module tb_cdr
         loss_beat = i;
       end else if (loss_beat >= 0 && i == loss_beat + 1) begin
         held = longint'(integrator);
-      end else if (loss_beat >= 0 && i > loss_beat + 1) begin
+      end else if (loss_beat >= 0 && longint'(integrator) == STEP_ONE && next_trial < 0) begin
+        next_trial = i - loss_beat;
+      end else if (loss_beat >= 0 && i > loss_beat + 1 && next_trial < 0) begin
         if ((longint'(integrator) - held) > moved) moved = longint'(integrator) - held;
         if ((held - longint'(integrator)) > moved) moved = held - longint'(integrator);
       end
@@ -733,8 +738,9 @@ module tb_cdr
     // the drift before the lock filter's average leaves the lock threshold
     bound = 16 * (16 * 36 * (64'sd1 << (14 - 10)));
     $display(
-        "lock loss with F %0s: lock after %0d beats, integrator %0d, loss after %0d beats, held %0d, moved %0d after the loss, lock again after %0d beats",
-        with_f ? "valid" : "not valid", lock_beat, settled, loss_beat, held, moved, relock_beat);
+        "lock loss with F %0s: lock after %0d beats, integrator %0d, loss after %0d beats, held %0d, moved %0d after the loss, next trial after %0d beats, lock again after %0d beats",
+        with_f ? "valid" : "not valid", lock_beat, settled, loss_beat, held, moved, next_trial,
+        relock_beat);
     checks++;
     if (lock_beat < 0 || loss_beat < 0 || relock_beat < 0) begin
       errors++;
@@ -747,6 +753,10 @@ module tb_cdr
     if (with_f && held != 0) begin
       errors++;
       $display("ERROR: the integrator did not hold F alone after the lock loss");
+    end
+    if (!with_f && (next_trial < TRIAL_BEATS || next_trial > TRIAL_BEATS + 4)) begin
+      errors++;
+      $display("ERROR: the held trial after the lock loss lasted %0d beats", next_trial);
     end
     if (!with_f && (held - settled > bound || settled - held > bound)) begin
       errors++;
