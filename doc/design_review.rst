@@ -536,8 +536,10 @@ so.
        0.28 UI late and was not tried.
      - ``cdr_*`` (lock loss with and without F, fails on the old RTL),
        ``timing_scurve_*``, ``timing_step_quarter_*`` (known issues, every
-       slip one UI). ``top_phase_step_quarter`` and ``_l4`` were not run
-       on this RTL: open
+       slip one UI). ``top_phase_step_quarter`` (seed 52) still fails on the
+       step back, but the lane now moves -48 codes instead of -240, one UI
+       from the expected +16, and is clean 10,251 beats after the step
+       against the bound of 8,341. ``_l4`` was not run on this RTL: open
    * - T1
      - The frequency-sharing unit missed the clock before repair (-112 ps
        at ``freq``). The lanes' health reaches the transfer gate late in
