@@ -619,6 +619,7 @@ module ajr_cdr #(
   logic trial_end;
   logic quiet;
   logic lock_loss;
+  logic below;
   logic resume;
   logic resume_next;
   logic signed [INTEG_W-1:0] integ_good;
@@ -832,7 +833,6 @@ module ajr_cdr #(
   logic [THRESH_W-1:0] thresh_high;
   logic [BIG_AVG_W-1:0] big_average;
   logic [BIG_AVG_W-1:0] big_next;
-  logic below;
   logic above;
   logic [DWELL_W-1:0] dwell;
   logic [UNLOCK_W-1:0] unlock_dwell;
