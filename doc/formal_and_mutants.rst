@@ -283,7 +283,9 @@ Later draws added ``m31`` to ``m36`` in their place. The lines of ``m01``,
 ``m17`` (register block) and ``m16`` (deskew buffer) went when the register
 block came to decode its request in the setup phase and the deskew buffer
 to form the joining delay once for all lanes, and a draw from that commit
-added ``m37`` to ``m39``. ``mutants/units.txt``
+added ``m37`` to ``m39``. The lines of ``m15`` and ``m18`` (clock recovery)
+went when a lock loss came to hold the frequency and the transfer came to
+enter the integrator's low bits only. ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
 A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
