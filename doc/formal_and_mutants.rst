@@ -285,7 +285,8 @@ block came to decode its request in the setup phase and the deskew buffer
 to form the joining delay once for all lanes, and a draw from that commit
 added ``m37`` to ``m39``. The lines of ``m15`` and ``m18`` (clock recovery)
 went when a lock loss came to hold the frequency and the transfer came to
-enter the integrator's low bits only. ``mutants/units.txt``
+enter the integrator's low bits only, and a draw from that commit added
+``m40`` (frequency sharing) and ``m41`` (lane). ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
 A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
