@@ -422,7 +422,8 @@ The testbench in dv/timing runs one lane's front end, adaptation sequencer,
 slicer and clock recovery against a C++ model of the partner, channel and
 PHY. It is built at P = 160 (K = 32) unless a test builds it at P = 64
 (K = 16) or P = 32 (K = 8) and passes the same P to the harness, which
-checks it against the build. The model follows the PHY contract of the interface specification:
+checks it against the build. The model follows the PHY contract of the
+interface specification:
 sample k of the word delivered in beat b + 1 is taken at
 (P·(b + 1) + k + Φ(b)/64)·Tref, the partner's symbols arrive every
 Tref/(1 + δ) with a sinusoidal jitter added to their timing, and Φ is the
@@ -544,10 +545,12 @@ loop balances it against the gain-error correction, whose mean is -24 to
 -30 per 16 positions here. The early edge is the interpolated first
 reversal below the lock point. On the late side the mean stays negative up
 to the end of the half UI measured (+0.48 UI) and on through the wrap to the
-early edge, so the curve has one stable and one unstable point, and a lane
-anywhere between them is pulled to the lock point. The stable range is
-therefore about -0.22 to +0.78 UI around the lock point, and its centre lies
-0.28 UI late. The curve is the same at every K to within 0.006 UI, so the
+early edge. The only exception is at 26 dB, where one to three offsets
+between -0.42 and -0.37 UI show a mean of +1 to +6, too weak to hold a lane.
+So the curve has one stable and one unstable point, and a lane anywhere
+between them is pulled to the lock point. The stable range is therefore
+about -0.22 to +0.78 UI around the lock point, and its centre lies 0.28 UI
+late. The curve is the same at every K to within 0.006 UI, so the
 number of positions is not what limits it.
 
 The testbench also gives the two halves of the sum. The post-cursor half
@@ -588,11 +591,11 @@ until the recentring guard stopped it. The step back lands 16 codes early,
 past the early edge of the S-curve, and the overshoot that follows the first
 step reaches that edge too once the jitter adds its 0.1 UI. Hand runs of the
 P = 32 and P = 160 tests without jitter (``+sj_ui_pp=0``) still lost lock
-on the step back in 3 of 4 runs at P = 32 and in all 4 at P = 160. The edge would have to lie near
--0.4 UI to carry a quarter-UI step with this jitter. Moving the lock point
-that far towards the centre of the range would sample about 0.2 UI off the
-main cursor, so it was not tried, and the remedy is left to the timing
-branch's decisions (README, known issues).
+on the step back in 3 of 4 runs at P = 32 and in all 4 at P = 160. The
+edge would have to lie near -0.4 UI to carry a quarter-UI step with this
+jitter. Moving the lock point that far towards the centre of the range
+would sample about 0.2 UI off the main cursor, so it was not tried, and the
+remedy is left to the timing branch's decisions (README, known issues).
 
 Loop-gain sweep
 ~~~~~~~~~~~~~~~
