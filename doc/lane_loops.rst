@@ -613,7 +613,7 @@ KP      KI      Proportional Integral     Stable               Worst RMS phase
 4       10      1 (reset)    1 (reset)    yes                  0.0185
 3       10      2            1            yes                  0.0216
 2       10      4            1            no lock
-4       9       1            2            no                   0.3078
+4       9       1            2            no                   0.2598
 3       9       2            2            yes                  0.0241
 5       10      0.5          1            yes                  0.0346
 4       11      1            0.5          yes                  0.0251
@@ -624,8 +624,8 @@ two of margin the test requires, and with either gain halved. Doubling the
 integral gain alone is unstable, because it takes away the damping that the
 proportional path gives, so software must keep KI at least KP + 6 (the rule
 of ``CDR_CFG`` in the interface specification). The figures are from one run
-of ``timing_gain_sweep`` after the gain-error correction was held off
-during acquisition.
+of ``timing_gain_sweep`` with the lock-loss rule. Only the unstable setting
+4, 9 differs from the run before that rule (0.3078 UI).
 
 Adaptation and phase together
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
