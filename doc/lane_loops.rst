@@ -489,6 +489,10 @@ Round trip (make test,           phase step of ±4 codes after lock,  5 beats   
 timing_round_trip)               25 dB
 ================================ =================================== ============ ==================
 
+The long runs of the table (``timing_jitter_low_snr``, ``timing_jitter_long``
+and ``timing_cold_lock_long``) and the ci runs were repeated with the
+lock-loss rule and the restructured integrator and gave the same figures.
+
 The same gain settings at K = 16 (a hand build of the testbench with K set
 to 16 in the package, 2 runs of 3.2·10^6 symbols at 19.45 dB with seed 21)
 gave 0.0235 UI, against 0.0183 UI for the same runs at K = 32, so the doubled
