@@ -470,12 +470,12 @@ Measurement                      Condition                           Target     
 RMS phase error and slips        ±200 ppm, 0.2 UIpp at 2 MHz,        < 0.02 UI,   0.0180 to 0.0183
 (make test-long,                 19.45 dB, 4 runs of 10^7 symbols    no slip      UI, no slip
 timing_jitter_low_snr)
-RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0159 to 0.0163
+RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0158 to 0.0163
 (make test-long,                                                     no slip      UI, no slip
 timing_jitter_long)
 RMS phase error and slips        25 dB, 2 runs of 3.2·10^6 symbols   < 0.02 UI,   0.0159 to 0.0160
 (make test, timing_jitter)                                           no slip      UI, no slip
-Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,651 to 4,929
+Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,645 to 4,926
 timing_cold_lock_long)                                                            beats
 Cold lock (make test,            as above, 2 runs                    30,000 beats 3,776 to 4,698
 timing_cold_lock)                                                                 beats
@@ -491,7 +491,9 @@ timing_round_trip)               25 dB
 
 The long runs of the table (``timing_jitter_low_snr``, ``timing_jitter_long``
 and ``timing_cold_lock_long``) and the ci runs were repeated with the
-lock-loss rule and the restructured integrator and gave the same figures.
+lock-loss rule and the restructured integrator, and the table gives those
+runs. They match the README's figures of the loop before its restructuring
+for timing.
 
 The same gain settings at K = 16 (a hand build of the testbench with K set
 to 16 in the package, 2 runs of 3.2·10^6 symbols at 19.45 dB with seed 21)
