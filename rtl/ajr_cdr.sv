@@ -426,6 +426,7 @@ module ajr_cdr #(
   logic [ ACC_W-1:0] phase;
   logic [ ACC_W-1:0] phase_next;
   logic [ ACC_W-1:0] base_bits;
+  logic [ ACC_W-1:0] phase_base;
   logic [ ACC_W-1:0] phase_sum;
   logic [ ACC_W-1:0] step_sum;
   logic [ ACC_W-1:0] phase_track;
@@ -433,10 +434,14 @@ module ajr_cdr #(
   logic [ ACC_W-1:0] phase_max;
   logic [ ACC_W-1:0] phase_min;
 
-  assign base_bits = ACC_W'(base);
+  assign base_bits  = ACC_W'(base);
+
+  // The accumulator and F + Ip are both registers, so their sum is ready long before the
+  // detector's rows, which then meet it in a single carry-save level
+  assign phase_base = phase + base_bits;
 
   always_comb begin
-    phase_sum = phase + base_bits + save_shifted + carry_shifted;
+    phase_sum = phase_base + save_shifted + carry_shifted;
     step_sum  = base_bits + save_shifted + carry_shifted;
   end
 
@@ -445,7 +450,7 @@ module ajr_cdr #(
       phase_track = phase + ACC_W'(common_step) + ACC_W'(steer);
       step_track  = idle_step;
     end else if (!pd_valid) begin
-      phase_track = phase + base_bits;
+      phase_track = phase_base;
       step_track  = STEP_W'(base_bits);
     end else begin
       phase_track = phase_sum;
