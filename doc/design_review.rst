@@ -646,9 +646,9 @@ so.
        bits chosen from the partial sum, one more or one less. Saturation
        is decided from the partial sum and a 12-bit compare with the
        transfer. F enters each of its sums once as the last operand, and an
-       idle lane compares the common step with registered limits. The
-       results are unchanged. The detector tree and the phase sum, which
-       hold the round trip at 5 beats, are as before.
+       idle lane compares the common step with registered limits, and the
+       accumulator and F + Ip are summed before the detector's rows arrive.
+       The results are unchanged, and the round trip stays at 5 beats.
      - ``cdr_*`` against the model, with the integrator held at both
        limits under transfers of ±256 (a swapped upper-bit choice fails
        it), the timing-loop ci tests. Synthesis of the unit alone: see the

@@ -354,7 +354,9 @@ The loop stage reduces the detector's parts by hand to two carry-save rows,
 two bits wider than the detector sum, and everything else in the stage reads
 these rows. The phase is the accumulator plus F + Ip plus the two rows
 shifted left by the proportional shift, in one carry chain, and the step is
-the same sum without the accumulator. This is exact because at least
+the same sum without the accumulator. The accumulator and F + Ip are added
+first, as both are registers, so the rows meet their sum in one carry-save
+level. This is exact because at least
 KP_LEFT - KP_MAX low bits of a shifted row are zero, so the bits that the
 rows lose at the top fall off the accumulator anyway. Only three bits of the
 shift are variable, which is why KP stops at 7. The clamp compares the
