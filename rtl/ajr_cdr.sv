@@ -352,6 +352,7 @@ module ajr_cdr #(
       idle_down <= TOTAL_MIN - TOTAL_W'(steer_next);
     end
   end
+
   assign limit_up = room_up >>> up_shift;
 
   // Clamp compares on the carry-save rows. The limits are held to just outside the range of
@@ -804,11 +805,10 @@ module ajr_cdr #(
     end
   end
 
-  // F + Ip, a beat ahead. Both come from registers, so this stage is one adder, and a transfer
-  // that moves F and the integrator at the same edge leaves the sum unchanged. A start takes F
-  // at once, as the integrator is cleared at the same edge.
-  // F enters late in the beat, so it is added once to each sum, and the part from registers
-  // is formed first.
+  // F + Ip, a beat ahead, so the loop stage only adds it. A transfer that moves F and the
+  // integrator at the same edge leaves the sum unchanged, and a start takes F at once, as the
+  // integrator is cleared at the same edge. F arrives late in the beat, so it enters each sum
+  // once, after the part from registers.
   logic signed [BASE_W-1:0] base_offset;
   logic signed [BASE_W-1:0] base_next;
 
