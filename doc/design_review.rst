@@ -651,5 +651,5 @@ so.
        The results are unchanged, and the round trip stays at 5 beats.
      - ``cdr_*`` against the model, with the integrator held at both
        limits under transfers of ±256 (a swapped upper-bit choice fails
-       it), the timing-loop ci tests. Synthesis of the unit alone: see the
-       chapter "Lane adaptation and clock recovery", section "Timing"
+       it), the timing-loop ci tests. The restructured unit has not been
+       synthesized, so whether it meets the clock is open

@@ -384,7 +384,9 @@ as the last operand of one sum each. An idle lane compares ``common_step``
 with the limits less the registered steering term instead of with the sum
 of the two. All of this gives the same results as the plain sums, which the
 unit test checks beat by beat, with the integrator held at both limits
-under transfers of ±256.
+under transfers of ±256. This version of the unit has not been synthesized
+yet, so its slack is not known, and the figures below are of the earlier
+versions.
 
 One tree instead of three (the detector sum, the phase and the step each
 had their own, over all 6·K parts) halves the unit's cells and cuts the load
