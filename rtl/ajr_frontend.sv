@@ -23,10 +23,12 @@ module ajr_frontend #(
     input logic        [                  7:0]                     agc_target,
     input logic        [                  3:0]                     agc_shift,
 
-    output logic                                          fe_valid,
-    output logic [          CFG.P-1:0][ajr_pkg::FE_W-1:0] fe_data,
-    output logic [ajr_pkg::GAIN_W-1:0]                    agc_gain,
-    output logic                                          agc_settled
+    output logic                                                   fe_valid,
+    output logic        [            CFG.P-1:0][ajr_pkg::FE_W-1:0] fe_data,
+    output logic        [  ajr_pkg::GAIN_W-1:0]                    agc_gain,
+    output logic        [  ajr_pkg::GAIN_W-1:0]                    scale_factor,
+    output logic signed [ajr_pkg::OFFSET_W-1:0]                    scale_offset,
+    output logic                                                   agc_settled
 );
 
   import ajr_pkg::*;
@@ -108,6 +110,10 @@ module ajr_frontend #(
       factor <= trimmed[FACTOR_W-1:0];
     end
   end
+
+  // The gain and offset that the input stage applies in the next cycle, for the timing branch
+  assign scale_factor = factor;
+  assign scale_offset = offset_setting;
 
   // Scale and bias of the input stage. (x - offset) * G + 64 is formed as x * G + bias with
   // bias = 64 - offset * G, which keeps the offset subtraction off the per-sample path. G is
