@@ -126,6 +126,9 @@ module ajr_lane #(
   logic fe_valid;
   logic [CFG.P-1:0][FE_W-1:0] fe_data;
   logic [GAIN_W-1:0] agc_gain;
+  logic [GAIN_W-1:0] scale_factor;
+  logic signed [OFFSET_W-1:0] scale_offset;
+  logic [CFG.P-1:0] fe_sign;
   logic [3:0] agc_shift_run;
 
   // The AGC runs two shifts slower once the equalizer adapts. Its amplitude estimate over one
@@ -153,8 +156,14 @@ module ajr_lane #(
       .fe_valid(fe_valid),
       .fe_data(fe_data),
       .agc_gain(agc_gain),
+      .scale_factor(scale_factor),
+      .scale_offset(scale_offset),
       .agc_settled(agc_settled)
   );
+
+  for (genvar k = 0; k < CFG.P; k++) begin : g_fe_sign
+    assign fe_sign[k] = fe_data[k][FE_W-1];
+  end
 
   // Equalizer
   logic eq_valid;
@@ -183,8 +192,11 @@ module ajr_lane #(
       .clk(clk),
       .rst_n(rst_n),
       .soft_reset(soft_reset),
-      .in_valid(fe_valid),
-      .in_data(fe_data),
+      .in_valid(adc_valid),
+      .in_data(adc_data),
+      .in_sign(fe_sign),
+      .scale_factor(scale_factor),
+      .scale_offset(scale_offset),
       .active_sel(active_sel),
       .banks(banks),
       .pd_valid(pd_valid),

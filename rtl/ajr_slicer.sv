@@ -1,11 +1,11 @@
 // Timing branch: tentative decisions and errors at K positions per beat.
-// The first stage computes the equalized value at each position and at the
-// CHAIN - 1 symbols before it straight from the front-end samples, with the
-// taps of the bank active on entry, in one multiply-add tree per value. The
-// second stage runs four decision-feedback paths along each chain, one for
-// each level assumed before its oldest symbol, and keeps the path with the
-// smallest summed error. Errors are against the expected levels of the same
-// bank, and the bank is read only in the cycle in which the beat enters.
+// The branch starts from the ADC samples, beside the front end, so that the front end's input
+// stage and two stages of our own fit in the timing loop's round trip. The taps of the bank
+// are scaled by the beat's gain a cycle ahead, so each equalized value is sum t * (x - offset)
+// * G with no rounding in between. The products stage reduces every value to two carry-save
+// rows, the values stage adds them to the offset term and rounds, and the decision stage runs
+// four decision-feedback paths along each chain of CHAIN values and keeps the path with the
+// smallest summed error.
 module ajr_slicer #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -16,10 +16,13 @@ module ajr_slicer #(
     // verilator lint_on SYNCASYNCNET
     input logic soft_reset,
 
-    input logic                                              in_valid,
-    input logic               [CFG.P-1:0][ajr_pkg::FE_W-1:0] in_data,
-    input logic                                              active_sel,
-    input ajr_pkg::ajr_bank_t [      1:0]                    banks,
+    input logic                                                           in_valid,
+    input logic               [            CFG.P-1:0][ajr_pkg::ADC_W-1:0] in_data,
+    input logic               [            CFG.P-1:0]                     in_sign,
+    input logic               [  ajr_pkg::GAIN_W-1:0]                     scale_factor,
+    input logic signed        [ajr_pkg::OFFSET_W-1:0]                     scale_offset,
+    input logic                                                           active_sel,
+    input ajr_pkg::ajr_bank_t [                  1:0]                     banks,
 
     output logic                             pd_valid,
     output logic                             pd_tag,
@@ -36,8 +39,11 @@ module ajr_slicer #(
   localparam int unsigned CHAIN = 4;
   localparam int unsigned HIST = NUM_TAPS + CHAIN - 1 - SPACING;
   localparam int unsigned WINDOW = P + HIST;
-  localparam int unsigned PROD_W = FE_W + TAP_W;
-  localparam int unsigned SUM_W = PROD_W + $clog2(NUM_TAPS) + 1;
+  localparam int unsigned SCALE_W = TAP_W + GAIN_W;
+  localparam int unsigned OFFSET_PROD_W = OFFSET_W + GAIN_W;
+  localparam int unsigned TAP_SUM_W = TAP_W + $clog2(MAX_TAPS);
+  localparam int unsigned SUM_W = 30;
+  localparam int unsigned SUM_FRAC = TAP_FRAC + GAIN_FRAC;
   localparam int unsigned THRESH_W = EXP_W + 1;
   localparam int unsigned DIFF_W = EXP_W + 1;
   localparam int unsigned COST_W = 5;
@@ -52,12 +58,150 @@ module ajr_slicer #(
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [COST_W-1:0] cost_t;
   typedef logic [METRIC_W-1:0] metric_t;
+  typedef logic signed [SCALE_W-1:0] scale_t;
+  typedef logic signed [OFFSET_PROD_W-1:0] offset_prod_t;
+  typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
+  typedef logic [SUM_W-1:0] sum_t;
 
   localparam cost_t COST_MAX = '1;
 
-  // Sample window, history first
-  logic [  HIST-1:0][FE_W-1:0] history;
-  logic [WINDOW-1:0][FE_W-1:0] window;
+  // Carry-save reduction of the products stage. Every 3:2 level turns three rows into two, and
+  // the rows left over pass to the next level.
+  localparam int unsigned ROWS = NUM_TAPS * ADC_W;
+  localparam int unsigned CARRY_ROWS = 2;
+
+  function automatic int unsigned rows_at(int unsigned level);
+    int unsigned count;
+    count = ROWS;
+    for (int l = 0; l < level; l++) begin
+      count = count / 3 * 2 + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned num_levels();
+    int unsigned count;
+    int unsigned level;
+    count = ROWS;
+    level = 0;
+    while (count > CARRY_ROWS) begin
+      count = count / 3 * 2 + count % 3;
+      level++;
+    end
+    return level;
+  endfunction
+
+  function automatic int unsigned level_base(int unsigned level);
+    int unsigned base;
+    base = 0;
+    for (int l = 0; l < level; l++) begin
+      base += rows_at(l);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned LEVELS = num_levels();
+  localparam int unsigned TREE_SIZE = level_base(LEVELS + 1);
+  localparam int unsigned OUT_BASE = level_base(LEVELS);
+
+  // Each product x * C is written as ADC_W rows, C masked by one bit of x. The sign bit of
+  // every row is inverted and the row taken as unsigned, the row of the sign bit of x is
+  // subtracted, and the corrections of all rows and the rounding go into one constant.
+  localparam longint ROW_BIAS = -(longint'(1) << (SCALE_W - 1)) * ((longint'(1) << ADC_W) - 1) +
+      (longint'(1) << (ADC_W - 1));
+  localparam longint SUM_BIAS = (longint'(1) << (SUM_FRAC - 1)) + longint'(NUM_TAPS) * ROW_BIAS;
+
+  // Scale stage: the entering bank's taps times the gain of the beat in the next cycle and of
+  // the last beat before it, the tap sums for the offset term and the offset times the gain.
+  // It runs in every cycle, so the bank and scale are read one cycle before the samples arrive.
+  logic entering;
+  logic [GAIN_W-1:0] factor_now;
+  logic [GAIN_W-1:0] factor_last;
+  logic [GAIN_W-1:0] factor_history;
+  offset_prod_t offset_now;
+  offset_prod_t offset_last;
+  scale_t [NUM_TAPS-1:0] scale_new;
+  scale_t [NUM_TAPS-1:0] scale_history;
+  tap_sum_t [NUM_TAPS:0] split_new;
+  tap_sum_t [NUM_TAPS:0] split_history;
+  expected_t [NUM_EXPECTED-1:0] entry_expected;
+  logic entry_tag;
+
+  assign entering = in_valid && !soft_reset;
+  assign factor_history = entering ? factor_now : factor_last;
+
+  logic signed [NUM_TAPS-1:0][TAP_W-1:0] taps;
+
+  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_tap
+    if (j == NUM_PRE) begin : g_main
+      assign taps[j] = TAP_ONE;
+    end else begin : g_other
+      assign taps[j] = banks[active_sel].taps[j];
+    end
+
+    always_ff @(posedge clk) begin
+      scale_new[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, scale_factor}));
+      scale_history[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_history}));
+    end
+  end
+
+  for (genvar m = 0; m <= NUM_TAPS; m++) begin : g_split
+    tap_sum_t new_sum;
+    tap_sum_t history_sum;
+
+    always_comb begin
+      new_sum = '0;
+      history_sum = '0;
+      for (int j = 0; j < NUM_TAPS; j++) begin
+        if (j < m) begin
+          new_sum = new_sum + TAP_SUM_W'($signed(taps[j]));
+        end else begin
+          history_sum = history_sum + TAP_SUM_W'($signed(taps[j]));
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      split_new[m] <= new_sum;
+      split_history[m] <= history_sum;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry_expected <= banks[active_sel].expected;
+  end
+
+  // The beat's gain, offset and tag are taken in every cycle, in reset too, so the first beat
+  // after reset has its own
+  always_ff @(posedge clk) begin
+    factor_now <= scale_factor;
+    offset_now <= -(OFFSET_PROD_W'(scale_offset) * $signed({1'b0, scale_factor}));
+    entry_tag  <= active_sel;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_last <= '0;
+      offset_last <= '0;
+    end else if (soft_reset) begin
+      factor_last <= '0;
+      offset_last <= '0;
+    end else if (in_valid) begin
+      factor_last <= factor_now;
+      offset_last <= offset_now;
+    end
+  end
+
+  // Products stage. A value's sample at window index below HIST belongs to the last beat, and
+  // its product and offset take that beat's gain and offset. The offset term of a value depends
+  // only on how many of its taps fall on the new beat (split m).
+  logic [HIST-1:0][ADC_W-1:0] history;
+  logic [WINDOW-1:0][ADC_W-1:0] window;
+  sum_t [K-1:0][CHAIN-1:0][CARRY_ROWS-1:0] carry_rows;
+  sum_t [NUM_TAPS:0] offset_terms;
+  logic products_valid;
+  logic products_tag;
+  expected_t [NUM_EXPECTED-1:0] products_expected;
 
   assign window = {in_data, history};
 
@@ -71,59 +215,133 @@ module ajr_slicer #(
     end
   end
 
-  // Equalized values and tap signs. Each product is written as its rows, the sample masked by
-  // one tap bit, so every value is one flat sum that synthesis builds as a single carry-save
-  // tree with one carry chain. A multiplier of its own would recode the samples, and each
-  // sample feeds about ten products, so the recoded digits came out of a slow fan-out. The sign
-  // bit of every row is inverted and the row taken as unsigned, and the corrections of all
-  // rows, the negative weight of the tap's sign row and the rounding go into one constant.
-  localparam longint ROW_BIAS = -(longint'(1) << (FE_W - 1)) * ((longint'(1) << TAP_W) - 1) +
-      (longint'(1) << (TAP_W - 1));
-  localparam longint SUM_BIAS = (longint'(1) << (TAP_FRAC - 1)) + (longint'(NUM_TAPS) - 1) * ROW_BIAS
-      - (longint'(1) << (TAP_FRAC + FE_W - 1));
-
-  logic [NUM_TAPS-1:0][TAP_W-1:0] taps;
-  value_t [K-1:0][CHAIN-1:0] values;
-  logic [K-1:0][MAX_TAPS-1:0] signs;
-
-  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_tap
-    assign taps[j] = banks[active_sel].taps[j];
+  for (genvar m = 0; m <= NUM_TAPS; m++) begin : g_offset
+    always_ff @(posedge clk) begin
+      offset_terms[m] <= SUM_W'(offset_now * split_new[m]) + SUM_W'(offset_last * split_history[m]);
+    end
   end
 
   for (genvar i = 0; i < K; i++) begin : g_position
     localparam int unsigned POS = (i + 1) * SPACING - 1;
 
     for (genvar c = 0; c < CHAIN; c++) begin : g_chain
-      logic [SUM_W-1:0] sum;
-      logic signed [SUM_W-TAP_FRAC-1:0] rounded;
+      sum_t tree[TREE_SIZE];
 
-      always_comb begin
-        sum = SUM_W'(SUM_BIAS);
-        for (int j = 0; j < NUM_TAPS; j++) begin
-          logic [FE_W-1:0] sample;
-          sample = window[POS-c+HIST-j];
-          if (j == NUM_PRE) begin
-            sum = sum + (SUM_W'({~sample[FE_W-1], sample[FE_W-2:0]}) << TAP_FRAC);
-          end else begin
-            for (int b = 0; b < TAP_W; b++) begin
-              logic [FE_W-1:0] row;
-              row = sample & {FE_W{taps[j][b]}};
-              if (b == TAP_W - 1) begin
-                sum = sum + (SUM_W'({row[FE_W-1], ~row[FE_W-2:0]}) << b);
-              end else begin
-                sum = sum + (SUM_W'({~row[FE_W-1], row[FE_W-2:0]}) << b);
-              end
-            end
+      // Rows of every product
+      for (genvar j = 0; j < NUM_TAPS; j++) begin : g_product
+        localparam int unsigned INDEX = POS - c + HIST - j;
+
+        logic [ADC_W-1:0] sample;
+        scale_t scale;
+
+        assign sample = window[INDEX];
+        assign scale  = (INDEX < HIST) ? scale_history[j] : scale_new[j];
+
+        for (genvar b = 0; b < ADC_W; b++) begin : g_row
+          logic [SCALE_W-1:0] masked;
+
+          assign masked = scale & {SCALE_W{sample[b]}};
+
+          if (b == ADC_W - 1) begin : g_negative
+            assign tree[j*ADC_W+b] = sum_t'({masked[SCALE_W-1], ~masked[SCALE_W-2:0]}) << b;
+          end else begin : g_positive
+            assign tree[j*ADC_W+b] = sum_t'({~masked[SCALE_W-1], masked[SCALE_W-2:0]}) << b;
           end
         end
       end
 
-      assign rounded = (SUM_W - TAP_FRAC)'($signed(sum) >>> TAP_FRAC);
+      // 3:2 levels
+      for (genvar l = 0; l < LEVELS; l++) begin : g_level
+        localparam int unsigned IN_BASE = level_base(l);
+        localparam int unsigned NEXT_BASE = level_base(l + 1);
+        localparam int unsigned GROUPS = rows_at(l) / 3;
+
+        for (genvar g = 0; g < GROUPS; g++) begin : g_adder
+          sum_t a;
+          sum_t b;
+          sum_t d;
+
+          assign a = tree[IN_BASE+3*g];
+          assign b = tree[IN_BASE+3*g+1];
+          assign d = tree[IN_BASE+3*g+2];
+          assign tree[NEXT_BASE+2*g] = a ^ b ^ d;
+          assign tree[NEXT_BASE+2*g+1] = ((a & b) | (a & d) | (b & d)) << 1;
+        end
+
+        for (genvar r = 0; r < rows_at(l) % 3; r++) begin : g_pass
+          assign tree[NEXT_BASE+2*GROUPS+r] = tree[IN_BASE+3*GROUPS+r];
+        end
+      end
+
+      for (genvar r = 0; r < CARRY_ROWS; r++) begin : g_out
+        if (r < rows_at(LEVELS)) begin : g_used
+          always_ff @(posedge clk) begin
+            carry_rows[i][c][r] <= tree[OUT_BASE+r];
+          end
+        end else begin : g_empty
+          assign carry_rows[i][c][r] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    products_expected <= entry_expected;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      products_valid <= 1'b0;
+      products_tag   <= 1'b0;
+    end else begin
+      products_valid <= entering;
+      products_tag   <= entry_tag;
+    end
+  end
+
+  // Values stage: the carry-save rows, the offset term and the rounding in one sum, then the
+  // saturation to EQ_W. The signs of the front end's samples arrive in this cycle.
+  value_t [K-1:0][CHAIN-1:0] values;
+  logic [K-1:0][MAX_TAPS-1:0] signs;
+  logic [HIST-1:0] sign_history;
+  logic [WINDOW-1:0] sign_window;
+
+  assign sign_window = {in_sign, sign_history};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sign_history <= '0;
+    end else if (soft_reset) begin
+      sign_history <= '0;
+    end else if (products_valid) begin
+      sign_history <= in_sign[P-1-:HIST];
+    end
+  end
+
+  for (genvar i = 0; i < K; i++) begin : g_value
+    localparam int unsigned POS = (i + 1) * SPACING - 1;
+
+    for (genvar c = 0; c < CHAIN; c++) begin : g_chain
+      localparam int NEWEST = int'(POS) - int'(c);
+      localparam int unsigned SPLIT = NEWEST < 0 ? 0 :
+          (NEWEST + 1 > int'(NUM_TAPS) ? NUM_TAPS : NEWEST + 1);
+
+      sum_t sum;
+      logic signed [SUM_W-SUM_FRAC-1:0] rounded;
+
+      always_comb begin
+        sum = sum_t'(SUM_BIAS) + offset_terms[SPLIT];
+        for (int r = 0; r < CARRY_ROWS; r++) begin
+          sum = sum + carry_rows[i][c][r];
+        end
+      end
+
+      assign rounded = (SUM_W - SUM_FRAC)'($signed(sum) >>> SUM_FRAC);
 
       always_ff @(posedge clk) begin
-        if (rounded > $signed((SUM_W - TAP_FRAC)'(2 ** (EQ_W - 1) - 1))) begin
+        if (rounded > $signed((SUM_W - SUM_FRAC)'(2 ** (EQ_W - 1) - 1))) begin
           values[i][c] <= {1'b0, {(EQ_W - 1) {1'b1}}};
-        end else if (rounded < -$signed((SUM_W - TAP_FRAC)'(2 ** (EQ_W - 1)))) begin
+        end else if (rounded < -$signed((SUM_W - SUM_FRAC)'(2 ** (EQ_W - 1)))) begin
           values[i][c] <= {1'b1, {(EQ_W - 1) {1'b0}}};
         end else begin
           values[i][c] <= rounded[EQ_W-1:0];
@@ -134,7 +352,7 @@ module ajr_slicer #(
     for (genvar j = 0; j < MAX_TAPS; j++) begin : g_sign
       if (j < NUM_TAPS) begin : g_used
         always_ff @(posedge clk) begin
-          signs[i][j] <= window[POS+HIST-j][FE_W-1];
+          signs[i][j] <= sign_window[POS+HIST-j];
         end
       end else begin : g_unused
         assign signs[i][j] = 1'b0;
@@ -142,23 +360,22 @@ module ajr_slicer #(
     end
   end
 
-  // Bank constants of the entering bank: thresholds as sums of adjacent expected levels, and
-  // the expected levels. They depend only on the bank, so they are formed here beside the
-  // multiply-add trees and leave the decision stage with register outputs only. Each group of
-  // positions gets its own copy to keep the fan-out of every bit low.
+  // Bank constants: thresholds as sums of adjacent expected levels, and the expected levels.
+  // They come with the beat from the scale stage, so they belong to the bank of its taps. Each
+  // group of positions gets its own copy to keep the fan-out of every bit low.
   thresh_t [NUM_COPIES-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
   expected_t [NUM_COPIES-1:0][NUM_EXPECTED-1:0] expected;
 
   for (genvar g = 0; g < NUM_COPIES; g++) begin : g_copy
     always_ff @(posedge clk) begin
-      expected[g] <= banks[active_sel].expected;
+      expected[g] <= products_expected;
     end
 
     for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
       for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
         always_ff @(posedge clk) begin
-          thresholds[g][b][a] <= THRESH_W'($signed(banks[active_sel].expected[4*a+b])) +
-              THRESH_W'($signed(banks[active_sel].expected[4*(a+1)+b]));
+          thresholds[g][b][a] <= THRESH_W'($signed(products_expected[4*a+b])) +
+              THRESH_W'($signed(products_expected[4*(a+1)+b]));
         end
       end
     end
@@ -173,10 +390,10 @@ module ajr_slicer #(
       value_tag   <= 1'b0;
     end else if (soft_reset) begin
       value_valid <= 1'b0;
-      value_tag   <= active_sel;
+      value_tag   <= products_tag;
     end else begin
-      value_valid <= in_valid;
-      value_tag   <= active_sel;
+      value_valid <= products_valid;
+      value_tag   <= products_tag;
     end
   end
 
@@ -329,14 +546,16 @@ module ajr_slicer #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (P % K == 0 && SPACING <= NUM_TAPS + CHAIN - 2)
+    assert (P % K == 0 && SPACING <= NUM_TAPS + CHAIN - 2 && HIST <= P)
     else $error("phase-detector spacing out of range");
+    assert (rows_at(LEVELS) <= CARRY_ROWS)
+    else $error("carry-save reduction incomplete");
   end
 
   property p_tag_travels;
     @(posedge clk) disable iff (!rst_n)
-    in_valid && !soft_reset ##1 !soft_reset |=> pd_valid && pd_tag == $past(
-        active_sel, 2
+    in_valid && !soft_reset ##1 !soft_reset [* 2] |=> pd_valid && pd_tag == $past(
+        active_sel, 4
     );
   endproperty
   a_tag_travels :
@@ -344,7 +563,7 @@ module ajr_slicer #(
 
   property p_valid_has_source;
     @(posedge clk) disable iff (!rst_n) pd_valid |-> $past(
-        in_valid, 2
+        in_valid, 3
     );
   endproperty
   a_valid_has_source :
@@ -352,17 +571,28 @@ module ajr_slicer #(
 
   property p_decision_bank;
     @(posedge clk) disable iff (!rst_n) value_valid |-> value_tag == $past(
-        active_sel
+        active_sel, 3
     );
   endproperty
   a_decision_bank :
   assert property (p_decision_bank);
 
   property p_soft_reset_clears;
-    @(posedge clk) disable iff (!rst_n) soft_reset |=> !value_valid ##1 !pd_valid;
+    @(posedge clk) disable iff (!rst_n)
+    soft_reset |=> !products_valid && !value_valid && !pd_valid ##1 !value_valid && !pd_valid
+        ##1 !pd_valid;
   endproperty
   a_soft_reset_clears :
   assert property (p_soft_reset_clears);
+
+  // The history products take the gain of the beat that left the samples
+  property p_history_gain;
+    @(posedge clk) disable iff (!rst_n) entering |=> factor_last == $past(
+        factor_now
+    );
+  endproperty
+  a_history_gain :
+  assert property (p_history_gain);
 
   for (genvar i = 0; i < K; i++) begin : g_check
     a_one_best_path :

@@ -17,7 +17,10 @@ module tb_slicer #(
   logic rst_n = 1'b0;
   logic soft_reset = 1'b0;
   logic in_valid = 1'b0;
-  logic [P-1:0][FE_W-1:0] in_data = '0;
+  logic [P-1:0][ADC_W-1:0] in_data = '0;
+  logic [P-1:0] in_sign = '0;
+  logic [GAIN_W-1:0] scale_factor = GAIN_W'(1 << GAIN_FRAC);
+  logic signed [OFFSET_W-1:0] scale_offset = '0;
   logic active_sel = 1'b0;
   ajr_bank_t [1:0] banks = '0;
   logic pd_valid;
@@ -32,6 +35,9 @@ module tb_slicer #(
       .soft_reset(soft_reset),
       .in_valid(in_valid),
       .in_data(in_data),
+      .in_sign(in_sign),
+      .scale_factor(scale_factor),
+      .scale_offset(scale_offset),
       .active_sel(active_sel),
       .banks(banks),
       .pd_valid(pd_valid),
@@ -79,7 +85,9 @@ module tb_slicer #(
   real noise_sigma = 0.0;
   int unsigned noisy_checked = 0;
   int unsigned noisy_wrong = 0;
+  // Each sample as (x - offset) * gain of its own beat, and the sign of the front end's sample
   int stream[$];
+  bit sign_stream[$];
   int sent_stream[$];
   beat_t expected[$];
   longint unsigned cycle;
@@ -95,14 +103,24 @@ module tb_slicer #(
     return (index >= 0 && index < stream.size()) ? stream[index] : 0;
   endfunction
 
-  // Equalized symbol n: tap j multiplies x[n + NUM_PRE - j], main tap fixed at 1.0
+  function automatic bit sign_at(int index);
+    return (index >= 0 && index < sign_stream.size()) ? sign_stream[index] : 1'b0;
+  endfunction
+
+  // Equalized symbol n: tap j multiplies x[n + NUM_PRE - j], main tap fixed at 1.0. The sum of
+  // tap * (x - offset) * gain is rounded once, with TAP_FRAC + GAIN_FRAC fraction bits.
   function automatic int equalize(int n, logic [MAX_TAPS-1:0][TAP_W-1:0] taps);
-    int acc = 0;
+    longint acc = 0;
     for (int j = 0; j < NUM_TAPS; j++) begin
       int tap = (j == NUM_PRE) ? 64 : int'($signed(taps[j]));
-      acc += tap * sample_at(n + NUM_PRE - j);
+      acc += longint'(tap) * longint'(sample_at(n + NUM_PRE - j));
     end
-    return saturate((acc + 32) >>> 6, EQ_W);
+    return saturate(int'((acc + (longint'(1) << 12)) >>> 13), EQ_W);
+  endfunction
+
+  // Front end's sample, for its sign: ((x - offset) * gain + 64) >> 7, saturated
+  function automatic int front_end(int x, int offset, int gain);
+    return saturate(((x - offset) * gain + 64) >>> 7, FE_W);
   endfunction
 
   function automatic int expected_level(ajr_bank_t bank, int a, int b);
@@ -126,15 +144,28 @@ module tb_slicer #(
     return a < b ? a : b;
   endfunction
 
+  // Bank, tag, gain and offset as they were in the cycle before the samples
+  ajr_bank_t entry_bank;
+  logic entry_tag = 1'b0;
+  int entry_gain = 128;
+  int entry_offset = 0;
+
+  // Signs of the front end's samples of this beat, driven in the next cycle
+  logic [P-1:0] next_sign = '0;
+
   task automatic reference_beat();
     beat_t beat;
     int base;
     ajr_bank_t bank;
-    bank = banks[active_sel];
+    bank = entry_bank;
     base = stream.size();
-    for (int k = 0; k < P; k++) stream.push_back(int'($signed(in_data[k])));
-    beat.cycle = cycle + 2;
-    beat.tag   = active_sel;
+    for (int k = 0; k < P; k++) begin
+      int x = int'($signed(in_data[k]));
+      stream.push_back((x - entry_offset) * entry_gain);
+      sign_stream.push_back(front_end(x, entry_offset, entry_gain) < 0);
+    end
+    beat.cycle = cycle + 3;
+    beat.tag   = entry_tag;
     beat.clean = 1'b1;
     for (int i = 0; i < K; i++) begin
       int position = base + (i + 1) * int'(SPACING) - 1;
@@ -174,7 +205,7 @@ module tb_slicer #(
       beat.pos[i].err_prev = ERR_W'(saturate(y1 - expected_level(bank, l1, l2), ERR_W));
       beat.pos[i].value = EQ_W'(y0);
       beat.pos[i].x_sign = '0;
-      for (int j = 0; j < NUM_TAPS; j++) beat.pos[i].x_sign[j] = sample_at(position - j) < 0;
+      for (int j = 0; j < NUM_TAPS; j++) beat.pos[i].x_sign[j] = sign_at(position - j);
       if (n - 3 < 0 || n >= sent_stream.size() || sent_stream[n] < 0 || sent_stream[n-1] < 0 ||
           sent_stream[n-2] < 0 || sent_stream[n-3] < 0) begin
         beat.clean = 1'b0;
@@ -188,6 +219,7 @@ module tb_slicer #(
 
   task automatic reference_reset();
     stream.delete();
+    sign_stream.delete();
     sent_stream.delete();
     expected.delete();
   endtask
@@ -224,7 +256,7 @@ module tb_slicer #(
             if (int'(pd[i].level) != beat.sent[i]) noisy_wrong++;
             noisy_checked++;
           end else if (beat.clean) begin
-            // A noiseless 1+aD signal with the default bank must be decided exactly
+            // A noiseless 1+aD signal through the clean bank must be decided exactly
             if (int'(pd[i].level) != beat.sent[i] || int'(pd[i].level_prev) != beat.sent_prev[i]
                 || pd[i].err != 0 || pd[i].err_prev != 0) begin
               if (errors < 20) begin
@@ -281,26 +313,44 @@ module tb_slicer #(
     return bank;
   endfunction
 
-  // Transmit state of the clean 1+aD source
+  // Transmit state of the clean 1+aD source. It is sent at half scale through a gain of 2.0,
+  // so its expected levels are twice the half-scale ones and every value lands on a level.
+  localparam int CLEAN_GAIN = 2 << GAIN_FRAC;
+
   int previous_symbol = 0;
   int mode;
   int swap_gap;
   int phase;
   int pending_sent[P];
   int clean_beats = 0;
+  int clean_offset = 0;
 
   function automatic int clean_sample(int symbol);
     int levels[4];
-    for (int a = 0; a < 4; a++) levels[a] = int'(LEVEL_DEFAULT[a]);
+    for (int a = 0; a < 4; a++) levels[a] = int'(LEVEL_DEFAULT[a]) / 2;
     return levels[symbol] + ((int'(ALPHA_DEFAULT) * levels[previous_symbol] + 128) >>> 8);
   endfunction
 
-  // Gaussian noise for the measurement runs
+  function automatic ajr_bank_t make_clean_bank();
+    ajr_bank_t bank;
+    bank = make_bank(0, 0, 1'b1);
+    for (int a = 0; a < 4; a++) begin
+      for (int b = 0; b < 4; b++) begin
+        int half = int'(LEVEL_DEFAULT[a]) / 2 +
+            ((int'(ALPHA_DEFAULT) * (int'(LEVEL_DEFAULT[b]) / 2) + 128) >>> 8);
+        bank.expected[4*a+b] = EXP_W'(2 * half);
+      end
+    end
+    return bank;
+  endfunction
+
+  // Gaussian noise for the measurement runs, in ADC steps, so half the sigma given in steps of
+  // the equalized value
 
   function automatic int gaussian_noise();
     real u1 = (real'(rand32() % 1000000) + 1.0) / 1000001.0;
     real u2 = real'(rand32() % 1000000) / 1000000.0;
-    return int'(noise_sigma * $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307 * u2));
+    return int'(noise_sigma / 2.0 * $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307 * u2));
   endfunction
 
   initial begin
@@ -322,33 +372,49 @@ module tb_slicer #(
       mode  = (beat / 89) % 3;
 
       #1;
+      in_sign  = next_sign;
       in_valid = (rand32() % 12) != 0;
 
       if (phase == 4) begin
-        // Noiseless 1+aD signal through the default bank, loaded behind an idle beat
-        // so that no beat in flight sees its bank change
+        // Noiseless 1+aD signal through the clean bank, loaded in an idle beat, which is
+        // the cycle in which the first clean beat reads its bank
         clean_beats++;
-        if (clean_beats == 1) in_valid = 1'b0;
-        if (clean_beats == 2) begin
-          banks[0] = make_bank(0, 0, 1'b1);
-          banks[1] = make_bank(0, 0, 1'b1);
+        if (clean_beats == 1) begin
+          in_valid = 1'b0;
+          banks[0] = make_clean_bank();
+          banks[1] = make_clean_bank();
+          clean_offset = rand_range(-20, 20);
+          scale_factor = GAIN_W'(CLEAN_GAIN);
+          scale_offset = OFFSET_W'(clean_offset);
+        end else begin
+          in_valid = 1'b1;
         end
-        if (clean_beats > 1) in_valid = 1'b1;
         active_sel = (rand32() & 1) != 0;
         for (int k = 0; k < P; k++) begin
           automatic int symbol = rand_range(0, 3);
-          in_data[k] = FE_W'(saturate(clean_sample(symbol) + gaussian_noise(), FE_W));
+          in_data[k] =
+              ADC_W'(saturate(clean_sample(symbol) + clean_offset + gaussian_noise(), ADC_W));
           pending_sent[k] = symbol;
           previous_symbol = symbol;
         end
       end else begin
         for (int k = 0; k < P; k++) begin
           case (mode)
-            0: in_data[k] = FE_W'(rand_range(-128, 127));
-            1: in_data[k] = FE_W'((rand_range(0, 3) * 2 - 3) * 16 + rand_range(-10, 10));
-            default: in_data[k] = FE_W'(rand_range(-80, 80));
+            0: in_data[k] = ADC_W'(rand_range(-64, 63));
+            1: in_data[k] = ADC_W'((rand_range(0, 3) * 2 - 3) * 8 + rand_range(-5, 5));
+            default: in_data[k] = ADC_W'(rand_range(-40, 40));
           endcase
           pending_sent[k] = -1;
+        end
+
+        // Gain and offset of the next beat, often changed so that the history products of a
+        // value take another gain than its new ones
+        if (rand32() % 3 == 0) begin
+          scale_factor = GAIN_W'((rand32() % 8 == 0) ? rand_range(0, 1023) : rand_range(96, 320));
+        end
+        if (rand32() % 4 == 0) begin
+          scale_offset =
+              OFFSET_W'((rand32() % 8 == 0) ? rand_range(-128, 127) : rand_range(-20, 20));
         end
         if (phase == 0 || phase == 2) begin
           active_sel = (rand32() & 1) != 0;
@@ -370,8 +436,9 @@ module tb_slicer #(
       @(posedge clk);
     end
     #1 in_valid = 1'b0;
+    in_sign = next_sign;
     soft_reset = 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (5) @(posedge clk);
     #1;
 
     if (checked_beats < BEATS / 2) begin
@@ -426,6 +493,13 @@ module tb_slicer #(
         reference_beat();
       end
     end
+    for (int k = 0; k < P; k++) begin
+      next_sign[k] = front_end(int'($signed(in_data[k])), entry_offset, entry_gain) < 0;
+    end
+    entry_bank = banks[active_sel];
+    entry_tag = active_sel;
+    entry_gain = int'(scale_factor);
+    entry_offset = int'(scale_offset);
   end
 
   initial begin
