@@ -59,6 +59,9 @@ module tb_timing_dut
   // Front end
   logic fe_valid;
   logic [CFG.P-1:0][FE_W-1:0] fe_data;
+  logic [GAIN_W-1:0] scale_factor;
+  logic signed [OFFSET_W-1:0] scale_offset;
+  logic [CFG.P-1:0] fe_sign;
   logic agc_run;
 
   ajr_frontend #(
@@ -77,8 +80,14 @@ module tb_timing_dut
       .fe_valid(fe_valid),
       .fe_data(fe_data),
       .agc_gain(agc_gain),
+      .scale_factor(scale_factor),
+      .scale_offset(scale_offset),
       .agc_settled(agc_settled)
   );
+
+  for (genvar k = 0; k < CFG.P; k++) begin : g_fe_sign
+    assign fe_sign[k] = fe_data[k][FE_W-1];
+  end
 
   // Banks and training
   ajr_bank_wr_t bank_wr;
@@ -134,8 +143,11 @@ module tb_timing_dut
       .clk(clk),
       .rst_n(rst_n),
       .soft_reset(soft_reset),
-      .in_valid(fe_valid),
-      .in_data(fe_data),
+      .in_valid(adc_valid),
+      .in_data(adc_data),
+      .in_sign(fe_sign),
+      .scale_factor(scale_factor),
+      .scale_offset(scale_offset),
       .active_sel(active_sel),
       .banks(banks),
       .pd_valid(pd_valid),
