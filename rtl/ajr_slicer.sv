@@ -117,7 +117,6 @@ module ajr_slicer #(
   logic entering;
   logic [GAIN_W-1:0] factor_now;
   logic [GAIN_W-1:0] factor_last;
-  logic [GAIN_W-1:0] factor_history;
   offset_prod_t offset_now;
   offset_prod_t offset_last;
   scale_t [NUM_TAPS-1:0] scale_new;
@@ -128,7 +127,6 @@ module ajr_slicer #(
   logic entry_tag;
 
   assign entering = in_valid && !soft_reset;
-  assign factor_history = entering ? factor_now : factor_last;
 
   logic signed [NUM_TAPS-1:0][TAP_W-1:0] taps;
 
@@ -139,9 +137,16 @@ module ajr_slicer #(
       assign taps[j] = banks[active_sel].taps[j];
     end
 
+    // Both history products are formed and the late in_valid only selects
+    scale_t history_entering;
+    scale_t history_held;
+
+    assign history_entering = SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_now}));
+    assign history_held = SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_last}));
+
     always_ff @(posedge clk) begin
       scale_new[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, scale_factor}));
-      scale_history[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_history}));
+      scale_history[j] <= entering ? history_entering : history_held;
     end
   end
 
