@@ -93,8 +93,8 @@ Unit            Job                                                     Beats
 =============== ======================================================= =======
 ajr_frontend    Offset, gain (trim times AGC), saturation; AGC loop     1
 ajr_ffe         P outputs, NUM_TAPS taps from the beat's bank           2
-ajr_slicer      Timing branch: K positions straight from the front      2
-                end, tentative decisions and errors
+ajr_slicer      Timing branch: K positions straight from the ADC word,  3
+                tentative decisions and errors
 ajr_adapt       Shadow and two datapath banks, sign-sign LMS, swaps,    n/a
                 training sequence
 ajr_mlse        4-state 1+αD sliding-block Viterbi, Gray decoding       36
@@ -118,11 +118,13 @@ Timing loop round trip
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A code leaves the block in beat b and sets the phase of the ADC word that
-arrives in beat b + 1. The front end registers that word with its correction
-in the same stage, the timing branch takes two stages, and the clock-recovery
-stage sums the detector, adds the proportional term to F + Ip (added a beat
-ahead), clamps and accumulates. The new code is therefore driven in beat
-b + 5, which is the 5-beat round trip that the jitter budget needs.
+arrives in beat b + 1. The timing branch takes that word beside the front end,
+with the taps already scaled by the beat's gain, and reduces each value to two
+carry-save rows in the same stage. Its values stage adds and rounds, its
+decision stage decides, and the clock-recovery stage sums the detector, adds
+the proportional term to F + Ip (added a beat ahead), clamps and accumulates.
+The new code is therefore driven in beat b + 5, which is the 5-beat round trip
+that the jitter budget needs. The front end's own register is not in the loop.
 
 Unit interfaces
 ---------------
@@ -136,18 +138,22 @@ ajr_frontend
   in: ``adc_valid``, ``adc_data[P][ADC_W]``, ``fe_offset``, ``fe_gain_trim``,
   ``agc_run``, ``agc_target``, ``agc_shift``.
   out: ``fe_valid``, ``fe_data[P][FE_W]``, ``agc_gain[GAIN_W]``,
-  ``agc_settled``.
+  ``scale_factor[GAIN_W]`` and ``scale_offset`` (the gain and offset of the
+  next cycle's samples), ``agc_settled``.
 
 ajr_ffe
   in: ``in_valid``, ``in_data[P][FE_W]``, ``active_sel``, ``banks``.
   out: ``out_valid``, ``out_data[P][EQ_W]``, ``out_tag``.
 
 ajr_slicer
-  in: ``in_valid``, ``in_data[P][FE_W]``, ``active_sel``, ``banks``.
+  in: ``in_valid``, ``in_data[P][ADC_W]`` (the ADC word), ``in_sign[P]`` (the
+  sign bits of ``fe_data``, a cycle later), ``scale_factor`` and
+  ``scale_offset`` (from the front end, a cycle ahead), ``active_sel``,
+  ``banks``.
   out: ``pd_valid``, ``pd_tag``, ``pd[K]`` of ``ajr_pd_pos_t`` (decision and
   previous decision, errors, equalized value, and the signs of the front-end
-  samples under each tap for LMS). Like the FFE, it reads the bank only in
-  the cycle in which the beat enters.
+  samples under each tap for LMS). It reads the bank only in the cycle before
+  the beat's ADC word.
 
 ajr_adapt
   in: ``lms_en``, ``level_adapt_en``, ``lms_shift``, ``swap_interval``,

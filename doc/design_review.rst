@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T4. Each row
+to T6. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -640,3 +640,24 @@ so.
        ``deskew_window``, the top-level ci tests, the long repair and
        dark-spare runs on the 2 + 1 and four-lane builds, ``make synth``
        (+1,100 ps and +623 ps)
+   * - T6
+     - The timing branch's entry stage formed every value from the front
+       end's output register in one multiply-add tree with its carry chain,
+       rounding and saturation, and missed the clock before repair (-188 ps
+       at ``values`` in the shipped build). Splitting it into two stages
+       the plain way would make the timing loop's round trip 6 beats, while
+       the jitter budget and the loop gains were set for 5.
+     - Medium
+     - The branch takes the ADC word beside the front end's input stage, so
+       the front end's register leaves the loop. A scale stage a cycle ahead
+       forms the taps times the beat's gain (and the last beat's gain for the
+       history), the products stage reduces each value to two carry-save
+       rows, and the values stage adds the offset term, rounds once and
+       saturates. The round trip stays at 5 beats. The value is no longer
+       rounded after the front end, so it can differ from the FFE's by about
+       one LSB, and more where the front end saturates. The branch does not
+       feed the data output.
+     - ``slicer_*`` against the model of the new rule (gains and offsets
+       changing between beats), ``timing_round_trip`` (5 beats), the other
+       ``timing_*`` ci tests and ``timing_jitter*`` of the long suite,
+       ``lane_*``, the unit's synthesis at P = 160

@@ -3,11 +3,11 @@ Lane front end, equalizer, timing branch and eye histogram
 
 These four units sit at the head of every physical lane. The front end
 (``ajr_frontend``) corrects offset and gain in the input stage and runs the
-digital AGC. Its output feeds two branches side by side: the FFE
-(``ajr_ffe``), which equalizes all P symbols of a beat for the MLSE, and the
-timing branch (``ajr_slicer``), which equalizes only the K phase-detector
-positions and makes tentative decisions for clock recovery, LMS and the
-health monitor. The shared eye histogram (``ajr_eye_hist``) counts the timing
+digital AGC. Its output feeds the FFE (``ajr_ffe``), which equalizes all P
+symbols of a beat for the MLSE. The timing branch (``ajr_slicer``) takes the
+ADC word beside the front end, with the front end's gain and offset, equalizes
+only the K phase-detector positions and makes tentative decisions for clock
+recovery, LMS and the health monitor. The shared eye histogram (``ajr_eye_hist``) counts the timing
 branch's equalized values of one selected lane.
 
 =============== ============ ===============================================
@@ -15,7 +15,7 @@ Unit            Latency      Output
 =============== ============ ===============================================
 ajr_frontend    1 beat       ``fe_data``, P x 8 bits, saturated
 ajr_ffe         2 beats      ``out_data``, P x 8 bits, with the bank tag
-ajr_slicer      2 beats      ``pd[K]``, with the bank tag
+ajr_slicer      3 beats      ``pd[K]``, with the bank tag, from the ADC word
 ajr_eye_hist    n/a          64 bins of 16 bits
 =============== ============ ===============================================
 
@@ -54,7 +54,10 @@ registered where they enter the lane. A change of ``agc_gain`` in beat b
 therefore first scales the samples taken in beat b + 2, a change of
 ``fe_offset`` those of beat b + 2 and a change of ``fe_gain_trim`` those of
 beat b + 3. ``fe_valid`` is ``adc_valid`` of the previous beat, forced low
-while ``soft_reset`` is high.
+while ``soft_reset`` is high. The front end also gives the timing branch G and
+``fe_offset`` one cycle ahead of the samples they scale (``scale_factor`` and
+``scale_offset``, the registers that the input stage's digits and bias are
+formed from).
 
 AGC loop
 ~~~~~~~~
@@ -163,21 +166,58 @@ no symbol belongs to two chains (below). At P = 160 that gives K = 32, which
 ``ajr_cfg_small`` also picks for every P of 128 or more that is a multiple
 of 32.
 
-For each position the first stage computes the equalized value of the
-position's symbol and of the three symbols before it, with exactly the FFE's
-formula, taps and rounding, straight from the front-end samples in one
-multiply-add tree per value. It keeps enough history of the previous beat
-for the first position. It also registers the sign bits of the samples
-under each tap of the position's own value, and two sets of bank constants
-of the entering bank: the sixteen expected levels, and the sums of adjacent
-expected levels E[4a + b] + E[4(a + 1) + b] that serve as decision
-thresholds. The constants depend only on the bank, so we form them here,
-beside the multiply-add trees, and the decision stage starts from registers
-alone. Every group of four positions has its own copy of the constants, so
-each bit drives sixteen comparators or subtracters instead of a tree of
-buffers.
+For each position the branch computes the equalized value of the position's
+symbol and of the three symbols before it. It starts from the ADC word, in the
+cycle in which the front end corrects it, so that its first stage runs beside
+the front end's input stage and the timing loop keeps its round trip of 5 beats
+(chapter "Lane adaptation and clock recovery", section "Timing"). Within a
+beat the front end is affine in x, so the gain and offset can go into the taps.
+Symbol n gets
 
-The second stage decides the chain of four symbols. The rule for one symbol
+  y(n) = sat8(floor((sum over j of t_j · (x - o) · G + 2^12) / 2^13))
+
+with x = x[n + NUM_PRE - j], t_j tap j of the bank (64 for the main tap), and
+o and G the offset and gain of the beat that x came in. The sum is exact and
+rounded once, at the end. Three stages do the work:
+
+1. The scale stage runs one cycle ahead of the word, in every cycle. It reads
+   the active bank and the front end's ``scale_factor`` and ``scale_offset``,
+   and registers t_j · G for the new beat and for the last valid beat (whose
+   samples are the history of the first positions), -o · G of the new beat,
+   the sums of the taps that fall on the new beat and on the last one for
+   each split between them, the expected levels and the tag.
+2. The products stage works beside the front end's input stage. Each product
+   x · t_j · G is written as seven rows, t_j · G masked by one bit of x, and a
+   tree of 3:2 counters takes the 7 · NUM_TAPS rows of a value down to two
+   carry-save rows, with no carry chain. The offset term of every split is
+   formed here from the registered sums, -o · G of each beat times the sum of
+   its taps.
+3. The values stage adds the two rows, the offset term of the value's split
+   and one constant for the row encoding and the rounding, and saturates. It
+   also registers the sign bits of the front end's samples under each tap of
+   the position's own value, which arrive from the front end's output
+   register in this cycle, and two sets of bank constants: the sixteen
+   expected levels, and the sums of adjacent expected levels E[4a + b] +
+   E[4(a + 1) + b] that serve as decision thresholds. We form the constants
+   here so that the decision stage starts from registers alone. Every group
+   of four positions has its own copy of the constants, so each bit drives
+   sixteen comparators or subtracters instead of a tree of buffers.
+
+For example, at P = 160 position 0 (FFE output 4) has taps 5 to 11 on the
+last beat's samples for its own value, and taps 2 to 11 for the value three
+symbols back. Those products take the last beat's t_j · G, and the two
+values' offset terms take the last beat's -o · G times the sum of those taps.
+
+The value is not always the FFE's output for the same symbol. The FFE sums
+the front end's samples, each already rounded to an integer and saturated to
+8 bits, and rounds again. Where no sample is saturated the two differ by at
+most sum |t_j| / 128 + 1/2 before the final rounding, which is about one LSB
+at the usual taps. Where the front end saturates a sample, the timing branch
+uses the sample as it would be without saturation. The branch never feeds the
+data output. Its values and errors go to clock recovery, the LMS and level
+adaptation, the health monitor's MSE and the eye histogram.
+
+The decision stage decides the chain of four symbols. The rule for one symbol
 is a 1+αD slicer: given the previous decision b, a symbol with value y gets
 the level
 
@@ -207,18 +247,22 @@ level_prev   decision of the symbol before it
 err          sat8(value - E[4 · level + level_prev])
 err_prev     sat8(value of the symbol before - E[4 · level_prev + b]),
              with b the decision two symbols back
-value        the position's equalized value, equal to the FFE's output
-x_sign[j]    sign bit of x[n + NUM_PRE - j], the sample under tap j, for
-             j below NUM_TAPS, and zero above
+value        the position's equalized value y
+x_sign[j]    sign bit of the front end's sample under tap j, fe[n +
+             NUM_PRE - j], for j below NUM_TAPS, and zero above
 ============ =============================================================
 
-``pd_tag`` is ``active_sel`` of the cycle in which the beat entered. The
-taps, thresholds and expected levels all come from that bank in that cycle,
-so, as in the FFE, a bank is never read after the cycle in which its beat
-enters.
+``pd_tag`` is ``active_sel`` of the scale stage, the cycle before the beat's
+ADC word. The taps, thresholds and expected levels all come from that bank in
+that cycle and travel with the beat, so a bank is never read again for it.
+That is two cycles before the FFE reads the bank for the same beat, so after a
+swap a few more of the branch's beats carry the old tag, which the adaptation
+sequencer discards.
 
-On a noiseless 1+0.6D signal at the default levels every decision is right
-and every error is zero. With noise, a single pass started from a guessed
+On a noiseless 1+0.6D signal every decision is right and every error is
+zero. The testbench sends that signal at half the default levels through a
+gain of 2.0, because the ADC word has too few bits for the default levels at a
+gain of 1.0, with the expected levels doubled to match. With noise, a single pass started from a guessed
 level does badly, because a one-level error in b moves the expected level by
 0.6 · 32 = 19.2, more than half the 32-LSB level spacing, so a wrong start
 tends to travel along the chain. The four passes avoid that, because the
@@ -226,11 +270,13 @@ wrong ones pile up large errors. The table gives the share of wrong
 tentative decisions on a 1+0.6D signal at the default levels, with Gaussian
 noise of the given RMS added at the front-end output. It was measured with
 the timing-branch testbench at P = 160, K = 16 and 12 taps over 20,000 beats
-(``+noise=30``, ``42`` and ``60`` with ``+seed=5``). At 4.2 LSB a PAM4 slicer
-with exact feedback would have a symbol error rate of about 1e-4. The
-``slicer_noise_p160_t12`` test of ``make test`` repeats the 4.2 LSB case over
-10,000 beats and gave 2.7e-3 (175 of 63,936) at K = 32. A single pass started from the
-nearest of the sixteen expected levels gave 3.9e-2 at 3.0 LSB.
+(``+noise=30``, ``42`` and ``60`` with ``+seed=5``), when the branch still took
+the front end's output. At 4.2 LSB a PAM4 slicer with exact feedback would
+have a symbol error rate of about 1e-4. The ``slicer_noise_p160_t12`` test of
+``make test`` repeats the 4.2 LSB case over 10,000 beats at K = 32, now with
+noise of 2.1 ADC steps added to the ADC word, and gave 2.0e-3 (125 of
+63,936). A single pass started from the nearest of the sixteen expected levels
+gave 3.9e-2 at 3.0 LSB.
 
 ============ ============================ =================================
 Noise (LSB)  Half level spacing / noise   Wrong tentative decisions
@@ -277,8 +323,10 @@ p160_t12, t16       banks and swaps every 2 to 6 beats that load the
                     saturation
 slicer_p32_t8,      Every field of every position against the model, with
 p64_t16, p160_t8,   the same bank changes as the FFE and disordered levels,
-p160_t12            and exact decisions with zero error on a noiseless
-                    1+0.6D signal
+p160_t12            gains of 0 to 1,023 and offsets of -128 to 127 that
+                    change between beats, so the history products take
+                    another gain than the new ones, and exact decisions
+                    with zero error on a noiseless 1+0.6D signal
 slicer_noise_p160   The same checks on 10,000 beats, with noise of 4.2 LSB
 _t12                on the 1+0.6D part, and the share of wrong decisions
                     reported
@@ -352,6 +400,10 @@ Known limits
   time at a noise of 4.2 LSB, where a slicer with exact feedback would be
   wrong about 1e-4 of the time. Clock recovery, LMS and the health monitor
   must tolerate that.
+* The timing branch's value can differ from the FFE's output for the same
+  symbol by about one LSB, and by more where the front end saturates a
+  sample (section "Timing branch"). The timing-loop runs at the operating
+  points gave the same phase error and lock times as before the change.
 * The slicer tests check the decision rule against a model of the same rule.
   Only the noiseless case checks the decisions against the transmitted
   symbols.

@@ -177,7 +177,8 @@ where Cp is the correction scaled like the proportional term and held within
 registers only, so the one stage from the slicer's register to the code sums
 the detector, adds, clamps and accumulates. The round trip from a code
 leaving the block to the first code that responds to it is therefore 5
-beats: the PHY's beat, the front end, two slicer stages and this stage.
+beats: the PHY's beat, three slicer stages (the first beside the front end's
+input stage) and this stage.
 
 The integrator runs one beat behind the detector, off the critical path:
 
