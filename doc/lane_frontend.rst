@@ -217,6 +217,24 @@ uses the sample as it would be without saturation. The branch never feeds the
 data output. Its values and errors go to clock recovery, the LMS and level
 adaptation, the health monitor's MSE and the eye histogram.
 
+The timing loop sees no difference at its operating points. With the branch
+started from the ADC word, the runs of ``make test-long`` gave the figures
+below, against those of the branch that took the front end's output (chapter
+"Lane adaptation and clock recovery"). The ci runs of ``make test``
+(``timing_cold_lock``, ``timing_seeded_lock``, ``timing_jitter`` and the 0 ppm
+runs) moved by no more than their run-to-run spread, and ``timing_round_trip``
+still measures 5 beats.
+
+========================= ======================= =========================
+Test                      Before (RMS, UI)        From the ADC word (RMS, UI)
+========================= ======================= =========================
+timing_jitter_low_snr     0.0180 to 0.0183        0.0181 to 0.0183
+timing_jitter_long        0.0159 to 0.0163        0.0159 to 0.0163
+timing_jitter_lms_long    0.0197 and 0.0199       0.0195 and 0.0198
+========================= ======================= =========================
+
+Every run had no slip and no lock loss.
+
 The decision stage decides the chain of four symbols. The rule for one symbol
 is a 1+αD slicer: given the previous decision b, a symbol with value y gets
 the level
@@ -402,8 +420,8 @@ Known limits
   must tolerate that.
 * The timing branch's value can differ from the FFE's output for the same
   symbol by about one LSB, and by more where the front end saturates a
-  sample (section "Timing branch"). The timing-loop runs at the operating
-  points gave the same phase error and lock times as before the change.
+  sample (section "Timing branch"). No test measures the effect of that on
+  the health monitor's MSE or on the eye histogram.
 * The slicer tests check the decision rule against a model of the same rule.
   Only the noiseless case checks the decisions against the transmitted
   symbols.

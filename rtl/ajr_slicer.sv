@@ -230,7 +230,9 @@ module ajr_slicer #(
     localparam int unsigned POS = (i + 1) * SPACING - 1;
 
     for (genvar c = 0; c < CHAIN; c++) begin : g_chain
-      sum_t tree[TREE_SIZE];
+      // All levels share one array, which the simulator must split to see that no level
+      // reads itself
+      sum_t tree[TREE_SIZE]  /*verilator split_var*/;
 
       // Rows of every product
       for (genvar j = 0; j < NUM_TAPS; j++) begin : g_product
