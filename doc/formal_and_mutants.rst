@@ -314,8 +314,6 @@ Row     Change                      Why no test kills it
 ``m19`` The MLSE's starting path    Every state starts from the same metric whatever
         metric is all ones          the constant, and the wrapping compares see only
                                     differences.
-``m27`` The slicer's rounding cast  The wider value is truncated to the declared
-        is wider                    width of ``rounded``, which gives the same bits.
 ``m31`` ``need_phys`` defaults to   ``need_phys`` is read only when ``need`` is set,
         all ones                    and the search loop has then overwritten it.
 ``m36`` ``lowest`` defaults to all  ``lowest`` is read only when ``lowest_valid`` is
