@@ -120,7 +120,10 @@ module ajr_slicer #(
   offset_prod_t offset_now;
   offset_prod_t offset_last;
   scale_t [NUM_TAPS-1:0] scale_new;
+  scale_t [NUM_TAPS-1:0] scale_entered;
+  scale_t [NUM_TAPS-1:0] scale_held;
   scale_t [NUM_TAPS-1:0] scale_history;
+  logic last_entered;
   tap_sum_t [NUM_TAPS:0] split_new;
   tap_sum_t [NUM_TAPS:0] split_history;
   expected_t [NUM_EXPECTED-1:0] entry_expected;
@@ -137,17 +140,16 @@ module ajr_slicer #(
       assign taps[j] = banks[active_sel].taps[j];
     end
 
-    // Both history products are formed and the late in_valid only selects
-    scale_t history_entering;
-    scale_t history_held;
-
-    assign history_entering = SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_now}));
-    assign history_held = SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_last}));
-
+    // Both history products are registered, and the products stage selects with the
+    // registered valid. In_valid arrives with the ADC word's input delay, and synthesis
+    // moved a select here in front of the multiplier.
     always_ff @(posedge clk) begin
       scale_new[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, scale_factor}));
-      scale_history[j] <= entering ? history_entering : history_held;
+      scale_entered[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_now}));
+      scale_held[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_last}));
     end
+
+    assign scale_history[j] = last_entered ? scale_entered[j] : scale_held[j];
   end
 
   for (genvar m = 0; m <= NUM_TAPS; m++) begin : g_split
@@ -182,6 +184,14 @@ module ajr_slicer #(
     factor_now <= scale_factor;
     offset_now <= -(OFFSET_PROD_W'(scale_offset) * $signed({1'b0, scale_factor}));
     entry_tag  <= active_sel;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_entered <= 1'b0;
+    end else begin
+      last_entered <= entering;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
