@@ -283,7 +283,9 @@ Later draws added ``m31`` to ``m36`` in their place. The lines of ``m01``,
 ``m17`` (register block) and ``m16`` (deskew buffer) went when the register
 block came to decode its request in the setup phase and the deskew buffer
 to form the joining delay once for all lanes, and a draw from that commit
-added ``m37`` to ``m39``. ``mutants/units.txt``
+added ``m37`` to ``m39``. The line of ``m27`` (timing branch) went when the
+branch came to start from the ADC word, and a draw from that commit added
+``m40``, which fell in the MLSE. ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
 A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
@@ -320,7 +322,7 @@ Row     Change                      Why no test kills it
         ones in ``ajr_freq_share``  set, and the search loop has then overwritten it.
 ======= =========================== ==================================================
 
-All six look equivalent to the design by the reasoning in the table, so no
+All five look equivalent to the design by the reasoning in the table, so no
 test can kill them. Three of them are proved equivalent by eqy, and ``m19``
 by SymbiYosys.
 
@@ -367,11 +369,12 @@ edge out of reset. On the fault itself that second check (1.5 million
 variables over three steps) was stopped after 15 minutes. The fault is no
 longer a row, so nothing in the project depends on it.
 
-The sign-off rules allow two waived survivors. ``m27`` and ``m31`` are
-waived in the table, because each is the same circuit by inspection (a cast
-whose extra bits are cut off again, and a default that no path reads).
+The sign-off rules allow two waived survivors. ``m31`` is waived in the
+table, because it is the same circuit by inspection (a default that no path
+reads). ``m27``, a cast whose extra bits were cut off again, was waived in
+the same way until its line went.
 Any other survivor fails the run, unless the table marks it as a known
-survivor. No row is marked so now. Four of the six survivors change a reset
+survivor. No row is marked so now. Four of the five survivors change a reset
 value or a default that is overwritten before use, so later draws leave such
 lines out (see "Drawing").
 
