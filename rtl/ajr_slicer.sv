@@ -113,7 +113,8 @@ module ajr_slicer #(
 
   // Scale stage: the entering bank's taps times the gain of the beat in the next cycle and of
   // the last beat before it, the tap sums for the offset term and the offset times the gain.
-  // It runs in every cycle, so the bank and scale are read one cycle before the samples arrive.
+  // It runs in every cycle, on the bank read two cycles and the scale one cycle before the
+  // samples arrive.
   logic entering;
   logic [GAIN_W-1:0] factor_now;
   logic [GAIN_W-1:0] factor_last;
@@ -131,14 +132,32 @@ module ajr_slicer #(
 
   assign entering = in_valid && !soft_reset;
 
+  // Bank stage, a cycle before the scale stage. The bank is registered as it is read, so the
+  // multipliers start from registers.
   logic signed [NUM_TAPS-1:0][TAP_W-1:0] taps;
+  expected_t [NUM_EXPECTED-1:0] bank_expected;
+  logic bank_tag;
 
-  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_tap
+  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_bank_tap
     if (j == NUM_PRE) begin : g_main
       assign taps[j] = TAP_ONE;
     end else begin : g_other
-      assign taps[j] = banks[active_sel].taps[j];
+      logic signed [TAP_W-1:0] held;
+
+      always_ff @(posedge clk) begin
+        held <= banks[active_sel].taps[j];
+      end
+
+      assign taps[j] = held;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_expected <= banks[active_sel].expected;
+    bank_tag <= active_sel;
+  end
+
+  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_tap
 
     // Both history products are registered, and the products stage selects with the
     // registered valid. In_valid arrives with the ADC word's input delay, and synthesis
@@ -152,6 +171,7 @@ module ajr_slicer #(
     assign scale_history[j] = last_entered ? scale_entered[j] : scale_held[j];
   end
 
+  // Tap sums of every split, negated so that the offset times the gain needs no negation
   for (genvar m = 0; m <= NUM_TAPS; m++) begin : g_split
     tap_sum_t new_sum;
     tap_sum_t history_sum;
@@ -161,9 +181,9 @@ module ajr_slicer #(
       history_sum = '0;
       for (int j = 0; j < NUM_TAPS; j++) begin
         if (j < m) begin
-          new_sum = new_sum + TAP_SUM_W'($signed(taps[j]));
+          new_sum = new_sum - TAP_SUM_W'($signed(taps[j]));
         end else begin
-          history_sum = history_sum + TAP_SUM_W'($signed(taps[j]));
+          history_sum = history_sum - TAP_SUM_W'($signed(taps[j]));
         end
       end
     end
@@ -175,15 +195,15 @@ module ajr_slicer #(
   end
 
   always_ff @(posedge clk) begin
-    entry_expected <= banks[active_sel].expected;
+    entry_expected <= bank_expected;
   end
 
   // The beat's gain, offset and tag are taken in every cycle, in reset too, so the first beat
   // after reset has its own
   always_ff @(posedge clk) begin
     factor_now <= scale_factor;
-    offset_now <= -(OFFSET_PROD_W'(scale_offset) * $signed({1'b0, scale_factor}));
-    entry_tag  <= active_sel;
+    offset_now <= OFFSET_PROD_W'(scale_offset) * $signed({1'b0, scale_factor});
+    entry_tag  <= bank_tag;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -572,7 +592,7 @@ module ajr_slicer #(
   property p_tag_travels;
     @(posedge clk) disable iff (!rst_n)
     in_valid && !soft_reset ##1 !soft_reset [* 2] |=> pd_valid && pd_tag == $past(
-        active_sel, 4
+        active_sel, 5
     );
   endproperty
   a_tag_travels :
@@ -588,7 +608,7 @@ module ajr_slicer #(
 
   property p_decision_bank;
     @(posedge clk) disable iff (!rst_n) value_valid |-> value_tag == $past(
-        active_sel, 3
+        active_sel, 4
     );
   endproperty
   a_decision_bank :

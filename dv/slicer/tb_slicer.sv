@@ -144,7 +144,10 @@ module tb_slicer #(
     return a < b ? a : b;
   endfunction
 
-  // Bank, tag, gain and offset as they were in the cycle before the samples
+  // Bank and tag as they were two cycles before the samples, gain and offset as they were in
+  // the cycle before
+  ajr_bank_t bank_read;
+  logic bank_read_tag = 1'b0;
   ajr_bank_t entry_bank;
   logic entry_tag = 1'b0;
   int entry_gain = 128;
@@ -376,19 +379,17 @@ module tb_slicer #(
       in_valid = (rand32() % 12) != 0;
 
       if (phase == 4) begin
-        // Noiseless 1+aD signal through the clean bank, loaded in an idle beat, which is
-        // the cycle in which the first clean beat reads its bank
+        // Noiseless 1+aD signal through the clean bank, loaded two idle beats ahead, as the
+        // first clean beat reads its bank two cycles before its samples
         clean_beats++;
         if (clean_beats == 1) begin
-          in_valid = 1'b0;
           banks[0] = make_clean_bank();
           banks[1] = make_clean_bank();
           clean_offset = rand_range(-20, 20);
           scale_factor = GAIN_W'(CLEAN_GAIN);
           scale_offset = OFFSET_W'(clean_offset);
-        end else begin
-          in_valid = 1'b1;
         end
+        in_valid   = clean_beats > 2;
         active_sel = (rand32() & 1) != 0;
         for (int k = 0; k < P; k++) begin
           automatic int symbol = rand_range(0, 3);
@@ -496,8 +497,10 @@ module tb_slicer #(
     for (int k = 0; k < P; k++) begin
       next_sign[k] = front_end(int'($signed(in_data[k])), entry_offset, entry_gain) < 0;
     end
-    entry_bank = banks[active_sel];
-    entry_tag = active_sel;
+    entry_bank = bank_read;
+    entry_tag = bank_read_tag;
+    bank_read = banks[active_sel];
+    bank_read_tag = active_sel;
     entry_gain = int'(scale_factor);
     entry_offset = int'(scale_offset);
   end
