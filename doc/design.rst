@@ -152,8 +152,8 @@ ajr_slicer
   ``banks``.
   out: ``pd_valid``, ``pd_tag``, ``pd[K]`` of ``ajr_pd_pos_t`` (decision and
   previous decision, errors, equalized value, and the signs of the front-end
-  samples under each tap for LMS). It reads the bank only in the cycle before
-  the beat's ADC word.
+  samples under each tap for LMS). It reads the bank only in the cycle two
+  before the beat's ADC word.
 
 ajr_adapt
   in: ``lms_en``, ``level_adapt_en``, ``lms_shift``, ``swap_interval``,

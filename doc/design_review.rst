@@ -649,9 +649,10 @@ so.
        the jitter budget and the loop gains were set for 5.
      - Medium
      - The branch takes the ADC word beside the front end's input stage, so
-       the front end's register leaves the loop. A scale stage a cycle ahead
-       forms the taps times the beat's gain (and the last beat's gain for the
-       history), the products stage reduces each value to two carry-save
+       the front end's register leaves the loop. The bank is registered two
+       cycles ahead, a scale stage a cycle ahead forms the taps times the
+       beat's gain (and the last beat's gain for the history), the products
+       stage reduces each value to two carry-save
        rows, and the values stage adds the offset term, rounds once and
        saturates. The round trip stays at 5 beats. The value is no longer
        rounded after the front end, so it can differ from the FFE's by about

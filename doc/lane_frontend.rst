@@ -178,21 +178,23 @@ Symbol n gets
 
 with x = x[n + NUM_PRE - j], t_j tap j of the bank (64 for the main tap), and
 o and G the offset and gain of the beat that x came in. The sum is exact and
-rounded once, at the end. Three stages do the work:
+rounded once, at the end. Two stages run ahead of the word, in every cycle,
+and three stages take it:
 
-1. The scale stage runs one cycle ahead of the word, in every cycle. It reads
-   the active bank and the front end's ``scale_factor`` and ``scale_offset``,
-   and registers t_j · G for the new beat and for the last valid beat (whose
-   samples are the history of the first positions), -o · G of the new beat,
-   the sums of the taps that fall on the new beat and on the last one for
-   each split between them, the expected levels and the tag.
-2. The products stage works beside the front end's input stage. Each product
+1. The bank stage, two cycles ahead of the word, registers the taps, the
+   expected levels and the tag of the active bank.
+2. The scale stage, one cycle ahead, takes the front end's ``scale_factor``
+   and ``scale_offset`` and registers t_j · G for the new beat and for the
+   last valid beat (whose samples are the history of the first positions),
+   o · G of the new beat, and the negated sums of the taps that fall on the
+   new beat and on the last one for each split between them.
+3. The products stage works beside the front end's input stage. Each product
    x · t_j · G is written as seven rows, t_j · G masked by one bit of x, and a
    tree of 3:2 counters takes the 7 · NUM_TAPS rows of a value down to two
    carry-save rows, with no carry chain. The offset term of every split is
-   formed here from the registered sums, -o · G of each beat times the sum of
-   its taps.
-3. The values stage adds the two rows, the offset term of the value's split
+   formed here from the registered sums, o · G of each beat times the negated
+   sum of its taps.
+4. The values stage adds the two rows, the offset term of the value's split
    and one constant for the row encoding and the rounding, and saturates. It
    also registers the sign bits of the front end's samples under each tap of
    the position's own value, which arrive from the front end's output
@@ -270,12 +272,12 @@ x_sign[j]    sign bit of the front end's sample under tap j, fe[n +
              NUM_PRE - j], for j below NUM_TAPS, and zero above
 ============ =============================================================
 
-``pd_tag`` is ``active_sel`` of the scale stage, the cycle before the beat's
+``pd_tag`` is ``active_sel`` of the bank stage, two cycles before the beat's
 ADC word. The taps, thresholds and expected levels all come from that bank in
 that cycle and travel with the beat, so a bank is never read again for it.
-That is two cycles before the FFE reads the bank for the same beat, so after a
-swap a few more of the branch's beats carry the old tag, which the adaptation
-sequencer discards.
+That is three cycles before the FFE reads the bank for the same beat, so after
+a swap a few more of the branch's beats carry the old tag, which the
+adaptation sequencer discards.
 
 On a noiseless 1+0.6D signal every decision is right and every error is
 zero. The testbench sends that signal at half the default levels through a
