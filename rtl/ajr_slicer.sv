@@ -133,22 +133,27 @@ module ajr_slicer #(
   assign entering = in_valid && !soft_reset;
 
   // Bank stage, a cycle before the scale stage. The bank is registered as it is read, so the
-  // multipliers start from registers.
-  logic signed [NUM_TAPS-1:0][TAP_W-1:0] taps;
+  // multipliers start from registers. Each of the three multipliers of a tap and the tap sums
+  // get their own copy, to keep the fan-out of every bit low.
+  localparam int unsigned TAP_COPIES = 4;
+
+  logic signed [TAP_COPIES-1:0][NUM_TAPS-1:0][TAP_W-1:0] taps;
   expected_t [NUM_EXPECTED-1:0] bank_expected;
   logic bank_tag;
 
-  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_bank_tap
-    if (j == NUM_PRE) begin : g_main
-      assign taps[j] = TAP_ONE;
-    end else begin : g_other
-      logic signed [TAP_W-1:0] held;
+  for (genvar copy = 0; copy < TAP_COPIES; copy++) begin : g_bank_copy
+    for (genvar j = 0; j < NUM_TAPS; j++) begin : g_bank_tap
+      if (j == NUM_PRE) begin : g_main
+        assign taps[copy][j] = TAP_ONE;
+      end else begin : g_other
+        logic signed [TAP_W-1:0] held;
 
-      always_ff @(posedge clk) begin
-        held <= banks[active_sel].taps[j];
+        always_ff @(posedge clk) begin
+          held <= banks[active_sel].taps[j];
+        end
+
+        assign taps[copy][j] = held;
       end
-
-      assign taps[j] = held;
     end
   end
 
@@ -163,9 +168,9 @@ module ajr_slicer #(
     // registered valid. In_valid arrives with the ADC word's input delay, and synthesis
     // moved a select here in front of the multiplier.
     always_ff @(posedge clk) begin
-      scale_new[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, scale_factor}));
-      scale_entered[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_now}));
-      scale_held[j] <= SCALE_W'($signed(taps[j]) * $signed({1'b0, factor_last}));
+      scale_new[j] <= SCALE_W'($signed(taps[0][j]) * $signed({1'b0, scale_factor}));
+      scale_entered[j] <= SCALE_W'($signed(taps[1][j]) * $signed({1'b0, factor_now}));
+      scale_held[j] <= SCALE_W'($signed(taps[2][j]) * $signed({1'b0, factor_last}));
     end
 
     assign scale_history[j] = last_entered ? scale_entered[j] : scale_held[j];
@@ -181,9 +186,9 @@ module ajr_slicer #(
       history_sum = '0;
       for (int j = 0; j < NUM_TAPS; j++) begin
         if (j < m) begin
-          new_sum = new_sum - TAP_SUM_W'($signed(taps[j]));
+          new_sum = new_sum - TAP_SUM_W'($signed(taps[3][j]));
         end else begin
-          history_sum = history_sum - TAP_SUM_W'($signed(taps[j]));
+          history_sum = history_sum - TAP_SUM_W'($signed(taps[3][j]));
         end
       end
     end
@@ -233,7 +238,8 @@ module ajr_slicer #(
   logic [HIST-1:0][ADC_W-1:0] history;
   logic [WINDOW-1:0][ADC_W-1:0] window;
   sum_t [K-1:0][CHAIN-1:0][CARRY_ROWS-1:0] carry_rows;
-  sum_t [NUM_TAPS:0] offset_terms;
+  sum_t [NUM_TAPS:0] offset_new;
+  sum_t [NUM_TAPS:0] offset_history;
   logic products_valid;
   logic products_tag;
   expected_t [NUM_EXPECTED-1:0] products_expected;
@@ -252,7 +258,8 @@ module ajr_slicer #(
 
   for (genvar m = 0; m <= NUM_TAPS; m++) begin : g_offset
     always_ff @(posedge clk) begin
-      offset_terms[m] <= SUM_W'(offset_now * split_new[m]) + SUM_W'(offset_last * split_history[m]);
+      offset_new[m] <= SUM_W'(offset_now * split_new[m]);
+      offset_history[m] <= SUM_W'(offset_last * split_history[m]);
     end
   end
 
@@ -367,7 +374,7 @@ module ajr_slicer #(
       logic signed [SUM_W-SUM_FRAC-1:0] rounded;
 
       always_comb begin
-        sum = sum_t'(SUM_BIAS) + offset_terms[SPLIT];
+        sum = sum_t'(SUM_BIAS) + offset_new[SPLIT] + offset_history[SPLIT];
         for (int r = 0; r < CARRY_ROWS; r++) begin
           sum = sum + carry_rows[i][c][r];
         end
