@@ -182,7 +182,8 @@ rounded once, at the end. Two stages run ahead of the word, in every cycle,
 and three stages take it:
 
 1. The bank stage, two cycles ahead of the word, registers the taps, the
-   expected levels and the tag of the active bank.
+   expected levels and the tag of the active bank. Each tap has four copies,
+   one for each multiplier of the scale stage and one for the tap sums.
 2. The scale stage, one cycle ahead, takes the front end's ``scale_factor``
    and ``scale_offset`` and registers t_j · G for the new beat and for the
    last valid beat (whose samples are the history of the first positions),
@@ -191,11 +192,12 @@ and three stages take it:
 3. The products stage works beside the front end's input stage. Each product
    x · t_j · G is written as seven rows, t_j · G masked by one bit of x, and a
    tree of 3:2 counters takes the 7 · NUM_TAPS rows of a value down to two
-   carry-save rows, with no carry chain. The offset term of every split is
-   formed here from the registered sums, o · G of each beat times the negated
-   sum of its taps.
-4. The values stage adds the two rows, the offset term of the value's split
-   and one constant for the row encoding and the rounding, and saturates. It
+   carry-save rows, with no carry chain. The two offset products of every
+   split are formed here from the registered sums, o · G of each beat times
+   the negated sum of its taps.
+4. The values stage adds the two rows, the two offset products of the value's
+   split and one constant for the row encoding and the rounding, and
+   saturates. It
    also registers the sign bits of the front end's samples under each tap of
    the position's own value, which arrive from the front end's output
    register in this cycle, and two sets of bank constants: the sixteen

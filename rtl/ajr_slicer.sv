@@ -65,6 +65,29 @@ module ajr_slicer #(
 
   localparam cost_t COST_MAX = '1;
 
+  // Products of the scale stage and the offset terms, written as rows of the unsigned or wider
+  // operand masked by one bit of the signed 8-bit one. A multiplier of synthesis's own recoded
+  // the taps in a carry chain that every product of the tap shared, which missed the clock.
+  function automatic scale_t scale_product(logic signed [TAP_W-1:0] tap, logic [GAIN_W-1:0] gain);
+    scale_t sum;
+    sum = '0;
+    for (int b = 0; b < TAP_W - 1; b++) begin
+      sum = sum + (SCALE_W'(gain & {GAIN_W{tap[b]}}) << b);
+    end
+    return sum - (SCALE_W'(gain & {GAIN_W{tap[TAP_W-1]}}) << (TAP_W - 1));
+  endfunction
+
+  function automatic sum_t offset_product(offset_prod_t offset, tap_sum_t split);
+    sum_t extended;
+    sum_t sum;
+    extended = SUM_W'(offset);
+    sum = '0;
+    for (int b = 0; b < TAP_SUM_W - 1; b++) begin
+      sum = sum + ((extended & {SUM_W{split[b]}}) << b);
+    end
+    return sum - ((extended & {SUM_W{split[TAP_SUM_W-1]}}) << (TAP_SUM_W - 1));
+  endfunction
+
   // Carry-save reduction of the products stage. Every 3:2 level turns three rows into two, and
   // the rows left over pass to the next level.
   localparam int unsigned ROWS = NUM_TAPS * ADC_W;
@@ -168,9 +191,9 @@ module ajr_slicer #(
     // registered valid. In_valid arrives with the ADC word's input delay, and synthesis
     // moved a select here in front of the multiplier.
     always_ff @(posedge clk) begin
-      scale_new[j] <= SCALE_W'($signed(taps[0][j]) * $signed({1'b0, scale_factor}));
-      scale_entered[j] <= SCALE_W'($signed(taps[1][j]) * $signed({1'b0, factor_now}));
-      scale_held[j] <= SCALE_W'($signed(taps[2][j]) * $signed({1'b0, factor_last}));
+      scale_new[j] <= scale_product(taps[0][j], scale_factor);
+      scale_entered[j] <= scale_product(taps[1][j], factor_now);
+      scale_held[j] <= scale_product(taps[2][j], factor_last);
     end
 
     assign scale_history[j] = last_entered ? scale_entered[j] : scale_held[j];
@@ -207,7 +230,7 @@ module ajr_slicer #(
   // after reset has its own
   always_ff @(posedge clk) begin
     factor_now <= scale_factor;
-    offset_now <= OFFSET_PROD_W'(scale_offset) * $signed({1'b0, scale_factor});
+    offset_now <= scale_product(scale_offset, scale_factor);
     entry_tag  <= bank_tag;
   end
 
@@ -258,8 +281,8 @@ module ajr_slicer #(
 
   for (genvar m = 0; m <= NUM_TAPS; m++) begin : g_offset
     always_ff @(posedge clk) begin
-      offset_new[m] <= SUM_W'(offset_now * split_new[m]);
-      offset_history[m] <= SUM_W'(offset_last * split_history[m]);
+      offset_new[m] <= offset_product(offset_now, split_new[m]);
+      offset_history[m] <= offset_product(offset_last, split_history[m]);
     end
   end
 
@@ -594,6 +617,8 @@ module ajr_slicer #(
     else $error("phase-detector spacing out of range");
     assert (rows_at(LEVELS) <= CARRY_ROWS)
     else $error("carry-save reduction incomplete");
+    assert (OFFSET_W == TAP_W)
+    else $error("the offset product takes the offset as an 8-bit tap");
   end
 
   property p_tag_travels;
