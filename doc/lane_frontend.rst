@@ -381,9 +381,47 @@ ajr_slicer     292,417  2,718     +30               -346
 ajr_eye_hist   9,701    1,465     +1,590            +1,756
 ============== ======== ========= ================= =====================
 
-The timing branch's row is for K = 32 and the current decision stage. The
-other rows, and the timing branch's earlier figures at K = 16 (123,561
-cells, -223 ps before repair), come from runs before that change.
+The timing branch's row is for K = 32 and the decision stage, before the
+branch came to start from the ADC word. The other rows, and the timing
+branch's earlier figures at K = 16 (123,561 cells, -223 ps before repair),
+come from runs before that change.
+
+Before the change, the branch alone at P = 160 (``make synth
+SYNTH_TOP=ajr_slicer SYNTH_KEEP=``, three threads) had 341,704 cells and 2,734
+registers, met the layout estimate with 1 ps to spare, and missed the clock
+before repair by 199 ps at ``values``, on paths from ``active_sel`` through
+the bank's taps into the multiply-add trees. In the shipped build the same
+stage missed by 188 ps (chapter "Synthesis, timing and layout").
+
+The branch that starts from the ADC word was synthesized alone at P = 16 (the
+``ajr_slicer_p16`` wrapper that ``make pnr`` lays out, ``make pnr-unit
+PNR_UNIT=ajr_slicer_p16``, three threads). The table gives the worst slack
+before repair of each stage with every input at the full 1.0 ns delay.
+
+======================== ================== ==================================
+Stage (end point)        Slack before       Worst start
+                         repair (ps)
+======================== ================== ==================================
+Scale (``scale_new``)    +571               ``scale_factor``
+Products                 +656               ``in_data``
+(``carry_rows``)
+Offset products          +304               ``offset_now``
+(``offset_new``)
+Values (``values``)      above +701         
+Decision (``pd``)        +204               ``values``
+======================== ================== ==================================
+
+The unit has 70,657 cells and 2,902 registers and meets the layout estimate
+with 252 ps to spare. At P = 16 the earlier branch had 39,254 cells (chapter
+"Synthesis, timing and layout"), so the scale stage, the carry-save rows and
+the two offset products nearly double the unit at that size. Only the 200
+worst end points are listed by synthesis, and the values stage is not among
+them, so its figure is a bound. Two earlier versions of the new text were
+short of the clock in this run: with the bank read in the scale stage, the
+path from ``active_sel`` through the bank select into the tap multipliers
+(-234 ps), and with synthesis's own multipliers, which recoded each tap in a
+carry chain that its three products shared (-112 ps).
+
 
 The worst paths are the multipliers behind the late inputs: ``fe_offset`` to
 ``fe_data`` in the front end, and ``in_data`` through the product stage of
