@@ -197,8 +197,7 @@ and three stages take it:
    the negated sum of its taps.
 4. The values stage adds the two rows, the two offset products of the value's
    split and one constant for the row encoding and the rounding, and
-   saturates. It
-   also registers the sign bits of the front end's samples under each tap of
+   saturates. It also registers the sign bits of the front end's samples under each tap of
    the position's own value, which arrive from the front end's output
    register in this cycle, and two sets of bank constants: the sixteen
    expected levels, and the sums of adjacent expected levels E[4a + b] +
@@ -210,13 +209,14 @@ and three stages take it:
 For example, at P = 160 position 0 (FFE output 4) has taps 5 to 11 on the
 last beat's samples for its own value, and taps 2 to 11 for the value three
 symbols back. Those products take the last beat's t_j · G, and the two
-values' offset terms take the last beat's -o · G times the sum of those taps.
+values' offset products take the last beat's o · G times the negated sum of
+those taps.
 
 The value is not always the FFE's output for the same symbol. The FFE sums
 the front end's samples, each already rounded to an integer and saturated to
-8 bits, and rounds again. Where no sample is saturated the two differ by at
-most sum |t_j| / 128 + 1/2 before the final rounding, which is about one LSB
-at the usual taps. Where the front end saturates a sample, the timing branch
+8 bits, and rounds again. Where no sample is saturated the two sums differ
+by at most sum |t_j| / 128 before the final rounding, which is about one LSB
+at the usual taps, and the rounding can add one more. Where the front end saturates a sample, the timing branch
 uses the sample as it would be without saturation. The branch never feeds the
 data output. Its values and errors go to clock recovery, the LMS and level
 adaptation, the health monitor's MSE and the eye histogram.
