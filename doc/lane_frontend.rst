@@ -422,6 +422,13 @@ path from ``active_sel`` through the bank select into the tap multipliers
 (-234 ps), and with synthesis's own multipliers, which recoded each tap in a
 carry chain that its three products shared (-112 ps).
 
+The same unit was then laid out and checked (``make pnr-unit
+PNR_UNIT=ajr_slicer_p16``, three threads): 79,751 cells after layout, every
+net routed with no router DRC violation, setup slack +684.7 ps and hold slack
++54.2 ps at the slow corner, +1,397.2 ps and +23.3 ps at the fast corner, and
+the routed netlist proved equal to the RTL. The earlier branch had +339.7 ps
+of setup slack at the slow corner in the same layout.
+
 
 The worst paths are the multipliers behind the late inputs: ``fe_offset`` to
 ``fe_data`` in the front end, and ``in_data`` through the product stage of
