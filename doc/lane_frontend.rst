@@ -234,10 +234,17 @@ Test                      Before (RMS, UI)        From the ADC word (RMS, UI)
 ========================= ======================= =========================
 timing_jitter_low_snr     0.0180 to 0.0183        0.0181 to 0.0183
 timing_jitter_long        0.0159 to 0.0163        0.0159 to 0.0163
-timing_jitter_lms_long    0.0197 and 0.0199       0.0195 and 0.0198
+timing_jitter_lms_long    0.0197 and 0.0199       0.0196 and 0.0200
 ========================= ======================= =========================
 
-Every run had no slip and no lock loss.
+Every run had no slip and no lock loss. The LMS runs stay under 0.02 UI, as
+the test requires, but the second one only just (it prints as 0.0200). An
+earlier version of the change, which read the bank one cycle later, gave
+0.0195 and 0.0198 there, so the LMS figure moves by a few ten-thousandths of
+a UI with the bank's timing alone. The two runs without LMS were made on that
+earlier version. Its values are the same, and with LMS off the bank's timing
+does not reach the loop, which the ci run of ``timing_jitter`` on the final
+text confirms (0.0159 and 0.0160 UI, as before).
 
 The decision stage decides the chain of four symbols. The rule for one symbol
 is a 1+αD slicer: given the previous decision b, a symbol with value y gets
