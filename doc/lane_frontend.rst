@@ -182,8 +182,7 @@ rounded once, at the end. Two stages run ahead of the word, in every cycle,
 and three stages take it:
 
 1. The bank stage, two cycles ahead of the word, registers the taps, the
-   expected levels and the tag of the active bank. Each tap has four copies,
-   one for each multiplier of the scale stage and one for the tap sums.
+   expected levels and the tag of the active bank.
 2. The scale stage, one cycle ahead, takes the front end's ``scale_factor``
    and ``scale_offset`` and registers t_j · G for the new beat and for the
    last valid beat (whose samples are the history of the first positions),
@@ -423,7 +422,10 @@ with 252 ps to spare. At P = 16 the earlier branch had 39,254 cells (chapter
 "Synthesis, timing and layout"), so the scale stage, the carry-save rows and
 the two offset products nearly double the unit at that size. Only the 200
 worst end points are listed by synthesis, and the values stage is not among
-them, so its figure is a bound. Two earlier versions of the new text were
+them, so its figure is a bound. The run was made on a text that gave every
+tap four registers, one for each of its multipliers and one for the tap sums.
+Synthesis merged them into one, so the text now has one, and the run was not
+repeated. Two earlier versions of the new text were
 short of the clock in this run: with the bank read in the scale stage, the
 path from ``active_sel`` through the bank select into the tap multipliers
 (-234 ps), and with synthesis's own multipliers, which recoded each tap in a

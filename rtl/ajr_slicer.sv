@@ -156,27 +156,22 @@ module ajr_slicer #(
   assign entering = in_valid && !soft_reset;
 
   // Bank stage, a cycle before the scale stage. The bank is registered as it is read, so the
-  // multipliers start from registers. Each of the three multipliers of a tap and the tap sums
-  // get their own copy, to keep the fan-out of every bit low.
-  localparam int unsigned TAP_COPIES = 4;
-
-  logic signed [TAP_COPIES-1:0][NUM_TAPS-1:0][TAP_W-1:0] taps;
+  // multipliers start from registers.
+  logic signed [NUM_TAPS-1:0][TAP_W-1:0] taps;
   expected_t [NUM_EXPECTED-1:0] bank_expected;
   logic bank_tag;
 
-  for (genvar copy = 0; copy < TAP_COPIES; copy++) begin : g_bank_copy
-    for (genvar j = 0; j < NUM_TAPS; j++) begin : g_bank_tap
-      if (j == NUM_PRE) begin : g_main
-        assign taps[copy][j] = TAP_ONE;
-      end else begin : g_other
-        logic signed [TAP_W-1:0] held;
+  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_bank_tap
+    if (j == NUM_PRE) begin : g_main
+      assign taps[j] = TAP_ONE;
+    end else begin : g_other
+      logic signed [TAP_W-1:0] held;
 
-        always_ff @(posedge clk) begin
-          held <= banks[active_sel].taps[j];
-        end
-
-        assign taps[copy][j] = held;
+      always_ff @(posedge clk) begin
+        held <= banks[active_sel].taps[j];
       end
+
+      assign taps[j] = held;
     end
   end
 
@@ -186,14 +181,13 @@ module ajr_slicer #(
   end
 
   for (genvar j = 0; j < NUM_TAPS; j++) begin : g_tap
-
     // Both history products are registered, and the products stage selects with the
     // registered valid. In_valid arrives with the ADC word's input delay, and synthesis
     // moved a select here in front of the multiplier.
     always_ff @(posedge clk) begin
-      scale_new[j] <= scale_product(taps[0][j], scale_factor);
-      scale_entered[j] <= scale_product(taps[1][j], factor_now);
-      scale_held[j] <= scale_product(taps[2][j], factor_last);
+      scale_new[j] <= scale_product(taps[j], scale_factor);
+      scale_entered[j] <= scale_product(taps[j], factor_now);
+      scale_held[j] <= scale_product(taps[j], factor_last);
     end
 
     assign scale_history[j] = last_entered ? scale_entered[j] : scale_held[j];
@@ -209,9 +203,9 @@ module ajr_slicer #(
       history_sum = '0;
       for (int j = 0; j < NUM_TAPS; j++) begin
         if (j < m) begin
-          new_sum = new_sum - TAP_SUM_W'($signed(taps[3][j]));
+          new_sum = new_sum - TAP_SUM_W'($signed(taps[j]));
         end else begin
-          history_sum = history_sum - TAP_SUM_W'($signed(taps[3][j]));
+          history_sum = history_sum - TAP_SUM_W'($signed(taps[j]));
         end
       end
     end
