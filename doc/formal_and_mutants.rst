@@ -294,7 +294,10 @@ A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
 as a known survivor. The proof of ``m19`` came later and ran with the MLSE
 rows alone (``mutants/run.sh mlse``, one mutant at a time, 2 minutes), which
 gave ``m19`` as equivalent and ``m32`` and ``m33`` as killed. So 24 rows are
-killed, 4 are proved equivalent and 2 are waived. The test ``dv/csr/mutant_csr_lanes.test`` was added for
+killed, 4 are proved equivalent and 2 are waived. After ``m27`` left, the
+MLSE rows were run again alone (``mutants/run.sh mlse``, one at a time), and
+``mlse_p160_a2`` kills ``m40``, so 25 rows are killed, 4 are proved
+equivalent and 1 is waived. The full run was not repeated. The test ``dv/csr/mutant_csr_lanes.test`` was added for
 two earlier survivors that routed one lane's CSR field to the next lane, the
 top-level register test loads a bank through the shadow and reads it back
 from the active bank, which kills ``m20``, and the clock-recovery unit test
