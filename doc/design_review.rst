@@ -661,4 +661,7 @@ so.
      - ``slicer_*`` against the model of the new rule (gains and offsets
        changing between beats), ``timing_round_trip`` (5 beats), the other
        ``timing_*`` ci tests and ``timing_jitter*`` of the long suite,
-       ``lane_*``, the unit's synthesis at P = 160
+       ``lane_*``, six top-level ci tests, and the layout of
+       ``ajr_slicer_p16`` (+204 ps before repair, routed and proved equal).
+       The unit at P = 160 and the shipped build were not synthesized
+       again: open
