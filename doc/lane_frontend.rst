@@ -480,6 +480,9 @@ Known limits
   symbol by about one LSB, and by more where the front end saturates a
   sample (section "Timing branch"). No test measures the effect of that on
   the health monitor's MSE or on the eye histogram.
+* The timing branch that starts from the ADC word was synthesized and laid
+  out only at P = 16. Neither the unit at P = 160 nor the shipped build has
+  been synthesized with it, so its slack at the shipped size is not known.
 * The slicer tests check the decision rule against a model of the same rule.
   Only the noiseless case checks the decisions against the transmitted
   symbols.
