@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T4. C1 is a change of clock recovery made after its S-curve and its late
+to T6. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
@@ -705,3 +705,28 @@ so.
        limits under transfers of ±256 (a swapped upper-bit choice fails
        it), the timing-loop ci tests. The restructured unit has not been
        synthesized, so whether it meets the clock is open
+   * - T6
+     - The timing branch's entry stage formed every value from the front
+       end's output register in one multiply-add tree with its carry chain,
+       rounding and saturation, and missed the clock before repair (-188 ps
+       at ``values`` in the shipped build). Splitting it into two stages
+       the plain way would make the timing loop's round trip 6 beats, while
+       the jitter budget and the loop gains were set for 5.
+     - Medium
+     - The branch takes the ADC word beside the front end's input stage, so
+       the front end's register leaves the loop. The bank is registered two
+       cycles ahead, a scale stage a cycle ahead forms the taps times the
+       beat's gain (and the last beat's gain for the history), the products
+       stage reduces each value to two carry-save
+       rows, and the values stage adds the offset term, rounds once and
+       saturates. The round trip stays at 5 beats. The value is no longer
+       rounded after the front end, so it can differ from the FFE's by about
+       one LSB, and more where the front end saturates. The branch does not
+       feed the data output.
+     - ``slicer_*`` against the model of the new rule (gains and offsets
+       changing between beats), ``timing_round_trip`` (5 beats), the other
+       ``timing_*`` ci tests and ``timing_jitter*`` of the long suite,
+       ``lane_*``, six top-level ci tests, and the layout of
+       ``ajr_slicer_p16`` (+204 ps before repair, routed and proved equal).
+       The unit at P = 160 and the shipped build were not synthesized
+       again: open

@@ -286,7 +286,9 @@ to form the joining delay once for all lanes, and a draw from that commit
 added ``m37`` to ``m39``. The lines of ``m15`` and ``m18`` (clock recovery)
 went when a lock loss came to hold the frequency and the transfer came to
 enter the integrator's low bits only, and a draw from that commit added
-``m40`` (frequency sharing) and ``m41`` (lane). ``mutants/units.txt``
+``m40`` (frequency sharing) and ``m41`` (lane). The line of ``m27`` (timing
+branch) went when the branch came to start from the ADC word, and a draw
+from that commit added ``m42``, which fell in the MLSE. ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
 A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
@@ -295,7 +297,10 @@ A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
 as a known survivor. The proof of ``m19`` came later and ran with the MLSE
 rows alone (``mutants/run.sh mlse``, one mutant at a time, 2 minutes), which
 gave ``m19`` as equivalent and ``m32`` and ``m33`` as killed. So 24 rows are
-killed, 4 are proved equivalent and 2 are waived. The test ``dv/csr/mutant_csr_lanes.test`` was added for
+killed, 4 are proved equivalent and 2 are waived. After ``m27`` left, the
+MLSE rows were run again alone (``mutants/run.sh mlse``, one at a time), and
+``mlse_p160_a2`` kills ``m40``, so 25 rows are killed, 4 are proved
+equivalent and 1 is waived. The full run was not repeated. The test ``dv/csr/mutant_csr_lanes.test`` was added for
 two earlier survivors that routed one lane's CSR field to the next lane, the
 top-level register test loads a bank through the shadow and reads it back
 from the active bank, which kills ``m20``, and the clock-recovery unit test
@@ -317,15 +322,13 @@ Row     Change                      Why no test kills it
 ``m19`` The MLSE's starting path    Every state starts from the same metric whatever
         metric is all ones          the constant, and the wrapping compares see only
                                     differences.
-``m27`` The slicer's rounding cast  The wider value is truncated to the declared
-        is wider                    width of ``rounded``, which gives the same bits.
 ``m31`` ``need_phys`` defaults to   ``need_phys`` is read only when ``need`` is set,
         all ones                    and the search loop has then overwritten it.
 ``m36`` ``lowest`` defaults to all  ``lowest`` is read only when ``lowest_valid`` is
         ones in ``ajr_freq_share``  set, and the search loop has then overwritten it.
 ======= =========================== ==================================================
 
-All six look equivalent to the design by the reasoning in the table, so no
+All five look equivalent to the design by the reasoning in the table, so no
 test can kill them. Three of them are proved equivalent by eqy, and ``m19``
 by SymbiYosys.
 
@@ -372,11 +375,12 @@ edge out of reset. On the fault itself that second check (1.5 million
 variables over three steps) was stopped after 15 minutes. The fault is no
 longer a row, so nothing in the project depends on it.
 
-The sign-off rules allow two waived survivors. ``m27`` and ``m31`` are
-waived in the table, because each is the same circuit by inspection (a cast
-whose extra bits are cut off again, and a default that no path reads).
+The sign-off rules allow two waived survivors. ``m31`` is waived in the
+table, because it is the same circuit by inspection (a default that no path
+reads). ``m27``, a cast whose extra bits were cut off again, was waived in
+the same way until its line went.
 Any other survivor fails the run, unless the table marks it as a known
-survivor. No row is marked so now. Four of the six survivors change a reset
+survivor. No row is marked so now. Four of the five survivors change a reset
 value or a default that is overwritten before use, so later draws leave such
 lines out (see "Drawing").
 
