@@ -1,11 +1,13 @@
 // Common frequency estimate and master election.
 // An elected master lane moves a clamped share of its integrator into F every
 // beat, and we hand the same amount to every tracking lane to subtract, so no
-// lane's total frequency moves. When the master's health drops the transfer
-// stops in that beat and only resumes from the new master after a settle
-// delay, so F never jumps. The common step (the master's step, or F without a
-// master, or before F is valid the step of the lowest tracking lane that has
-// taken a good marker) also drives the reference phase accumulator.
+// lane's total frequency moves. The transfer leaves this unit from a register
+// that F also adds, and its gate is decided a beat ahead from the next master
+// and this beat's health, so the transfer stops one beat after the master's
+// health drops and resumes from the new master after a settle delay. The common
+// step (the master's step, or F without a master, or before F is valid the step
+// of the lowest tracking lane that has taken a good marker) also drives the
+// reference phase accumulator.
 module ajr_freq_share #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned NUM_PHYS = ajr_pkg::ajr_num_phys(CFG)
@@ -129,7 +131,7 @@ module ajr_freq_share #(
   logic signed [INTEG_W-1:0] master_integ;
   logic signed [INTEG_W-1:0] share;
   logic signed [ STEP_W-1:0] share_clamped;
-  logic signed [ STEP_W-1:0] delta;
+  logic                      gate_next;
   logic                      gate;
 
   assign master_integ = integrator_all[master];
@@ -148,17 +150,19 @@ module ajr_freq_share #(
     end
   end
 
+  // Gate of the next beat: the master of the next beat is a candidate now, and its settle
+  // count will have run out. The election only names candidates, so next_valid covers health.
+  assign gate_next = enable && next_valid && !changed && (settle <= SETTLE_W'(1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delta <= '0;
+      gate     <= 1'b0;
+      transfer <= '0;
     end else begin
-      delta <= share_clamped;
+      gate     <= gate_next;
+      transfer <= gate_next ? share_clamped : '0;
     end
   end
-
-  // The master's health gates the transfer in the same beat
-  assign gate = enable && keep && (settle == '0);
-  assign transfer = gate ? delta : '0;
 
   // Common frequency
 
@@ -179,34 +183,6 @@ module ajr_freq_share #(
     end
   end
 
-  // Next F. The lanes' health reaches F through the gate, so the sum is formed from delta
-  // rather than the gated transfer, and carry-select: delta stays within the transfer limit, so
-  // the upper bits of F only move by one, and their neighbours are formed from F alone.
-  localparam int unsigned LOW_W = $clog2(TRANSFER_LIMIT) + 2;
-  localparam int unsigned HIGH_W = STEP_W - LOW_W;
-
-  logic [LOW_W:0] low_sum;
-  logic [HIGH_W-1:0] high_up;
-  logic [HIGH_W-1:0] high_down;
-  logic [HIGH_W-1:0] high_next;
-  logic signed [STEP_W-1:0] freq_sum;
-
-  assign low_sum   = {1'b0, freq[LOW_W-1:0]} + {1'b0, delta[LOW_W-1:0]};
-  assign high_up   = freq[STEP_W-1:LOW_W] + HIGH_W'(1);
-  assign high_down = freq[STEP_W-1:LOW_W] - HIGH_W'(1);
-
-  always_comb begin
-    if (low_sum[LOW_W] && !delta[STEP_W-1]) begin
-      high_next = high_up;
-    end else if (!low_sum[LOW_W] && delta[STEP_W-1]) begin
-      high_next = high_down;
-    end else begin
-      high_next = freq[STEP_W-1:LOW_W];
-    end
-  end
-
-  assign freq_sum = {high_next, low_sum[LOW_W-1:0]};
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq       <= '0;
@@ -215,7 +191,7 @@ module ajr_freq_share #(
       freq       <= '0;
       freq_valid <= 1'b0;
     end else if (gate) begin
-      freq       <= freq_sum;
+      freq       <= freq + transfer;
       freq_valid <= 1'b1;
     end
   end
@@ -293,16 +269,24 @@ module ajr_freq_share #(
       freq
   )) >= -TRANSFER_LIMIT);
 
-  a_delta_within_low_bits :
+  a_transfer_within_clamp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      delta <= TRANSFER_LIMIT && delta >= -TRANSFER_LIMIT);
+      transfer <= TRANSFER_LIMIT && transfer >= -TRANSFER_LIMIT);
 
-  a_freq_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) freq_sum == freq + delta);
+  a_freq_takes_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 1'b1 |-> freq == $past(
+      freq
+  ) + $past(
+      transfer
+  ) || !freq_valid);
 
   a_no_transfer_without_master :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      transfer != '0 |-> master_valid && candidate_all[master] && settle == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) transfer != '0 |-> master_valid && $past(
+      candidate_all[master]
+  ) && settle == '0);
+
+  a_transfer_only_when_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate |-> transfer == '0);
 
   a_ref_code_step :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 1'b1 |-> PI_W'(ref_pi_code - $past(
