@@ -94,6 +94,7 @@ module tb_freq_share #(
   int m_master;
   bit m_valid;
   int m_settle;
+  bit m_gate;
   int m_delta;
   int m_freq;
   bit m_freq_valid;
@@ -107,6 +108,7 @@ module tb_freq_share #(
     m_master = 0;
     m_valid = 0;
     m_settle = 0;
+    m_gate = 0;
     m_delta = 0;
     m_freq = 0;
     m_freq_valid = 0;
@@ -124,8 +126,9 @@ module tb_freq_share #(
     return m_valid && candidate(m_master);
   endfunction
 
+  // The gate of a beat is decided in the beat before, from the master elected for it
   function automatic bit model_gate();
-    return enable && model_keep() && m_settle == 0;
+    return m_gate;
   endfunction
 
   function automatic int clamp(int value, int bound);
@@ -223,6 +226,7 @@ module tb_freq_share #(
 
     if (m_change) m_settle = SETTLE - 1;
     else if (m_settle > 0) m_settle--;
+    m_gate = enable && next_valid && candidate(next_master) && m_settle == 0;
     m_delta  = share;
     m_master = next_master;
     m_valid  = next_valid;
@@ -430,10 +434,12 @@ module tb_freq_share #(
     beats(300);
     if (!(int'(freq) > ONE_CODE && int'(freq) < 134218)) fail("F not slewing during the step");
     healthy[0] = 0;
-    held_freq  = int'(freq);
-    #1;
-    if (transfer != 0) fail("transfer did not stop in the beat the master failed");
-    for (int b = 0; b < SETTLE; b++) begin
+    // The transfer of this beat was gated while lane 0 was healthy, so it still lands in F and
+    // in every lane, and the next one is the first to stop
+    beat();
+    held_freq = int'(freq);
+    if (transfer != 0) fail("transfer did not stop in the beat after the master failed");
+    for (int b = 1; b < SETTLE; b++) begin
       beat();
       if (seen_transfer != 0) fail("transfer during the settle delay");
       if (seen_freq != held_freq) fail("F moved during the settle delay");
