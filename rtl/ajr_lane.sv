@@ -266,6 +266,18 @@ module ajr_lane #(
   );
 
   // Health monitor
+  // The monitor and the lane's health take the ADC's valid from a register. The valid arrives
+  // with the full input delay, and the health reaches frequency sharing in the same beat.
+  logic signal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signal_q <= 1'b0;
+    end else begin
+      signal_q <= adc_valid;
+    end
+  end
+
   logic marker_lock_next;
   logic good_marker;
   logic crc_error;
@@ -284,7 +296,7 @@ module ajr_lane #(
       .soft_reset(soft_reset),
       .pd_valid(pd_valid),
       .pd(pd),
-      .signal_detect(adc_valid),
+      .signal_detect(signal_q),
       .cdr_lock(cdr_lock),
       .marker_lock(marker_lock),
       .marker_lock_next(marker_lock_next),
@@ -363,7 +375,7 @@ module ajr_lane #(
   // Lane good state
   // A lane that the fast quality detector took down does not lead the common phase again
   // before it has relocked, so a master whose input dies hands over at once
-  assign healthy  = cdr_lock && !failed && !soft_reset && adc_valid && !quality_alarm;
+  assign healthy  = cdr_lock && !failed && !soft_reset && signal_q && !quality_alarm;
   assign good_now = healthy && marker_lock && quality_ok && !phase_alarm_held && !hold_failed;
 
   // The good flag of the status is taken from a register. Its path from the lane manager's hold
