@@ -282,7 +282,7 @@ module ajr_freq_share #(
 
   a_no_transfer_without_master :
   assert property (@(posedge clk) disable iff (!rst_n) transfer != '0 |-> master_valid && $past(
-      candidate_all[master]
+      keep
   ) && settle == '0);
 
   a_transfer_only_when_gated :
