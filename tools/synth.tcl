@@ -2,8 +2,10 @@
 #   gatesyn tools/synth.tcl top=T files=LIST.f sdc=FILE out=DIR libs="..." dont_use="..." threads=N keep="..."
 # Modules named by keep= are built once, with the ports of the text, and reused. stages=DIR
 # keeps the stages of the run for an equivalence check. The SDC may source files beside it.
+# seed= picks the draw (0 by default). The same inputs, options and seed give the same netlist
+# at any thread count, so a table compares only between runs whose inputs.txt match.
 
-array set opt {threads 1 dont_use {} keep {} stages {}}
+array set opt {threads 1 dont_use {} keep {} stages {} seed 0}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -58,9 +60,9 @@ read_rtl -top $opt(top) {*}[read_list $opt(files)]
 read_sdc -read_dir [file dirname $opt(sdc)] $opt(sdc)
 
 if {$opt(stages) ne ""} {
-  synthesize -stages $opt(stages)
+  synthesize -seed $opt(seed) -stages $opt(stages)
 } else {
-  synthesize
+  synthesize -seed $opt(seed)
 }
 
 report_results > $opt(out)/results.txt

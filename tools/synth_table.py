@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Per-unit slack table of a synthesis run, from the reports of gatesyn and
-tools/synth_units.tcl:  tools/synth_table.py DIR OUT.rst UNIT...
+tools/synth_units.tcl:  tools/synth_table.py DIR OUT.rst [--signals LIST] UNIT...
 
-Fails on a missing report or section, a line it cannot parse, a unit of the
-list that has no figure, or a negative slack (before repair or by the layout
-estimate)."""
+With --signals, also the table of the signals between units (DIR/signals.rst),
+one row for each row of LIST. Fails on a missing report or section, a line it
+cannot parse, a unit or signal of the list that has no figure, or a negative
+slack (before repair, by the layout estimate or on a signal's path)."""
 import re
 import sys
 
@@ -24,8 +25,13 @@ def read(path):
 
 def main():
     if len(sys.argv) < 4:
-        fail("usage: synth_table.py DIR OUT.rst UNIT...")
+        fail("usage: synth_table.py DIR OUT.rst [--signals LIST] UNIT...")
     folder, out_path, expected = sys.argv[1], sys.argv[2], sys.argv[3:]
+    signal_list = None
+    if expected[:1] == ["--signals"]:
+        if len(expected) < 3:
+            fail("usage: synth_table.py DIR OUT.rst [--signals LIST] UNIT...")
+        signal_list, expected = expected[1], expected[2:]
 
     # Design figures
     known = {
@@ -107,10 +113,73 @@ def main():
         handle.write("\n".join(table) + "\n")
     print("\n".join(table))
 
+    problems = []
+    if signal_list is not None:
+        problems = signal_table(folder, signal_list)
+
     negative = [unit for unit in units if units[unit][0] < 0]
     if negative or estimate < 0:
-        fail("negative slack: " + " ".join(negative + (["layout estimate"] if estimate < 0 else [])))
-    print("synth table: every unit meets the clock before repair")
+        problems.append("negative slack: " +
+                        " ".join(negative + (["layout estimate"] if estimate < 0 else [])))
+    if problems:
+        fail("; ".join(problems))
+    print("synth table: every unit and every listed signal meets the clock before repair")
+
+
+SCOPES = {
+    "border": "lane border, estimate",
+    "shared": "shared units, flat",
+    "lane": "inside the lane, flat",
+}
+
+
+def signal_table(folder, signal_list):
+    """Writes DIR/signals.rst and returns the problems found in it."""
+    listed = []
+    for line in read(signal_list):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 3 or fields[1] not in SCOPES:
+            fail(f"{signal_list}: unparsed line: {line}")
+        listed.append((fields[0], fields[1]))
+
+    lines = read(f"{folder}/signals.txt")
+    if not lines or lines[0].split() != ["signal", "scope", "registers", "worst_slack", "start"]:
+        fail("signals.txt: missing header")
+    found = {}
+    for line in lines[1:]:
+        match = re.fullmatch(r"(\S+)\s+(\S+)\s+(\d+)\s+(none|untimed|-?[\d.]+)\s+(\S+)", line)
+        if not match:
+            fail(f"signals.txt: unparsed line: {line}")
+        found[match.group(1)] = match.groups()[1:]
+
+    problems = []
+    rows = []
+    for name, scope in listed:
+        if name not in found:
+            problems.append(f"no figure for signal {name}")
+            rows.append((name, SCOPES[scope], "-", "missing", "-"))
+            continue
+        _, registers, slack, start = found[name]
+        if slack in ("none", "untimed"):
+            problems.append(f"signal {name}: {'no source register' if slack == 'none' else 'untimed'}")
+            rows.append((name, SCOPES[scope], registers, slack, "-"))
+            continue
+        if float(slack) < 0:
+            problems.append(f"signal {name}: {float(slack):+.0f} ps")
+        rows.append((name, SCOPES[scope], f"{int(registers):,}", f"{float(slack):+.0f}", f"``{start}``"))
+
+    heads = ("Signal", "Timed", "Registers", "Slack (ps)", "Start point")
+    widths = [max(len(h), *(len(r[i]) for r in rows)) for i, h in enumerate(heads)]
+    rule = " ".join("=" * w for w in widths)
+    table = [rule, " ".join(h.ljust(w) for h, w in zip(heads, widths)).rstrip(), rule]
+    table += [" ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip() for row in rows]
+    table.append(rule)
+    with open(f"{folder}/signals.rst", "w") as handle:
+        handle.write("\n".join(table) + "\n")
+    print("\n".join(table))
+    return problems
 
 
 if __name__ == "__main__":

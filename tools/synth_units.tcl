@@ -1,5 +1,5 @@
 # Synthesis as in synth.tcl, then the worst setup slack of every kept instance:
-#   gatesyn tools/synth_units.tcl <the words of synth.tcl>
+#   gatesyn tools/synth_units.tcl <the words of synth.tcl> [signals=LIST]
 # make synth runs it. Register data pins and output ports are grouped by the first instance of
 # their path, kept (u_x/) or flattened (u_x.), and (top) holds the output ports and the registers
 # of the top itself. Inside the lanes of ajr_top the group is the lane's unit (u_lane/u_x).
@@ -55,4 +55,54 @@ if {![info exists opt(paths)] || $opt(paths)} {
   foreach unit [lsort [array names worst]] {
     report_checks -path_count 1 -to $worst_pin($unit) >> $opt(out)/unit_paths.txt
   }
+}
+
+# Signals between units (signals=LIST, one row per signal: name, scope, source registers as a
+# regular expression, lanes written as LANE/). Each row gets the worst setup slack over the
+# output pins of its source registers, which is the worst path that starts there. A row whose
+# expression names no register is written as such, and the table step fails on it.
+if {[info exists opt(signals)] && $opt(signals) ne ""} {
+  set channel [open $opt(signals)]
+  set rows [split [read $channel] "\n"]
+  close $channel
+  set report [open $opt(out)/signals.txt w]
+  set lane_prefix {g_lane\\\[[0-9]+\\\]\.u_lane/}
+  puts $report [format "%-20s %-7s %9s %12s  %s" signal scope registers worst_slack start]
+  foreach row $rows {
+    set row [string trim $row]
+    if {$row eq "" || [string index $row 0] eq "#"} {
+      continue
+    }
+    # Split on blanks, not as a Tcl list, which would take the backslashes of the pattern
+    set fields [regexp -all -inline {\S+} $row]
+    if {[llength $fields] != 3} {
+      error "synth_units.tcl: $opt(signals): expected name, scope and pattern: $row"
+    }
+    lassign $fields name scope pattern
+    if {[string match LANE/* $pattern]} {
+      set pattern $lane_prefix[string range $pattern 5 end]
+    }
+    # Cell names hold their brackets escaped, and the expression must match the whole name
+    set cells [get_cells -quiet -regexp "${pattern}(\\\\\\\[.*)?\\\$_S?DFF.*"]
+    set signal_worst 1e30
+    set signal_start -
+    foreach pin [get_pins -quiet -of_objects $cells] {
+      if {[get_property $pin direction] ne "output"} {
+        continue
+      }
+      set slack [get_property $pin slack_max]
+      if {$slack ne "" && $slack < $signal_worst} {
+        set signal_worst $slack
+        set signal_start [get_full_name $pin]
+      }
+    }
+    if {[llength $cells] == 0} {
+      puts $report [format "%-20s %-7s %9d %12s  %s" $name $scope 0 none -]
+    } elseif {$signal_worst >= 1e29} {
+      puts $report [format "%-20s %-7s %9d %12s  %s" $name $scope [llength $cells] untimed -]
+    } else {
+      puts $report [format "%-20s %-7s %9d %12.1f  %s" $name $scope [llength $cells] $signal_worst $signal_start]
+    }
+  }
+  close $report
 }

@@ -16,6 +16,7 @@ ELAB ?= tools/elab.sh
 
 # Synthesis
 SYNTH ?= gatesyn
+SYNTH_VERSION ?= gatesyn --version
 SYNTH_SCRIPT ?= tools/synth_units.tcl
 
 # Layout: the stock flow runs with the router in OpenROAD's place
