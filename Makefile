@@ -37,7 +37,14 @@ SLOW_LIBS := \
 MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_128x64.lib
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC := syn/ajr_synth.sdc
-SYNTH_THREADS ?= $(NPROC)
+SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_SEED ?= 0
+
+# Three threads on the shared machine. The netlist does not depend on the count.
+SYNTH_THREADS ?= 3
+
+# Signals between units whose paths the shipped build's table reports
+SYNTH_SIGNALS ?= $(if $(filter $(DESIGN_TOP),$(SYNTH_TOP)),syn/unit_signals.txt)
 
 # Each physical lane is built once and reused, which keeps the full-size run
 # within the memory of one machine.
@@ -54,11 +61,11 @@ SYNTH_UNITS ?= '(top)' $(addprefix u_lane/u_,$(LANE_UNITS)) u_csr u_freq_share u
 
 COVERAGE_TARGET := 90
 
-.PHONY: help lint test test-long elab synth coverage coverage-report formal mutants model pnr \
+.PHONY: help lint test test-long elab synth synth-repeat coverage coverage-report formal mutants model pnr \
   pnr-unit gates gates-unit gates-top clean check-tools format-check
 
 help:
-	@echo "targets: lint test test-long elab synth coverage coverage-report formal mutants model pnr gates clean"
+	@echo "targets: lint test test-long elab synth synth-repeat coverage coverage-report formal mutants model pnr gates clean"
 	@echo "         check-tools format-check (tools are listed in tools/README.rst)"
 
 check-tools:
@@ -146,14 +153,36 @@ elab: $(BUILD)/design.f $(BUILD)/elab/ajr_top_p32_l2.f
 	$(ELAB) ajr_top_p32_l2 $(BUILD)/elab/ajr_top_p32_l2.f $(BUILD)/elab/ajr_top_p32_l2.log $(MACRO_MODELS) || status=1; \
 	if ((status)); then echo "elab: FAILED"; else echo "elab: clean"; fi; exit $$status
 
+# inputs.txt names everything that the netlist depends on, so two runs whose inputs.txt match
+# must give the same table
 synth: $(BUILD)/design.f
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/synth
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	@{ echo "tool: $$($(SYNTH_VERSION))"; \
+	  echo "options: top=$(SYNTH_TOP) keep=$(SYNTH_KEEP) seed=$(SYNTH_SEED) script=$(SYNTH_SCRIPT)"; \
+	  sha256sum $$(grep -v '^-' $(BUILD)/design.f) $(SYNTH_SDC) syn/ajr_top.sdc $(SYNTH_SIGNALS) \
+	    $(SYNTH_SCRIPT) tools/synth.tcl $(SLOW_LIBS) $(MACRO_LIBS); } > $(SYNTH_DIR)/inputs.txt
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(SYNTH_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
-	  out=$(BUILD)/synth threads=$(SYNTH_THREADS) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
-	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" paths=$(SYNTH_PATHS) 2>&1 | tee $(BUILD)/synth/synth.log
-	@cat $(BUILD)/synth/results.txt
-	$(SYNTH_TABLE) $(BUILD)/synth $(BUILD)/synth/units.rst $(SYNTH_UNITS)
+	  out=$(SYNTH_DIR) threads=$(SYNTH_THREADS) seed=$(SYNTH_SEED) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" paths=$(SYNTH_PATHS) signals=$(SYNTH_SIGNALS) \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log
+	@cat $(SYNTH_DIR)/results.txt
+	$(SYNTH_TABLE) $(SYNTH_DIR) $(SYNTH_DIR)/units.rst $(if $(SYNTH_SIGNALS),--signals $(SYNTH_SIGNALS)) \
+	  $(SYNTH_UNITS)
+
+# Two runs of make synth on the same text, which must give the same inputs, netlist and
+# tables. It fails if they differ or if either run fails.
+synth-repeat:
+	@status=0; \
+	for run in first second; do \
+	  $(MAKE) --no-print-directory synth SYNTH_DIR=$(BUILD)/synth-repeat/$$run || status=1; \
+	done; \
+	for file in inputs.txt units.rst signals.rst $(SYNTH_TOP).v; do \
+	  if cmp -s $(BUILD)/synth-repeat/first/$$file $(BUILD)/synth-repeat/second/$$file; then \
+	    echo "synth-repeat: $$file is the same in both runs"; \
+	  else echo "synth-repeat: $$file DIFFERS or is missing"; status=1; fi; \
+	done; exit $$status
 
 # Line and branch coverage of the ci suite, built with Verilator, and the
 # bench's cover points. dv/coverage_report.sh gives the exclusions and their
