@@ -556,7 +556,7 @@ failed, not in reset, and not taken down by its fast quality detector since
 it last locked, see ``LANE_STATUS.QUALITY_ALARM``): it keeps the role while it stays healthy and is
 replaced by ``FREQ_CTRL.PREF_MASTER`` if that lane is healthy, or else by the
 lowest-numbered healthy lane. When the master's health drops the transfer
-stops in the same beat, F holds, and the transfer resumes from the new
+stops in the next beat, F holds, and the transfer resumes from the new
 master 64 beats later. The transfer per beat is clamped to 1/256 code per
 beat. F becomes valid at the first transfer and is invalidated (and cleared)
 when no lane has been healthy for 8,192 beats. A lane that starts tracking
