@@ -565,14 +565,15 @@ Transfer
 
 In every cycle we form Δ = clamp(Im >>> ``transfer_shift``, ±256) from the
 master's integrator, where 256 is 1/256 code per beat, and apply it in the
-next cycle: F moves by Δ, and ``transfer`` shows Δ so that every tracking
-lane subtracts it from its integrator in the same cycle. The transfer is
-applied only while sharing is enabled and the master is still a candidate,
-and only once 64 cycles have passed since the master was elected. Its gate
-reads the master's health in the same cycle, so the transfer stops in the
-beat in which the master drops out. F then holds, and the new master's first
-transfer comes 64 beats after that beat. F never moves by more than 256 in
-a beat.
+next cycle: ``transfer`` is a register that takes Δ, F adds that register,
+and every tracking lane subtracts it from its integrator in the same cycle.
+The gate of the next cycle is decided with Δ: sharing is enabled, the master
+elected for the next cycle is a candidate in this one, and 64 cycles will
+have passed since it was elected. Otherwise the register takes zero. A
+master that drops out therefore still hands over the transfer that was
+gated in the cycle before, and the transfer stops in the next beat. F then
+holds, and the new master's first transfer comes 64 beats after the beat in
+which the master dropped out. F never moves by more than 256 in a beat.
 
 F is kept within ±4 codes. A transfer towards the limit is held back while F
 is within 512 of it, which leaves room for the transfer already on its way.
@@ -619,23 +620,26 @@ Synthesis
 Each unit was synthesized alone in the default build for the ASAP7 slow
 corner with the project's constraints (``make synth SYNTH_TOP=<unit>
 SYNTH_KEEP=``). Those constraints put 1.0 ns of input delay on every input
-and 1.0 ns of output delay on every output, so the paths that run straight
-from an input to an output (``transfer`` and ``hold_failed``) get about one
-nanosecond, which is pessimistic because both ends are registers of other
-units in the chip. The layout estimate of the lane manager's
+and 1.0 ns of output delay on every output, so the path that runs straight
+from an input to an output (``hold_failed``) gets about one nanosecond,
+which is pessimistic because both ends are registers of other units in the
+chip. The layout estimate of the lane manager's
 ``hold_failed`` output is +3 ps under those constraints, the smallest
 margin of the three units. The lane manager's row was measured again after
 the hold-off, the cancel, the soft-reset rule and ``group_lanes`` were
 added, and the frequency-sharing row after the common step came to follow
 an armed lane, which took its ``common_step`` end point from +1,084 ps to
-+956 ps. The health monitor's row is older.
++956 ps, and again after ``transfer`` became a register (case T6 of the
+design review). Its worst path now runs from ``healthy`` through the
+expiry of F into ``freq`` with the full input delay. The health monitor's
+row is older.
 
 ============== ====== ========= ============ ===========================
 Unit           Cells  Registers Slack (ps)   Worst path
 ============== ====== ========= ============ ===========================
 ajr_health     2,247  325       +1,007       MSE accumulator to ``mse``
-ajr_freq_share 832    101       +539         ``tracking`` to
-                                                ``transfer``
+ajr_freq_share 829    102       +357         ``healthy`` to
+                                                ``freq``
 ajr_lane_mgr   2,984  332       +86          lane status to the kept
                                                 repair need (``keep``)
 ============== ====== ========= ============ ===========================
