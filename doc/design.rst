@@ -233,6 +233,89 @@ ajr_csr
   interrupt events.
   out: APB response, ``glob_cfg``, per lane ``lane_cfg``, ``irq``.
 
+Signals between units
+~~~~~~~~~~~~~~~~~~~~~
+
+A block that meets the clock must be made of units whose own timing adds up
+along every path that crosses them. We therefore keep one rule for every
+signal that passes between units: it leaves its unit from a register, or
+from fixed wiring of register bits (a slice, a field of a struct, a
+constant), or it is listed below with the share of the 3,011.7 ps period
+that each side may use. A signal that leaves from a register uses about
+150 ps of the beat on the sending side, and the receiving unit may take the
+rest less the wire between the two. The remaining tenth of the period is
+left for the wires and the clock skew between units.
+
+The registered signals are these. Inside the lane: ``fe_valid``,
+``fe_data`` and ``agc_gain`` of the front end, the outputs of the FFE, the
+timing branch and the MLSE, ``banks``, ``active_sel`` and ``train_state``
+of the adaptation unit, every output of clock recovery (``pi_code`` is the
+integer part of the phase register), the marker unit's beat, tags,
+``marker_id`` and events, the health monitor's ``mse``, ``quality_ok``,
+``quality_alarm``, ``failed_event`` and ``acq_failed``, and the phase
+watch's outputs. Between the lanes and the shared units: every output of
+frequency sharing, the lane manager's ``hunt_restart``, ``hunt_id``,
+``hunt_id_valid``, ``reserved``, ``held``, ``map_active`` and
+``lanes_active``, the register block's ``glob_cfg`` and ``lane_cfg``, the
+crossbar's outputs and the eye histogram's outputs. ``transfer`` and the
+health monitor's ADC valid joined this list with the changes of cases T6
+and T7 of the design review.
+
+The signals below do not leave from a register. Shares are of the period,
+and the two sides with the wire allowance add up to at most 100%.
+
+================ ===================== ================ ========= =========
+Signal           From, logic           To               From      To
+================ ===================== ================ ========= =========
+``healthy``      lane, AND of clock    frequency        10%       80%
+                 lock, health state,   sharing
+                 ADC valid, fast
+                 quality alarm and
+                 soft reset (all
+                 registers)
+``marker_lock``, lane, decode of a     lane manager,    10%       80%
+``failed``       state register        crossbar,
+                                       register block
+``lane_stat``,   lane, fields of       register block,  15%       75%
+``lane_event``   registers, the active lane manager
+                 bank's select, an OR
+                 of event registers
+``hold_failed``  lane manager, from    lane (good       30%       see
+                 the lane status of    state)                     ``good_now``
+                 the same beat
+``good_now``     lane, AND of          deskew buffer    10% after 40%
+                 ``healthy``, marker                    ``hold_
+                 lock, quality,                         failed``
+                 phase alarm and
+                 ``hold_failed``
+``mapped``,      lane manager, decode  lane (health),   20%       70%
+``group_lanes``  of the map registers  deskew buffer
+``read_phase``,  deskew buffer,        register block   30%       60%
+``expected_seq`` select of registers
+``agc_run``,     adaptation, setting   front end, clock 30%       60%
+``cdr_run``,     and training state    recovery, lane
+``swap_pending``                       status
+``locked_next``  marker unit, next     phase watch      40%       50%
+                 lock state
+``apb_rsp``,     register block,       block ports      as the    as the
+``lm_status``    lane manager                           ports     ports
+================ ===================== ================ ========= =========
+
+The chain from the lane status through the lane manager's ``hold_failed``
+and the lane's ``good_now`` into the deskew buffer crosses three units in
+one beat: the lane takes 10%, the lane manager 30%, the lane again 10% and
+the deskew buffer 40%, with 10% for the wires. ``healthy`` used to take the
+ADC's valid straight from the block's port, and frequency sharing gated its
+``transfer`` with the master's health in the same beat, so one path ran from
+the ADC port through a lane, frequency sharing and every lane's integrator.
+Both ends are now registers.
+
+``make synth`` reports every signal of these two lists that has source
+registers of its own (``syn/unit_signals.txt``). The lane is synthesized once
+and reused, so a path that crosses its border is timed against synthesis's
+estimate of that border, while paths inside the lane and between the shared
+units are timed flat. The synthesis chapter gives the figures.
+
 Deskew buffer
 -------------
 

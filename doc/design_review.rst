@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T4. Each row
+to T7. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -640,3 +640,36 @@ so.
        ``deskew_window``, the top-level ci tests, the long repair and
        dark-spare runs on the 2 + 1 and four-lane builds, ``make synth``
        (+1,100 ps and +623 ps)
+   * - T6
+     - In the shipped build the layout estimate missed the clock by 79 ps
+       on a path from a lane's ``adc_valid`` port through its health into
+       frequency sharing, and a flat lane missed by 283 ps from the
+       ``transfer`` port into the integrator. The transfer was gated by
+       the master's health in the same beat, so the path ran from one
+       lane's ADC port through the election into every lane's integrator.
+     - Medium
+     - The transfer leaves frequency sharing from a register, and F adds
+       the same register, so every tracking lane still takes exactly what
+       F gains in the same beat. The gate is decided a beat ahead from the
+       next master and the health of this beat, so the transfer stops one
+       beat after the master's health drops (one more transfer of at most
+       1/256 code), and the settle delay and the resume beat stay as they
+       were. This replaces the carry-select sum of T1. The timing loop's
+       round trip does not change.
+     - ``freq_share`` and ``freq_share_l1`` against their cycle model
+       (which decides the gate a beat ahead), the handoff case (the last
+       transfer lands, the next one stops), ``top_master_fail_step``,
+       ``top_master_fail_step_low_snr``, ``top_repair``, ``make synth``
+   * - T7
+     - The health monitor and the lane's health took the ADC's valid
+       straight from the block's port, which has the full 1.0 ns input
+       delay, and the health went on into frequency sharing in the same
+       beat.
+     - Low
+     - The lane registers the valid once for the health monitor and for
+       its health. A lost signal now takes the lane's health down one beat
+       later. The beat that leaves the lane then still carries samples
+       from about 40 beats earlier, and the marker lock, which also drops
+       on the lost valid, lowers the good state in the following beat.
+     - ``health``, ``health_k8``, ``top_loss_of_signal``, ``top_repair``,
+       the ci tests of the 2 + 1 build, ``make synth``
