@@ -178,7 +178,7 @@ synth-repeat:
 	for run in first second; do \
 	  $(MAKE) --no-print-directory synth SYNTH_DIR=$(BUILD)/synth-repeat/$$run || status=1; \
 	done; \
-	for file in inputs.txt units.rst signals.rst $(SYNTH_TOP).v; do \
+	for file in inputs.txt units.rst $(if $(SYNTH_SIGNALS),signals.rst) $(SYNTH_TOP).v; do \
 	  if cmp -s $(BUILD)/synth-repeat/first/$$file $(BUILD)/synth-repeat/second/$$file; then \
 	    echo "synth-repeat: $$file is the same in both runs"; \
 	  else echo "synth-repeat: $$file DIFFERS or is missing"; status=1; fi; \
