@@ -183,8 +183,8 @@ build_and_run() {
     local -a cflags=(-CFLAGS -O1)
     # With -j, Verilator also joins its C++ files into as many files as
     # there are compile jobs. With one job the four-lane top became a single
-    # file that took 3.4 GB and most of the build's 1,876 s, so covered
-    # builds keep the files apart.
+    # file whose compile took 3.4 GB, so covered builds keep the files apart.
+    # Apart, the whole build peaked at 2.1 GB in about the same CPU time.
     local -a groups=()
     if ((covered)); then
       make_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
