@@ -870,19 +870,45 @@ own, and a test of the shipped top ran for 517 s.
 A covered top-level build is almost all C++ compile time. Verilator takes
 40 s to convert the one-lane top, which gives 86 MB of C++. With ``-j N``
 Verilator also joins its C++ files into N files, so with one compile job
-a top became a single file. In a run of commit 0bff786 on three cores of
-the loaded machine, the one- and two-lane tops built that way took 394 s
-and 526 s of CPU time, while the single file of the four-lane top had taken
-651 s and 3.4 GB and that of the eight-lane top 308 s and 2.7 GB when the
-run was stopped. Compiled file by file (``--output-groups 0``) the one-
-and two-lane tops took 588 s and 720 s in the two-core run below. Four
-files took 474 s for the one-lane top, built alone.
+a top became a single file, and that of the four-lane top took 3.4 GB.
+Compiled file by file (``--output-groups 0``) the four-lane top peaked at
+2.1 GB and took 1,904 s of CPU time, about the 1,876 s of the single file.
+Built alone on three cores of the loaded machine, the one-lane top took
+451 s file by file and 474 s in four files. The eight-lane top at P = 32
+turns the lane class alone into 224 MB of C++ and took 1,547 s, and why
+its lane class is so much larger than the whole one-lane top was not looked
+into.
 
 The optimization level stays at ``-O1`` for the code that runs every cycle.
 At ``-O0`` the one-lane top built in 176 s of CPU time instead of 346 s,
 but its 5,000-beat traffic test ran for 54 s instead of 11 s, and
 ``ajr_top_p32_l2`` is shared by 31 tests. A unit build (``ffe_p64_t12``)
 took 55 s instead of 66 s and ran for 1.0 s instead of 0.1 s.
+
+The job of commit a880764 was run in a fresh clone with an empty ``HOME``,
+held to two cores (``taskset -c 0,1``). No other job ran on those two
+cores, and the other six carried the other users' builds and runs at a load
+average between 7 and 48 on the whole machine. The side steps ended first:
+
+======================== ======== ========== =======
+Step                     Wall     CPU time   Peak
+======================== ======== ========== =======
+lint and elab            339 s    124 s      1.1 GB
+``make formal``          685 s    430 s      0.1 GB
+``make mutants``         1,925 s  1,183 s    1.0 GB
+======================== ======== ========== =======
+
+The mutants gave 24 killed, 4 proved equivalent and the 2 listed
+survivors, and every proof passed. The four top-level covered builds took
+588 s, 720 s, 1,547 s and 1,904 s of CPU time (``ajr_top_p32_l1``,
+``_p32_l2``, ``_p32_l8`` and ``_p64_l4``), 4,759 s together. After
+60 minutes the job had 6 of its 58 builds done and no test run, so it
+cannot end within the 75 minutes. Its end was not awaited for this
+chapter. On these figures the whole job needs about 10,000 s of CPU time,
+a tenth less than before. Dropping the plain run saved about 2,000 s, but
+here the mutants and the proofs took 1,183 s and 430 s, against 764 s and
+285 s on the 8 cores. The package step took 7 s in a run of commit
+0bff786. The 8-core time of this arrangement has not been measured.
 
 Current state
 -------------
