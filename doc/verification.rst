@@ -886,9 +886,10 @@ but its 5,000-beat traffic test ran for 54 s instead of 11 s, and
 took 55 s instead of 66 s and ran for 1.0 s instead of 0.1 s.
 
 The job of commit a880764 was run in a fresh clone with an empty ``HOME``,
-held to two cores (``taskset -c 0,1``). No other job ran on those two
-cores, and the other six carried the other users' builds and runs at a load
-average between 7 and 48 on the whole machine. The side steps ended first:
+held to two cores (``taskset -c 0,1``). One sample of the running
+processes showed no other job on those two cores, and the other six carried
+other users' builds and runs, at a load average between 7 and 48 on the
+whole machine. The side steps ended first:
 
 ======================== ======== ========== =======
 Step                     Wall     CPU time   Peak
