@@ -960,6 +960,15 @@ top_traffic_l8 (long now)       p32_l8  56 s    Passes, for comparison, 12,426 b
                                                 beats before the first marker read
 =============================== ======= ======= ================================================
 
+Both swap tests were then run covered once more on this bench merged with
+the lane's properties and with the runner that reads ``COVERS``, through
+``COVERAGE=1 dv/run_tests.sh ci 'top_marker_on_swap*'``. Both passed with
+their five listed points hit, each of the three properties once, in 12 s
+of CPU time each on a quieter machine. The covered run of
+``top_marker_reads_l8`` waited for the shared lock of the machine's large
+jobs and was not made, so its ``COVERS`` line has not yet been checked by
+the runner. Its points were hit in the plain runs above.
+
 The CPU time of a run is user and system time from ``run.time``. The build
 of the bench harness took 25 s to 36 s of CPU time, and the covered build
 of ``ajr_top_p32_l2`` 691 s at first and 104 s again through ccache, in
