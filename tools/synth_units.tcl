@@ -58,16 +58,17 @@ if {![info exists opt(paths)] || $opt(paths)} {
 }
 
 # Signals between units (signals=LIST, one row per signal: name, scope, source registers as a
-# regular expression, lanes written as LANE/). Each row gets the worst setup slack over the
-# output pins of its source registers, which is the worst path that starts there. A row whose
-# expression names no register is written as such, and the table step fails on it.
+# regular expression over register names without their index, lanes written as LANE/). Each
+# row gets the worst setup slack over the output pins of its source registers, which is the
+# worst path that starts there. A row whose expression names no register is written as such,
+# and the table step fails on it. A search by get_cells -regexp over every cell of the shipped
+# build ran out of the script's budget of steps, so we take one pass over the register outputs.
 if {[info exists opt(signals)] && $opt(signals) ne ""} {
   set channel [open $opt(signals)]
   set rows [split [read $channel] "\n"]
   close $channel
-  set report [open $opt(out)/signals.txt w]
-  set lane_prefix {g_lane\\\[[0-9]+\\\]\.u_lane/}
-  puts $report [format "%-20s %-7s %9s %12s  %s" signal scope registers worst_slack start]
+  set lane_prefix {g_lane\[[0-9]+\]\.u_lane/}
+  set names {}
   foreach row $rows {
     set row [string trim $row]
     if {$row eq "" || [string index $row 0] eq "#"} {
@@ -82,26 +83,42 @@ if {[info exists opt(signals)] && $opt(signals) ne ""} {
     if {[string match LANE/* $pattern]} {
       set pattern $lane_prefix[string range $pattern 5 end]
     }
-    # Cell names hold their brackets escaped, and the expression must match the whole name
-    set cells [get_cells -quiet -regexp "${pattern}(\\\\\\\[.*)?\\\$_S?DFF.*"]
-    set signal_worst 1e30
-    set signal_start -
-    foreach pin [get_pins -quiet -of_objects $cells] {
-      if {[get_property $pin direction] ne "output"} {
+    lappend names $name
+    set signal_scope($name) $scope
+    set signal_pattern($name) "^(?:${pattern})(?:\\\[\[^/\]*)?\\\$\[^/\]*/\[^/\]+\$"
+    set signal_count($name) 0
+    set signal_worst($name) 1e30
+    set signal_start($name) -
+  }
+
+  foreach pin [all_registers -output_pins] {
+    set pin_name [get_full_name $pin]
+    set slack ""
+    foreach name $names {
+      if {![regexp $signal_pattern($name) $pin_name]} {
         continue
       }
-      set slack [get_property $pin slack_max]
-      if {$slack ne "" && $slack < $signal_worst} {
-        set signal_worst $slack
-        set signal_start [get_full_name $pin]
+      incr signal_count($name)
+      if {$slack eq ""} {
+        set slack [get_property $pin slack_max]
+      }
+      if {$slack ne "" && $slack < $signal_worst($name)} {
+        set signal_worst($name) $slack
+        set signal_start($name) $pin_name
       }
     }
-    if {[llength $cells] == 0} {
-      puts $report [format "%-20s %-7s %9d %12s  %s" $name $scope 0 none -]
-    } elseif {$signal_worst >= 1e29} {
-      puts $report [format "%-20s %-7s %9d %12s  %s" $name $scope [llength $cells] untimed -]
+  }
+
+  set report [open $opt(out)/signals.txt w]
+  puts $report [format "%-20s %-7s %9s %12s  %s" signal scope registers worst_slack start]
+  foreach name $names {
+    set line [format "%-20s %-7s %9d" $name $signal_scope($name) $signal_count($name)]
+    if {$signal_count($name) == 0} {
+      puts $report [format "%s %12s  %s" $line none -]
+    } elseif {$signal_worst($name) >= 1e29} {
+      puts $report [format "%s %12s  %s" $line untimed -]
     } else {
-      puts $report [format "%-20s %-7s %9d %12.1f  %s" $name $scope [llength $cells] $signal_worst $signal_start]
+      puts $report [format "%s %12.1f  %s" $line $signal_worst($name) $signal_start($name)]
     }
   }
   close $report
