@@ -40,6 +40,15 @@ so on), and the lane registers the health thresholds in the same way
 less than a full beat. The soft reset and the bank handshake have specified
 timing and are taken directly.
 
+The design chapter's rule for signals between units (section "Signals
+between units") is what lets these uniform delays compose. A signal that
+leaves its unit from a register reaches the next unit's port about 150 ps
+after the edge, well inside the 1.0 ns that the receiving unit's layout
+assumes, so the two layouts together meet the clock. The signals that the
+design chapter lists with shares do not leave from a register. Their
+layouts still carry the uniform delays rather than those shares, so only the
+synthesis of the whole top times those paths end to end.
+
 Reading the figures
 -------------------
 
@@ -48,10 +57,20 @@ the clock tree and the buffers that layout adds, and synthesis sizes cells
 down for area until that estimate just meets the clock. The slack before
 repair is the same netlist timed with ideal clocks and wires by fan-out
 alone. It is the pessimistic one, and it is the figure that every unit must
-meet. The figures before repair move by 100 to 200 ps from one run to the
-next when only a small part of the text changes, because area recovery
-starts from another draw, so a unit needs a margin of that size to stay
-positive from run to run.
+meet.
+
+Synthesis gives the same netlist for the same sources, constraints,
+libraries, options and seed, whatever the number of threads. ``make synth``
+passes the seed (``SYNTH_SEED``, 0 unless set) and writes
+``build/synth/inputs.txt`` with the tool's version, the options and a hash
+of every file that the run reads, so two tables can be compared only where
+those lists match. ``make synth-repeat`` runs ``make synth`` twice and
+fails unless the two runs give the same netlist and the same tables. Any
+change of the text draws the cells anew, also in units whose RTL did not
+change, and the figures before repair then move by 100 to 200 ps (the lane
+manager once moved by 392 ps). A unit therefore needs a margin of that size
+to stay positive from one commit to the next, and a figure belongs to the
+commit it was measured on.
 
 Shipped build
 -------------
@@ -63,53 +82,66 @@ lane's border is timed only by synthesis's estimate of the border. The target
 writes the table below to ``build/synth/units.rst`` from the synthesis
 reports and fails on a missing report, an unparsed line, a unit without a
 figure, a design's worst slack that no unit holds, or a negative slack.
+On the shipped top it also writes ``build/synth/signals.rst``, with one row
+for each signal between units that ``syn/unit_signals.txt`` lists: the
+number of its source registers, the worst slack of the paths that start at
+them, wherever they end, and whether those paths cross the lane's border
+(timed against synthesis's estimate of the border), stay inside the lane
+or stay among the shared units (both timed flat). A row whose registers are
+not found, or whose slack is negative, fails the target. A signal that
+leaves no register of its own (``healthy``, ``good_now`` and the other
+signals with shares in the design chapter) is covered by the rows of the
+registers it is formed from, which bound its path from above.
 
-The last full run of the table was made on commit 5b7ef6a, with the
-restructured timing branch and clock recovery, the repair-time fix and the
-changes to the frequency-sharing unit, the marker search, the lane's good
-flag and the health thresholds described below. It ran unattended on eight
-threads in 440 s from start to table, with 639 s of CPU time and a peak of
-7.3 GB, and the table step failed on the negative slacks below, as it must.
-It came to 15,455,662 cells, 1,508,263 of them registers, and missed the
-layout estimate by 79 ps. The table gives its slack before repair beside
-that of the run on commit a8833cd (13,998,610 cells, 33 ps short by the
-estimate), which had the same frequency-sharing unit, marker search and
-health thresholds but the timing branch and clock recovery before their
-restructuring and the lane manager before the repair-time fix.
+The last full run was made on the RTL, constraints and scripts of commit
+900536d, which register frequency sharing's ``transfer`` and the health
+monitor's ADC valid (cases T6 and T7 of the design review), with clock
+recovery and the timing branch as in the run on 5b7ef6a. It ran under
+``make synth-repeat`` on three threads in about 45 minutes on a machine
+shared with other jobs (972 s of CPU time in synthesis, a peak of 6.8 GB by
+synthesis's own count). It came to 15,502,245 cells, 1,508,465 of them
+registers. By the layout estimate it missed the clock by 42 ps, on the path
+from a register of the register block to bit 111 of a lane's ``lane_cfg``,
+which the lane takes without a register, and the path from ``adc_valid`` to
+``healthy`` no longer shows. The run stopped at the report of the signals
+between units, whose search by cell name ran out of the script's budget of
+steps, so no ``units.rst`` or ``signals.rst`` was written and the second
+run of the pair could not be compared with it. The script now takes one
+pass over the register outputs instead (tested on the frequency-sharing
+unit alone, not yet on the shipped build). The table below is read from
+that run's ``units.txt`` beside the run on 5b7ef6a.
 
 ==================== ========== =========== ================================================================================
-Unit                 Slack (ps) a8833cd     End point
+Unit                 Slack (ps) 5b7ef6a     End point (900536d)
 ==================== ========== =========== ================================================================================
-(top)                +1556      +1560       ``lm_status[53]``
-u_csr                +1100      +454        ``u_csr.prdata_q[2]$_DFF_PN0_/D``
-u_deskew             +623       +19         ``u_deskew.g_lane[1].u_lane.state[1]$_DFFE_PN0P_/D``
-u_eye_hist           +1260      +930        ``u_eye_hist.hits[136]$_DFF_P_/D``
-u_freq_share         +696       +767        ``u_freq_share.common_step[0]$_DFF_PN0_/D``
-u_lane               +904       +1146       ``g_lane[1].u_lane/good_q$_DFF_PN0_/D``
-u_lane/u_adapt       +393       +551        ``g_lane[0].u_lane/u_adapt.tap_acc[1][17]$_DFFE_PN0P_/D``
-u_lane/u_cdr         -265       -156        ``g_lane[0].u_lane/u_cdr.phase[20]$_DFF_PN0_/D``
-u_lane/u_ffe         +365       +611        ``g_lane[0].u_lane/u_ffe.products[6174]$_DFF_P_/D``
-u_lane/u_frontend    +515       +522        ``g_lane[0].u_lane/u_frontend.fe_data[884]$_DFF_P_/D``
-u_lane/u_health      +467       +407        ``g_lane[7].u_lane/u_health.limit[27]$_DFF_PN1_/D``
-u_lane/u_marker      +837       +583        ``g_lane[7].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
-u_lane/u_mlse        +520       +605        ``g_lane[0].u_lane/u_mlse.g_block[1].u_block.g_step[7].branch_q[166]$_DFF_P_/D``
-u_lane/u_phase_watch +601       +607        ``g_lane[4].u_lane/u_phase_watch.armed$_DFFE_PN0P_/D``
-u_lane/u_slicer      -188       -153        ``g_lane[0].u_lane/u_slicer.values[360]$_DFF_P_/D``
-u_lane_mgr           +414       +62         ``u_lane_mgr.map[0]$_DFF_PN0_/D``
+(top)                +1498      +1556       ``lm_status[4]``
+u_csr                +1019      -249        ``u_csr.bank_wr[159]$_DFF_PN0_/D``
+u_deskew             +481       -52         ``u_deskew.g_lane[7].u_lane.state[1]$_DFFE_PN0P_/D``
+u_eye_hist           +1162      +1260       ``u_eye_hist.hits[280]$_DFF_P_/D``
+u_freq_share         +1288      +696        ``u_freq_share.freq[21]$_DFFE_PN0P_/D``
+u_lane               +1063      +904        ``g_lane[7].u_lane/good_q$_DFF_PN0_/D``
+u_lane/u_adapt       +491       +393        ``g_lane[0].u_lane/u_adapt.tap_acc[0][2]$_DFFE_PN0P_/D``
+u_lane/u_cdr         -256       -265        ``g_lane[1].u_lane/u_cdr.phase[20]$_DFF_PN0_/D``
+u_lane/u_ffe         +484       +365        ``g_lane[0].u_lane/u_ffe.products[8414]$_DFF_P_/D``
+u_lane/u_frontend    +509       +515        ``g_lane[0].u_lane/u_frontend.fe_data[10]$_DFF_P_/D``
+u_lane/u_health      +395       +467        ``g_lane[0].u_lane/u_health.limit[28]$_DFF_PN1_/D``
+u_lane/u_marker      +394       +837        ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +617       +520        ``g_lane[0].u_lane/u_mlse.g_block[6].u_block.g_step[18].branch_q[70]$_DFF_P_/D``
+u_lane/u_phase_watch +627       +601        ``g_lane[6].u_lane/u_phase_watch.armed$_DFFE_PN0P_/D``
+u_lane/u_slicer      -88        -188        ``g_lane[0].u_lane/u_slicer.pd[394]$_DFF_P_/D``
+u_lane_mgr           +266       +414        ``u_lane_mgr.u_repair.keep[2]$_DFF_PN0_/D``
 u_reset_sync         +2869      +2869       ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
-u_xbar               +106       +396        ``u_xbar.m_axis_tdata[1469]$_DFF_PN0_/D``
+u_xbar               +207       +106        ``u_xbar.m_axis_tdata[1277]$_DFF_PN0_/D``
 ==================== ========== =========== ================================================================================
 
-The rows of the register block and the deskew buffer come from a later
-run, on commit fdd1a93, after the two units were restructured (section
-"Register block and deskew buffer" below). In the run on 5b7ef6a they
-missed the clock by 249 ps and 52 ps. Two units miss the clock before
-repair, so ``make synth`` fails: clock recovery (-265 ps at ``phase``) and
-the timing branch (-188 ps at its entry stage, ``values``). By the
-layout estimate the build misses the clock by 79 ps, on the path from the
-lane's ``adc_valid`` to ``healthy``. Synthesis's note on the estimate says
-that a higher effort or a speed goal meets such a miss two times in three,
-at three to six times the run time. That was not tried.
+Two units miss the clock before repair, so ``make synth`` fails: clock
+recovery (-256 ps at ``phase``) and the timing branch (-88 ps at ``pd``).
+The layout estimate's worst path now starts at a register, as the design
+chapter's rule asks, but the lane's border needs that bit 196 ps after the
+edge, because the lane spends the rest of the beat on its fan-out, and the
+register's output arrives at 238 ps. Synthesis's note on the estimate
+says that a higher effort or a speed goal meets such a miss two times in
+three, at three to six times the run time. That was not tried.
 
 Clock recovery and the timing branch were restructured between the two
 runs. The timing branch now writes each product as rows of the sample
@@ -214,23 +246,21 @@ registered, and to +210 ps with the step size registered.
 Frequency sharing
 ~~~~~~~~~~~~~~~~~
 
-The lanes' health decides in the same beat whether the master's share
-moves F, so it arrives at the transfer gate late. F used to be summed from
-the gated transfer, which put the health of every lane in front of a
-22-bit adder that synthesis builds as a ripple chain. F is now summed from
-the registered share, and the gate only enables the register. Summing from
-the share alone was not enough, because synthesis shares the adder with the
-gated transfer, which is equal to the share whenever the register is
-enabled. The sum is therefore carry-select: the share stays within the
-transfer limit (1/256 code), so only the low 10 bits are added, and the
-upper 12 bits take F, F + 1 or F - 1, both formed from F alone. F is the
-same in every beat.
+The lanes' health decided in the same beat whether the master's share moved
+F and the lanes, so it arrived at the transfer gate late, and ``transfer``
+left the unit through that gate into every lane's integrator. F was first
+summed from the registered share with a carry-select sum, so that the gate
+only enabled the register. The transfer is now a register itself, with its
+gate decided a beat ahead (case T6 of the design review), and F adds that
+register, so the sum is a plain one between two registers. The lanes'
+health now ends at the unit's registers.
 
-Synthesized alone (``make synth SYNTH_TOP=ajr_freq_share SYNTH_KEEP=
-SYNTH_SCRIPT=tools/synth_groups.tcl``), with every input at the full 1.0 ns
-delay, ``freq`` went from +417 ps to +382 ps with the sum from the share and
-to +811 ps with the carry-select sum. The rest of the unit has at least
-+1,084 ps.
+Synthesized alone (``make synth SYNTH_TOP=ajr_freq_share SYNTH_KEEP=``),
+with every input at the full 1.0 ns delay, the unit has +357 ps before
+repair and +392 ps by the layout estimate, on the path from ``healthy``
+through the expiry of F into ``freq``. The paths from ``transfer`` and
+``freq`` start at registers and have +1,624 ps and +1,621 ps. Before the
+change, with the carry-select sum, the unit had +539 ps at ``transfer``.
 
 Marker search
 ~~~~~~~~~~~~~
@@ -513,14 +543,23 @@ top's netlist is not laid out.
 Known limits
 ------------
 
-* Clock recovery (-265 ps) and the timing branch (-188 ps) miss the clock
-  before repair in the run on 5b7ef6a, and -248 ps and -76 ps in the run on
-  fdd1a93, so ``make synth`` fails. The best figures of
-  the timing branch and clock recovery in any full run are -76 ps and
-  -156 ps.
-* The shipped build misses the layout estimate by 79 ps on the path from
-  the lane's ``adc_valid`` to ``healthy``. A higher synthesis effort was not
-  tried.
+* Clock recovery (-256 ps) and the timing branch (-88 ps) miss the clock
+  before repair in the run on 900536d, so ``make synth`` fails. The best
+  figures of the timing branch and clock recovery in any full run are
+  -76 ps and -156 ps.
+* The shipped build misses the layout estimate by 42 ps on the path from
+  the register block into bit 111 of a lane's ``lane_cfg``, which the lane
+  takes without a register. A higher synthesis effort was not tried.
+* The full run on 900536d stopped at the report of the signals between
+  units, so neither table was written and ``make synth-repeat`` has not yet
+  compared two runs of the shipped build. Two runs of the marker unit alone
+  (11,585 cells) gave the same netlist and table, and two of frequency
+  sharing at one and three threads the same netlist. The corrected report
+  has run only on frequency sharing alone.
+* The unit layouts keep the uniform 1.0 ns port delays, so the signals that
+  the design chapter lists with shares are timed end to end only by the
+  synthesis of the whole top, where a path across the lane's border is
+  timed against synthesis's estimate of that border.
 * The health monitor synthesized alone misses the clock by 155 ps at the
   closed-eye limit, because its thresholds are then ports with the full
   input delay. In the lane they come from registers.
