@@ -91,7 +91,8 @@ or stay among the shared units (both timed flat). A row whose registers are
 not found, or whose slack is negative, fails the target. A signal that
 leaves no register of its own (``healthy``, ``good_now`` and the other
 signals with shares in the design chapter) is covered by the rows of the
-registers it is formed from, which bound its path from above.
+registers it is formed from. Their worst slack is a lower bound of the
+slack of its path.
 
 The last full run was made on the RTL, constraints and scripts of commit
 900536d, which register frequency sharing's ``transfer`` and the health
