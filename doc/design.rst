@@ -280,12 +280,12 @@ Signal           From, logic           To               From      To
 ``lane_event``   registers, the active lane manager
                  bank's select, an OR
                  of event registers
-``hold_failed``  lane manager, from    lane (good       30%       see
-                 the lane status of    state)                     ``good_now``
+``hold_failed``  lane manager, from    lane (good       30%       50%
+                 the lane status of    state)
                  the same beat
-``good_now``     lane, AND of          deskew buffer    10% after 40%
-                 ``healthy``, marker                    ``hold_
-                 lock, quality,                         failed``
+``good_now``     lane, AND of          deskew buffer    10%       40%
+                 ``healthy``, marker
+                 lock, quality,
                  phase alarm and
                  ``hold_failed``
 ``mapped``,      lane manager, decode  lane (health),   20%       70%
