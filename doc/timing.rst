@@ -109,7 +109,8 @@ between units, whose search by cell name ran out of the script's budget of
 steps, so no ``units.rst`` or ``signals.rst`` was written and the second
 run of the pair could not be compared with it. The script now takes one
 pass over the register outputs instead (tested on the frequency-sharing
-unit alone, not yet on the shipped build). The table below is read from
+unit alone and on a small design with kept lane instances, not yet on the
+shipped build). The table below is read from
 that run's ``units.txt`` beside the run on 5b7ef6a.
 
 ==================== ========== =========== ================================================================================
@@ -556,7 +557,9 @@ Known limits
   compared two runs of the shipped build. Two runs of the marker unit alone
   (11,585 cells) gave the same netlist and table, and two of frequency
   sharing at one and three threads the same netlist. The corrected report
-  has run only on frequency sharing alone.
+  has run only on frequency sharing alone and on a small design, not part
+  of the project, with two kept instances named as the lanes are
+  (``g_lane[p].u_lane``), where it found the lanes' registers.
 * The unit layouts keep the uniform 1.0 ns port delays, so the signals that
   the design chapter lists with shares are timed end to end only by the
   synthesis of the whole top, where a path across the lane's border is
