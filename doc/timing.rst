@@ -97,21 +97,24 @@ slack of its path.
 The last full run was made on the RTL, constraints and scripts of commit
 900536d, which register frequency sharing's ``transfer`` and the health
 monitor's ADC valid (cases T6 and T7 of the design review), with clock
-recovery and the timing branch as in the run on 5b7ef6a. It ran under
-``make synth-repeat`` on three threads in about 45 minutes on a machine
-shared with other jobs (972 s of CPU time in synthesis, a peak of 6.8 GB by
-synthesis's own count). It came to 15,502,245 cells, 1,508,465 of them
+recovery and the timing branch as in the run on 5b7ef6a. It ran twice
+under ``make synth-repeat`` on three threads, the first run in about 45
+minutes on a machine shared with other jobs. It came to 15,502,245 cells, 1,508,465 of them
 registers. By the layout estimate it missed the clock by 42 ps, on the path
 from a register of the register block to bit 111 of a lane's ``lane_cfg``,
 which the lane takes without a register, and the path from ``adc_valid`` to
-``healthy`` no longer shows. The run stopped at the report of the signals
-between units, whose search by cell name ran out of the script's budget of
-steps, so no ``units.rst`` or ``signals.rst`` was written and the second
-run of the pair could not be compared with it. The script now takes one
+``healthy`` no longer shows. Both runs of the pair stopped at the report of the signals between units,
+whose search by cell name ran out of the script's budget of steps, so the
+target wrote neither ``units.rst`` nor ``signals.rst``. Up to that step the
+two runs (972 s and 804 s of CPU time, peaks of 6.8 and 6.6 GB) gave the
+same record of inputs, the same netlist byte for byte, and the same
+``units.txt``, layout estimate and path reports. The table step, run by
+hand on each run's ``units.txt``, gave the same ``units.rst`` twice and
+failed on the negative slacks below, as it must. The script now takes one
 pass over the register outputs instead (tested on the frequency-sharing
 unit alone and on a small design with kept lane instances, not yet on the
-shipped build). The table below is read from
-that run's ``units.txt`` beside the run on 5b7ef6a.
+shipped build). The table below is that ``units.rst`` beside the run on
+5b7ef6a.
 
 ==================== ========== =========== ================================================================================
 Unit                 Slack (ps) 5b7ef6a     End point (900536d)
@@ -552,11 +555,12 @@ Known limits
 * The shipped build misses the layout estimate by 42 ps on the path from
   the register block into bit 111 of a lane's ``lane_cfg``, which the lane
   takes without a register. A higher synthesis effort was not tried.
-* The full run on 900536d stopped at the report of the signals between
-  units, so neither table was written and ``make synth-repeat`` has not yet
-  compared two runs of the shipped build. Two runs of the marker unit alone
-  (11,585 cells) gave the same netlist and table, and two of frequency
-  sharing at one and three threads the same netlist. The corrected report
+* Both full runs on 900536d stopped at the report of the signals between
+  units, so ``make synth-repeat`` itself has not yet passed on the shipped
+  build, and no figure of ``signals.rst`` has been measured on it. The two
+  runs gave the same netlist and the same unit table. Two runs of the
+  marker unit alone (11,585 cells) gave the same netlist and table, and two
+  of frequency sharing at one and three threads the same netlist. The corrected report
   has run only on frequency sharing alone and on a small design, not part
   of the project, with two kept instances named as the lanes are
   (``g_lane[p].u_lane``), where it found the lanes' registers.
