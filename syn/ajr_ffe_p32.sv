@@ -1,5 +1,4 @@
 // FFE at the size of the small builds (P = 32, 8 taps), laid out alone
-// because the shipped FFE is far past the size of a whole layout
 module ajr_ffe_p32 #(
     localparam ajr_pkg::ajr_cfg_t CFG = ajr_pkg::ajr_cfg_small(1, 32, 8)
 ) (
