@@ -650,8 +650,9 @@ so.
      - ``phase_watch`` (lock loss case, which fails on a copy of the watch
        without the rule), the lane's assertion, which held in the 36
        top-level ci tests of the 1 + 1 and 2 + 1 builds and the ``lane_p32``
-       tests, all passing but the two known issues. No top-level test
-       drives the sequence: open
+       tests, all passing but the two known issues, and ``top_relock``,
+       which drives the sequence on the 2 + 1 build, fails on the design
+       before the rule (1,838 shifted beats unflagged) and passes with it
    * - V20
      - Before F is valid a lane still trying a wrong frequency could arm
        its watch on a marker taken as its phase swept through the eye
@@ -681,10 +682,9 @@ so.
        commit's transfer completes) and its conditions. The lane has three
        cover points for a first new word before, on and after the word of
        the marker's first symbol.
-     - ``top_marker_on_swap`` with the points' conditions printed from a
-       copy of the lane: the swaps aimed at -1, 0 and +1 words met the
-       three points. No test yet checks their counts in the covered run:
-       open
+     - ``top_marker_on_swap`` and ``top_marker_on_swap_late``, whose
+       ``COVERS`` lines make the covered run fail unless each of the three
+       points is hit in the test's own run
    * - C1
      - Clock recovery missed the clock before repair at ``phase`` (-265 ps
        in the shipped build), and by 283 ps in the flat lane on the path

@@ -348,7 +348,7 @@ check's condition:
 ============== ===================================================== =======
 Check          Condition                                             Beats
 ============== ===================================================== =======
-Signal detect  ``adc_valid`` low                                     0
+Signal detect  ``adc_valid`` low                                     1
 Phase watch    the lane's phase against the common phase has moved   0
                more than 32 codes (half a UI) since the lane's last
                good marker
@@ -364,7 +364,9 @@ Dead input     in three consecutive beats, no timing position has a  4
 ============== ===================================================== =======
 
 For the phase watch the 0 means that the good state is low in the cycle in
-which the first ADC word sampled beyond the limit arrives. The checks other
+which the first ADC word sampled beyond the limit arrives. For signal detect
+the 1 means that it is low in the cycle after the first word with
+``adc_valid`` low, because the lane's health takes the valid from a register. The checks other
 than signal detect also restart the lane's marker hunt, so the lane stays
 erased until it has locked again on two good markers and rejoined at the
 group's marker read. ``LANE_STATUS.PHASE_ALARM`` and ``QUALITY_ALARM`` show
