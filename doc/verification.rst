@@ -964,10 +964,10 @@ Both swap tests were then run covered once more on this bench merged with
 the lane's properties and with the runner that reads ``COVERS``, through
 ``COVERAGE=1 dv/run_tests.sh ci 'top_marker_on_swap*'``. Both passed with
 their five listed points hit, each of the three properties once, in 12 s
-of CPU time each on a quieter machine. The covered run of
-``top_marker_reads_l8`` waited for the shared lock of the machine's large
-jobs and was not made, so its ``COVERS`` line has not yet been checked by
-the runner. Its points were hit in the plain runs above.
+of CPU time each on a quieter machine. ``top_marker_reads_l8`` passed its
+covered run there in the same way, with its twelve listed points hit, in
+46 s of CPU time. Its covered build of ``ajr_top_p32_l8`` took 1,309 s of
+CPU time and 1.6 GB.
 
 The CPU time of a run is user and system time from ``run.time``. The build
 of the bench harness took 25 s to 36 s of CPU time, and the covered build
