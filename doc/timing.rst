@@ -342,30 +342,71 @@ the clock. The two-step run used a copy of the package with only
 Layout
 ------
 
-``make pnr`` lays the design out unit by unit. A block is laid out whole
-only up to 40,000 cells, and the shipped build (12.4 million cells), one
-lane (1.4 million) and even the one-lane top at P = 32 (674,307 cells in
-synthesis) are far past that. Each unit is synthesized alone and laid out
-by the stock OpenROAD flow from ``syn/config.mk`` and ``syn/ajr_top.sdc``,
-with the slow corner (WC) and the fast corner (BC) both timed after
-extraction. A unit that fits at its shipped size is laid out at that size.
-The FFE and the timing branch do not, so they are laid out at a reduced
-size through wrappers in ``syn/`` that set their configuration
-(``ajr_ffe_p32``, ``ajr_slicer_p16``). The whole deskew buffer, with its
-shared aligner, is laid out at the size of the two-lane build
-(``ajr_deskew_p32_l2``, nine macros), since the shipped one holds nine
-deskew lanes of about 8,800 cells and 11 macros each. The units that have no layout, and
-their size in synthesis, are listed below.
+``make pnr`` lays the design out unit by unit. Each unit is synthesized alone
+and laid out by the stock OpenROAD flow from ``syn/config.mk`` and
+``syn/ajr_top.sdc``, with the slow corner (WC) and the fast corner (BC) both
+timed after extraction. Neither the flow nor its settings limit the size of
+a layout. The limit is the memory and time of the machine that runs it
+(table below). We lay out one unit at a time, on four threads.
 
-================ ======================== ==================
-Unit             Configuration            Cells in synthesis
-================ ======================== ==================
-ajr_mlse         shipped                  987,490
-ajr_slicer       shipped                  292,417
-ajr_slicer       P = 32, 8 taps           64,267
-ajr_ffe          shipped                  267,051
-ajr_top_p32_l1   one lane, P = 32, 8 taps 674,307
-================ ======================== ==================
+Every unit is laid out at its shipped size, with two exceptions, and the
+FFE's layout at that size has not yet finished (below):
+
+* The detector is laid out as one sliding block (``ajr_mlse_block``). The
+  shipped detector holds ten of these blocks, all the same, and around them
+  only the sample window, the valid pipeline and the Gray-coded output
+  register. The block's samples and valid come straight from registers of
+  the detector, its expected levels from the detector's ``banks`` port, and
+  its decisions pass one XOR gate into the output register. The block's own
+  port delays of 1.0 ns therefore cover its boundary inside the detector
+  with about 2 ns to spare. The window and output registers have no layout
+  of their own.
+* The whole deskew buffer, with its shared aligner, is laid out at the size
+  of the two-lane build (``ajr_deskew_p32_l2``, nine macros). The shipped
+  one holds nine deskew lanes of about 8,800 cells and 11 macros each, and
+  the deskew lane is laid out alone at its shipped size.
+
+The shipped build (15,455,662 cells in the synthesis run on 5b7ef6a), one
+lane (1.4 million) and the one-lane top at P = 32 (674,307) have no layout.
+The large units went as follows. The flow's time and peak memory are summed
+from its own stage logs and leave out synthesis and the equivalence proof.
+
+============== ========= ======== ========== ======= ====== =================
+Unit           Cells in  Cells    Last stage Flow    Peak   Result
+               synthesis after             (min)   (GB)
+                         layout
+============== ========= ======== ========== ======= ====== =================
+ajr_mlse_block 103,377   116,343  final      4.2     1.6    passes
+ajr_slicer     341,704   398,656  final      46.3    5.4    timing met, no
+                                                            equivalence
+                                                            answer
+ajr_ffe        267,051            router     35.2    4.0    stopped by the
+                                                            system
+ajr_mlse       987,490                                      not tried
+============== ========= ======== ========== ======= ====== =================
+
+The timing branch and the FFE ran while the machine was shared with other
+jobs, so their times are long. The detector block ran with less beside it.
+Memory grew in step with the cells, at about 14 MB per thousand cells after
+layout in both finished runs.
+
+The FFE's first run was stopped in the router, 37 minutes after its
+synthesis started, by the system's out-of-memory handling, while the flow
+held 4.0 GB and other jobs the rest of the machine's memory. Its placement,
+clock tree and global route had finished, with 46,437 hold buffers added in
+the global route's repair. The router has not been run to the end since, so
+the FFE has no finished layout at its shipped size, and its layout at
+P = 32 (table below) is the last one that finished.
+
+The timing branch meets setup and hold at both corners, with every net
+routed and no DRC violation, but its equivalence proof ran out of its 20
+minutes without an answer (exit 2), so ``make pnr`` fails on it. The proof
+has not been run with a longer budget.
+
+The whole detector was not tried. At the same 14 MB per thousand cells, its
+987,490 cells in synthesis (about 1.1 million after layout) would need
+about 16 GB, more than one job could take beside the others on the 24 GB
+machine that ran these layouts.
 
 The deskew lane carries the SRAM macros of the deskew buffer (eleven
 fakeram7 128 x 64 macros at P = 160), which the flow places with a halo of
@@ -387,39 +428,45 @@ the port delays of the final constraints (``6_final.sdc``) and the
 equivalence verdict. It fails on a missing report or section, an unparsed
 line, a negative setup or hold slack, an unrouted net, a DRC violation, a
 port without both a minimum and a maximum delay, or an equivalence that
-was not proved.
+was not proved. It also prints the flow's wall time, its peak memory and
+the last stage that finished, summed and taken from the stage logs.
 
 The figures below were measured by ``make pnr`` (slack in ps, after
 extraction, with recovery and removal from ``rst_n`` counted with setup and
 hold). Every port of every unit has both
 its minimum and its maximum delay.
 
-================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
-Unit              Size                Cells  Macros WC setup WC hold BC setup BC hold Unrouted DRC Equivalence
-================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
-ajr_lane_mgr      shipped             3,992  0      +194.4   +10.1   +620.8   +7.4    0        0   proved
-ajr_freq_share    shipped             1,610  0      +635.5   +68.8   +831.7   +10.6   0        0   proved
-ajr_health        shipped             5,604  0      +407.9   +25.4   +1,259.2 +39.2   0        0   proved
-ajr_marker        shipped             14,043 0      +671.3   +20.3   +847.1   +7.8    0        0   proved
-ajr_cdr           shipped             11,337 0      +109.7   +13.2   +1,101.9 +37.9   0        0   proved
-ajr_xbar          shipped             42,163 0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   proved
-ajr_csr           shipped             30,400 0      +1,240.7 +86.6   +1,669.3 +45.1   0        0   proved
-ajr_adapt         shipped             11,613 0      +943.3   +25.2   +1,519.1 +19.2   0        0   proved
-ajr_frontend      shipped             41,175 0      +898.0   +71.5   +1,491.4 +33.0   0        0   proved
-ajr_deskew_lane   shipped             7,604  11     +851.9   +20.9   +933.6   +25.4   0        0   proved
-ajr_eye_hist      shipped             32,143 0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
-ajr_ffe_p32       P = 32, 8 taps      40,731 0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
-ajr_slicer_p16    P = 16, 8 taps      39,254 0      +339.7   +38.3   +1,199.7 +22.9   0        0   proved
-ajr_deskew_p32_l2 2 + 1 lanes, P = 32 7,171  9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   proved
-================= =================== ====== ====== ======== ======= ======== ======= ======== === ===========
+================= =================== ======= ====== ======== ======= ======== ======= ======== === ===========
+Unit              Size                Cells   Macros WC setup WC hold BC setup BC hold Unrouted DRC Equivalence
+================= =================== ======= ====== ======== ======= ======== ======= ======== === ===========
+ajr_lane_mgr      shipped             3,992   0      +194.4   +10.1   +620.8   +7.4    0        0   proved
+ajr_freq_share    shipped             1,610   0      +635.5   +68.8   +831.7   +10.6   0        0   proved
+ajr_health        shipped             5,604   0      +407.9   +25.4   +1,259.2 +39.2   0        0   proved
+ajr_marker        shipped             14,043  0      +671.3   +20.3   +847.1   +7.8    0        0   proved
+ajr_cdr           shipped             11,337  0      +109.7   +13.2   +1,101.9 +37.9   0        0   proved
+ajr_xbar          shipped             42,163  0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   proved
+ajr_csr           shipped             30,400  0      +1,240.7 +86.6   +1,669.3 +45.1   0        0   proved
+ajr_adapt         shipped             11,613  0      +943.3   +25.2   +1,519.1 +19.2   0        0   proved
+ajr_frontend      shipped             41,175  0      +898.0   +71.5   +1,491.4 +33.0   0        0   proved
+ajr_deskew_lane   shipped             7,604   11     +851.9   +20.9   +933.6   +25.4   0        0   proved
+ajr_eye_hist      shipped             32,143  0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
+ajr_mlse_block    shipped             116,343 0      +714.2   +47.6   +1,412.9 +14.9   0        0   proved
+ajr_ffe_p32       P = 32, 8 taps      40,731  0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
+ajr_slicer        shipped             398,656 0      +114.9   +51.3   +1,104.2 +22.0   0        0   no answer
+ajr_deskew_p32_l2 2 + 1 lanes, P = 32 7,171   9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   proved
+================= =================== ======= ====== ======== ======= ======== ======= ======== === ===========
 
 Cells are counted after layout, with tap cells and the buffers of the
-layout but without fill. Every unit is under 40,000 cells in synthesis
-(the front end 34,821, the FFE 34,931, the timing branch 34,781 and the
-crossbar 16,133), and the crossbar grows to 42,163 with its 14,918 hold
-buffers. Each routed netlist is proved equal to the RTL of its unit with
-registers free (mode replace), so a register that layout copies or merges
-still passes. A net counts as routed when it carries a wire.
+layout but without fill. The crossbar grows from 16,133 cells in synthesis
+to 42,163 with its 14,918 hold buffers. Each routed netlist is proved equal
+to the RTL of its unit with registers free (mode replace), so a register
+that layout copies or merges still passes. A net counts as routed when it carries a wire.
+
+The detector block and the timing branch were laid out at their shipped
+size on the RTL of commit 0bff786, each in its own run of ``make
+pnr`` with ``PNR_UNITS`` set to it and four threads. Their RTL has not
+changed since. The timing branch replaces its layout at P = 16 (39,254
+cells), which passed with +339.7 ps of setup slack at the slow corner.
 
 The register block, frequency sharing, the deskew lane and the two-lane
 deskew buffer were laid out again on the design as it stands, after the
@@ -524,10 +571,13 @@ Known limits
 * The health monitor synthesized alone misses the clock by 155 ps at the
   closed-eye limit, because its thresholds are then ports with the full
   input delay. In the lane they come from registers.
-* No whole block is laid out, since the smallest top (one lane at P = 32)
-  is 674,307 cells. The detector has no layout, the FFE and the timing
-  branch are laid out only at a reduced size, and no layout covers a path
-  between units.
+* No whole block is laid out, not even the smallest top (one lane at
+  P = 32, 674,307 cells), so no layout covers a path between units. The
+  detector is laid out as one of its ten sliding blocks, so its window and
+  output registers have no layout, and the whole detector was not tried.
+  The whole deskew buffer is laid out at the size of the two-lane build.
+* The FFE has no finished layout at its shipped size, and the timing
+  branch's routed netlist at its shipped size has no equivalence answer.
 * The top-level netlist runs from x in four states only through reset,
   random ADC words and register reads. The bench's test on it runs in two
   states.

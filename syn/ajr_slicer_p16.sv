@@ -1,6 +1,4 @@
-// Timing branch at P = 16 with 8 taps, laid out alone because the shipped
-// timing branch, and even the one of the small builds at P = 32, is past the
-// size of a whole layout
+// Timing branch at P = 16 with 8 taps, laid out alone
 module ajr_slicer_p16 #(
     localparam ajr_pkg::ajr_cfg_t CFG = ajr_pkg::ajr_cfg_small(1, 16, 8)
 ) (
