@@ -349,8 +349,7 @@ timed after extraction. Neither the flow nor its settings limit the size of
 a layout. The limit is the memory and time of the machine that runs it
 (table below). We lay out one unit at a time, on four threads.
 
-Every unit is laid out at its shipped size, with two exceptions, and the
-FFE's layout at that size has not yet finished (below):
+Every unit is laid out at its shipped size, with two exceptions:
 
 * The detector is laid out as one sliding block (``ajr_mlse_block``). The
   shipped detector holds ten of these blocks, all the same, and around them
@@ -380,30 +379,34 @@ ajr_mlse_block 103,377   116,343  final      4.2     1.6    passes
 ajr_slicer     341,704   398,656  final      46.3    5.4    timing met, no
                                                             equivalence
                                                             answer
-ajr_ffe        267,051            router     35.2    4.0    stopped by the
-                                                            system
+ajr_ffe        267,051   428,695  final      32.1    5.3    timing met,
+                                                            equivalence not
+                                                            run to the end
 ajr_mlse       987,490                                      not tried
 ============== ========= ======== ========== ======= ====== =================
 
 The timing branch and the FFE ran while the machine was shared with other
 jobs, so their times are long. The detector block ran with less beside it.
-Memory grew in step with the cells, at about 14 MB per thousand cells after
-layout in both finished runs.
+Memory grew in step with the cells, at 13 to 14 MB per thousand cells after
+layout.
 
 The FFE's first run was stopped in the router, 37 minutes after its
 synthesis started, by the system's out-of-memory handling, while the flow
 held 4.0 GB and other jobs the rest of the machine's memory. Its placement,
 clock tree and global route had finished, with 46,437 hold buffers added in
-the global route's repair. The router has not been run to the end since, so
-the FFE has no finished layout at its shipped size, and its layout at
-P = 32 (table below) is the last one that finished.
+the global route's repair. The router was then run again from the saved
+global route with the same settings, and the layout finished. The table
+gives the stages of the first run up to the global route and the second
+run from the router on. The FFE's equivalence proof was started on the
+finished layout but has not been run to the end, so its layout at P = 32
+stays in the table below as the last FFE layout that was proved.
 
 The timing branch meets setup and hold at both corners, with every net
 routed and no DRC violation, but its equivalence proof ran out of its 20
 minutes without an answer (exit 2), so ``make pnr`` fails on it. The proof
 has not been run with a longer budget.
 
-The whole detector was not tried. At the same 14 MB per thousand cells, its
+The whole detector was not tried. At 14 MB per thousand cells, its
 987,490 cells in synthesis (about 1.1 million after layout) would need
 about 16 GB, more than one job could take beside the others on the 24 GB
 machine that ran these layouts.
@@ -452,6 +455,7 @@ ajr_deskew_lane   shipped             7,604   11     +851.9   +20.9   +933.6   +
 ajr_eye_hist      shipped             32,143  0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
 ajr_mlse_block    shipped             116,343 0      +714.2   +47.6   +1,412.9 +14.9   0        0   proved
 ajr_ffe_p32       P = 32, 8 taps      40,731  0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
+ajr_ffe           shipped             428,695 0      +338.4   +48.8   +1,236.5 +31.2   0        0   not run
 ajr_slicer        shipped             398,656 0      +114.9   +51.3   +1,104.2 +22.0   0        0   no answer
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 7,171   9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   proved
 ================= =================== ======= ====== ======== ======= ======== ======= ======== === ===========
@@ -462,8 +466,8 @@ to 42,163 with its 14,918 hold buffers. Each routed netlist is proved equal
 to the RTL of its unit with registers free (mode replace), so a register
 that layout copies or merges still passes. A net counts as routed when it carries a wire.
 
-The detector block and the timing branch were laid out at their shipped
-size on the RTL of commit 0bff786, each in its own run of ``make
+The detector block, the FFE and the timing branch were laid out at their
+shipped size on the RTL of commit 0bff786, each in its own run of ``make
 pnr`` with ``PNR_UNITS`` set to it and four threads. Their RTL has not
 changed since. The timing branch replaces its layout at P = 16 (39,254
 cells), which passed with +339.7 ps of setup slack at the slow corner.
@@ -576,8 +580,8 @@ Known limits
   detector is laid out as one of its ten sliding blocks, so its window and
   output registers have no layout, and the whole detector was not tried.
   The whole deskew buffer is laid out at the size of the two-lane build.
-* The FFE has no finished layout at its shipped size, and the timing
-  branch's routed netlist at its shipped size has no equivalence answer.
+* The routed netlists of the FFE and the timing branch at their shipped
+  size have no equivalence answer.
 * The top-level netlist runs from x in four states only through reset,
   random ADC words and register reads. The bench's test on it runs in two
   states.
