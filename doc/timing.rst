@@ -379,9 +379,7 @@ ajr_mlse_block 103,377   116,343  final      4.2     1.6    passes
 ajr_slicer     341,704   398,656  final      46.3    5.4    timing met, no
                                                             equivalence
                                                             answer
-ajr_ffe        267,051   428,695  final      32.1    5.3    timing met,
-                                                            equivalence not
-                                                            run to the end
+ajr_ffe        267,051   428,695  final      32.1    5.3    passes
 ajr_mlse       987,490                                      not tried
 ============== ========= ======== ========== ======= ====== =================
 
@@ -397,9 +395,8 @@ clock tree and global route had finished, with 46,437 hold buffers added in
 the global route's repair. The router was then run again from the saved
 global route with the same settings, and the layout finished. The table
 gives the stages of the first run up to the global route and the second
-run from the router on. The FFE's equivalence proof was started on the
-finished layout but has not been run to the end, so its layout at P = 32
-stays in the table below as the last FFE layout that was proved.
+run from the router on. Its routed netlist was then proved equal to its
+RTL (about six minutes). The layout at P = 32 stays in the table below.
 
 The timing branch meets setup and hold at both corners, with every net
 routed and no DRC violation, but its equivalence proof ran out of its 20
@@ -455,7 +452,7 @@ ajr_deskew_lane   shipped             7,604   11     +851.9   +20.9   +933.6   +
 ajr_eye_hist      shipped             32,143  0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
 ajr_mlse_block    shipped             116,343 0      +714.2   +47.6   +1,412.9 +14.9   0        0   proved
 ajr_ffe_p32       P = 32, 8 taps      40,731  0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
-ajr_ffe           shipped             428,695 0      +338.4   +48.8   +1,236.5 +31.2   0        0   not run
+ajr_ffe           shipped             428,695 0      +338.4   +48.8   +1,236.5 +31.2   0        0   proved
 ajr_slicer        shipped             398,656 0      +114.9   +51.3   +1,104.2 +22.0   0        0   no answer
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 7,171   9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   proved
 ================= =================== ======= ====== ======== ======= ======== ======= ======== === ===========
@@ -580,8 +577,8 @@ Known limits
   detector is laid out as one of its ten sliding blocks, so its window and
   output registers have no layout, and the whole detector was not tried.
   The whole deskew buffer is laid out at the size of the two-lane build.
-* The routed netlists of the FFE and the timing branch at their shipped
-  size have no equivalence answer.
+* The timing branch's routed netlist at its shipped size has no
+  equivalence answer.
 * The top-level netlist runs from x in four states only through reset,
   random ADC words and register reads. The bench's test on it runs in two
   states.
