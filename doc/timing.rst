@@ -379,7 +379,7 @@ ajr_mlse_block 103,377   116,343  final      4.2     1.6    passes
 ajr_slicer     341,704   398,656  final      46.3    5.4    timing met, no
                                                             equivalence
                                                             answer
-ajr_ffe        267,051   428,695  final      32.1    5.3    passes
+ajr_ffe        267,051   428,695  final      33.5    5.3    passes
 ajr_mlse       987,490                                      not tried
 ============== ========= ======== ========== ======= ====== =================
 
