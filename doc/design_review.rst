@@ -666,11 +666,10 @@ so.
        follows the master. The rule sits in the phase watch, and the
        frequency-sharing unit is unchanged. The interface specification
        states that no lane may show ``PHASE_ALARM`` in a cold lock.
-     - ``phase_watch``. ``top_lock_time`` on the 2 + 1 build (seeds 23 to
-       25, by hand, alarms printed from a copy of the watch) took no alarm,
-       but it took none before the change either, since the case needs the
-       shipped build's lanes. The shipped-build run and a check of
-       ``PHASE_ALARM`` in the test: open
+     - ``phase_watch``, and ``top_lock_time`` on the shipped build (+200
+       ppm, seed 23, the run that showed the alarm), which now reads
+       ``PHASE_ALARM`` on every lane every 256 beats and fails on any alarm:
+       no alarm, cold lock of every lane in 5,160 beats, seeded lock in 594
    * - V21
      - No port showed the ADC word on which a committed swap takes effect,
        so no test could aim a swap at a marker's word, one of the corner
