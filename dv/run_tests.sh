@@ -6,7 +6,7 @@
 # COVERAGE=1 (build with Verilator's line, branch and cover-property
 # coverage into build/cov, one build shared by the tests that differ only in
 # ARGS; tests of the shipped top run in the simulator without coverage),
-# BUILD_TIMEOUT (seconds for one build, default 1800, or 3600 when covered),
+# BUILD_TIMEOUT (seconds for one build, default 1800, or 7200 when covered),
 # FIRST_FAILURE=1 (start no further test once one has failed a check, for
 # the mutant runs, where one failing test decides the outcome; a build
 # failure or a time-out does not stop the run, and the tests left out are
@@ -325,9 +325,11 @@ check_covers() {
 coverage=${COVERAGE:-0}
 seed=${SEED:-1}
 shipped_top=ajr_top
-# A covered build of a whole lane or the top takes several times longer
+# A covered build of a whole lane or the top takes several times longer, and
+# in CI it shares the cores with every other step: the four-lane top's build
+# (about 1,900 s of CPU time) ran past 3,600 s on a loaded 8-core machine
 if ((coverage)); then
-  build_timeout=${BUILD_TIMEOUT:-3600}
+  build_timeout=${BUILD_TIMEOUT:-7200}
 else
   build_timeout=${BUILD_TIMEOUT:-1800}
 fi
