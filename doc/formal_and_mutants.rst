@@ -288,7 +288,10 @@ went when a lock loss came to hold the frequency and the transfer came to
 enter the integrator's low bits only, and a draw from that commit added
 ``m40`` (frequency sharing) and ``m41`` (lane). The line of ``m27`` (timing
 branch) went when the branch came to start from the ADC word, and a draw
-from that commit added ``m42``, which fell in the MLSE. ``mutants/units.txt``
+from that commit added ``m42``, which fell in the MLSE. The lines of
+``m38`` and ``m40`` (frequency sharing) went when the unit came to register
+the transfer it hands to the lanes, and a draw from the merged commit added
+``m43`` (deskew lane) and ``m44`` (timing branch). ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
 A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
@@ -299,8 +302,8 @@ rows alone (``mutants/run.sh mlse``, one mutant at a time, 2 minutes), which
 gave ``m19`` as equivalent and ``m32`` and ``m33`` as killed. So 24 rows are
 killed, 4 are proved equivalent and 2 are waived. After ``m27`` left, the
 MLSE rows were run again alone (``mutants/run.sh mlse``, one at a time), and
-``mlse_p160_a2`` kills ``m40``, so 25 rows are killed, 4 are proved
-equivalent and 1 is waived. The full run was not repeated. The test ``dv/csr/mutant_csr_lanes.test`` was added for
+``mlse_p160_a2`` kills ``m42`` (drawn as ``m40`` on its branch). The full
+run of the merged table is the one in CI, whose count the README gives. The test ``dv/csr/mutant_csr_lanes.test`` was added for
 two earlier survivors that routed one lane's CSR field to the next lane, the
 top-level register test loads a bank through the shadow and reads it back
 from the active bank, which kills ``m20``, and the clock-recovery unit test
