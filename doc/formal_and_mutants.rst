@@ -291,7 +291,15 @@ branch) went when the branch came to start from the ADC word, and a draw
 from that commit added ``m42``, which fell in the MLSE. The lines of
 ``m38`` and ``m40`` (frequency sharing) went when the unit came to register
 the transfer it hands to the lanes, and a draw from the merged commit added
-``m43`` (deskew lane) and ``m44`` (timing branch). ``mutants/units.txt``
+``m43`` (deskew lane) and ``m44`` (marker unit). The default seed's second
+line and the next one drawn with ``--seed "aljanah-rx mutants 2"`` (in the
+timing branch and the front end) gave mutants that do not compile, so they
+left the table and ``m44`` came from ``--seed "aljanah-rx mutants 3"``.
+``m43`` survives the deskew and bonding tests and is waived as the table's
+second waiver: it changes a select between two held flags that are equal
+in every cycle in which the select is used, as long as the common write
+counter advances every cycle, which holds in the deskew buffer but not for
+the lane alone, so no proof was run. ``mutants/units.txt``
 lists every unit, since the ci tests of each now pass on the committed design.
 
 A full run of ``make mutants`` with two mutants at a time (``JOBS=2``) took
