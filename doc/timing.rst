@@ -94,7 +94,60 @@ signals with shares in the design chapter) is covered by the rows of the
 registers it is formed from. Their worst slack is a lower bound of the
 slack of its path.
 
-The last full run was made on the RTL, constraints and scripts of commit
+The run on the merged design, the RTL of commit 04d3157, has the timing
+branch fed from the ADC word with its entry split into a products stage and
+a values stage (case T8), clock recovery with its late inputs restructured
+(case C1) and the lock-loss rule, and the registered transfer and ADC valid
+of cases T6 and T7. It ran under ``make synth-repeat`` on three threads
+beside the CI run, the first run in about 43 minutes with 873 s of CPU time
+and a peak of 7.8 GB. It came to 18,121,369 cells, 1,585,640 of them
+registers, so the new timing branch adds about 2.6 million cells (35% of
+the gates are timing branch). By the layout estimate it misses the clock by
+27 ps, from the health monitor's ``mse`` to the lane's status. The report
+of the signals between units ran to the end on the shipped build for the
+first time. The second run of the pair (1,023 s of CPU time, 7.6 GB) gave
+the same record of inputs, the same netlist byte for byte and the same unit
+table. ``make synth-repeat`` itself fails, because each of its runs fails on
+the negative slacks below, as ``make synth`` must.
+
+==================== ========== ================================================================================
+Unit                 Slack (ps) End point (04d3157)
+==================== ========== ================================================================================
+(top)                +1492      ``lm_status[6]``
+u_csr                +1136      ``u_csr.lane_regs[1920]$_DFFE_PN0P_/D``
+u_deskew             +535       ``u_deskew.g_lane[3].u_lane.state[1]$_DFFE_PN0P_/D``
+u_eye_hist           +1238      ``u_eye_hist.hits[232]$_DFF_P_/D``
+u_freq_share         +679       ``u_freq_share.ref_phase[21]$_DFF_PN0_/D``
+u_lane               +1032      ``g_lane[0].u_lane/good_q$_DFF_PN0_/D``
+u_lane/u_adapt       +614       ``g_lane[0].u_lane/u_adapt.u_lms.tap_grad[40]$_DFF_P_/D``
+u_lane/u_cdr         -447       ``g_lane[1].u_lane/u_cdr.lift_down[25]$_DFF_PN0_/D``
+u_lane/u_ffe         +741       ``g_lane[2].u_lane/u_ffe.products[398]$_DFF_P_/D``
+u_lane/u_frontend    +361       ``g_lane[0].u_lane/u_frontend.fe_data[1122]$_DFF_P_/D``
+u_lane/u_health      +430       ``g_lane[1].u_lane/u_health.limit[28]$_DFF_PN1_/D``
+u_lane/u_marker      +662       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +422       ``g_lane[0].u_lane/u_mlse.g_block[6].u_block.g_step[3].branch_q[46]$_DFF_P_/D``
+u_lane/u_phase_watch +731       ``g_lane[0].u_lane/u_phase_watch.armed$_DFFE_PN0P_/D``
+u_lane/u_slicer      +58        ``g_lane[0].u_lane/u_slicer.pd[830]$_DFF_P_/D``
+u_lane_mgr           +113       ``u_lane_mgr.u_repair.keep[3]$_DFF_PN0_/D``
+u_reset_sync         +2869      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
+u_xbar               +162       ``u_xbar.m_axis_tdata[171]$_DFF_PN0_/D``
+==================== ========== ================================================================================
+
+The timing branch now meets the clock before repair (+58 ps, against -88 ps
+and -188 ps before), but ``make synth`` still fails. Clock recovery misses by
+447 ps at ``lift_down``, worse than the -256 ps of the run on 900536d. The
+worst path starts at the lane's ``adc_valid`` port, which reaches clock
+recovery's signal detect directly with the full 1.0 ns input delay, goes
+through the start condition that zeroes ``base_offset`` and then through
+the carry chain of ``base_offset`` plus F into ``lift_down``. The health
+monitor already takes a registered copy of the valid (case T7), and giving
+clock recovery the same copy would remove the port from this path, at the
+cost of starting and stopping the loop one beat later. That change was not
+made or tested. The signal report fails on ``pd`` (-20 ps), whose registers
+start the paths into clock recovery's sums. Clock recovery's best figure in
+any full run stays -156 ps.
+
+The run before it was made on the RTL, constraints and scripts of commit
 900536d, which register frequency sharing's ``transfer`` and the health
 monitor's ADC valid (cases T6 and T7 of the design review), with clock
 recovery and the timing branch as in the run on 5b7ef6a. It ran twice

@@ -889,6 +889,18 @@ run, so every outcome is the same as with all tests run. The mutants run
 in the team's simulator on their own copies of the design, and each named
 test is first run on an unmutated copy.
 
+The job passed in a fresh clone of commit 5bb4304 on 8 cores in 2,843 s,
+with two shipped-build simulations and a synthesis on the machine for its
+first 10 minutes. It used 17,800 s of CPU time, of which the tests took
+15,652 s (the 60 covered builds 14,280 s and the runs 1,371 s), the mutants
+1,501 s, the proofs 293 s and lint and elab 194 s. The four-lane top's
+covered build (2,282 s of CPU time, 2,531 s of wall time on one compile
+job) was the last to finish and set the job's length. 118 tests passed and
+9 failed as their known issues. A first run of the same suite on the same
+machine under a heavier load had the covered builds of the four- and
+eight-lane tops time out at the old limit of 3,600 s, which is why a
+covered build now has 7,200 s.
+
 Lint of the shipped build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -987,6 +999,58 @@ here the mutants and the proofs took 1,183 s and 430 s, against 764 s and
 
 Current state
 -------------
+
+Runs of the merged design
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made on the RTL of commit 04d3157, which merges the lock-loss
+rule and late inputs of clock recovery, the timing branch fed from the ADC
+word, the registered transfer of frequency sharing and the registered ADC
+valid of the health monitor, the relock and arming rules of the phase watch,
+and the tests below. They ran through ``dv/run_tests.sh long NAME`` on the
+shared 8-core machine at a load average of 14 to 40, beside a synthesis run
+and the CI run, so their times are only a guide.
+
+=============================== ======== ==========================================================
+Test                            Build    Result
+=============================== ======== ==========================================================
+timing_jitter_low_snr           timing   Passes: 0.0181 to 0.0183 UI, no slip, no lock drop
+timing_jitter_long              timing   Passes: 0.0159 to 0.0163 UI, no slip
+timing_jitter_lms_long          timing   Passes: 0.0196 and 0.0200 UI (below 0.02 unrounded)
+timing_lms_long                 timing   Passes: phase -0.0286 to 0 UI, taps within 3 LSB, held
+                                         tap unmoved
+timing_cold_lock_long           timing   Passes: 3,646 to 4,809 beats
+timing_gain_sweep               timing   Passes: both gains doubled stable (0.0241 UI), gain 4x
+                                         and integral 2x alone unstable, as before
+top_lock_time                   shipped  Passes: cold lock of every lane 5,160 beats, seeded 594
+                                         beats, no ``PHASE_ALARM`` on any lane in 15,457 beats
+top_phase_step_quarter_l4       p64_l4   Passes: both steps followed with CDR lock kept (-16.58
+                                         and +15.76 codes), each step's transient took the lane's
+                                         marker lock down (6,661 and 6,148 beats erased), no
+                                         wrong word
+top_phase_step_quarter_low_snr  p64_l4   Fails as its known issue: the step back drops CDR lock
+_l4                                      and the lane locks one UI away (-47.85 codes), clean
+                                         again 12,287 beats after the step
+top_repair_200                  p32_l2   Passes: 200 events (71 repairs, 35 planned switches, 49
+                                         bank loads, 18 handoffs, 27 count changes), 0 of
+                                         37,694,272 payload symbols wrong, worst repair 9,007
+                                         beats
+top_jitter_25                   shipped  Passes: worst lane 0.0164 UI, no slip, 0 of 82,539,520
+                                         payload symbols wrong (strict), 4,605 s
+top_jitter_25_minus             shipped  Passes: worst lane 0.0165 UI, no slip, 0 of 82,539,520
+                                         wrong (strict), 4,558 s
+top_jitter_low_snr_minus        shipped  Passes: worst lane 0.0186 UI, no slip, SER 8.61e-5, no
+                                         erased beat, 4,549 s
+top_jitter_low_snr              shipped  Passes: worst lane 0.0184 UI, no slip, SER 9.55e-5, no
+                                         erased beat, 4,640 s
+=============================== ======== ==========================================================
+
+The ci tests of the 2 + 1 build that this work added or changed were also
+run on the merged design before the CI run: ``top_relock`` passes,
+``top_phase_clamp`` passes, ``top_marker_on_swap``, ``_late`` and
+``top_marker_reads_l8`` pass, and ``top_phase_step_quarter`` and
+``_low_snr`` fail as their known issues with the figures of their test
+files.
 
 Runs of the swap-word and marker-read tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
