@@ -552,8 +552,9 @@ The test plan's cover points are the ones in the table below, and the bench
 counts each of them under the name given there. ``dv/coverage_report.sh``
 holds the same list. The bench prints every point at the end of each run,
 with a count of zero where it was not hit, so a run's log shows what it
-reached. The points are counted but not yet required, and no test fails on
-a missed point.
+reached. A test whose file lists points in ``COVERS`` fails in its covered
+run when one of them is not hit there. The other points are counted and
+reported, and a missed one fails no test.
 
 The report of ``make coverage`` lists every point of the plan with its count
 summed over the ci suite and the tests that hit it. A point that no ci test

@@ -137,10 +137,9 @@ done >"$out/cover_points.tsv"
 
 # Cover points of the test plan, under the names the bench counts them by,
 # as POINT<TAB>NOTE. The marker reads are counted per physical lane, up to
-# the nine of the shipped build. The ci tests of the 4- and 8-lane builds end
-# before their group's first marker read, so the reads of lanes 3 to 8 are
-# left to the long tests that the note names, which reached them when run on
-# their own. None of the tests run for this reached lane 8 aligned.
+# the nine of the shipped build. In the ci suite the reads of lanes 3 to 8
+# come from top_marker_reads_l8 alone, and the note names the long tests that
+# also reached them when run on their own.
 {
   printf '%s\t\n' \
     "group marker beat" \
