@@ -214,7 +214,7 @@ those taps.
 The value is not always the FFE's output for the same symbol. The FFE sums
 the front end's samples, each already rounded to an integer and saturated to
 8 bits, and rounds again. Where no sample is saturated the two sums differ
-by at most sum |t_j| / 128 before the final rounding, which is about one LSB
+by at most the sum of ``|t_j|`` / 128 before the final rounding, which is about one LSB
 at the usual taps, and the rounding can add one more. Where the front end saturates a sample, the timing branch
 uses the sample as it would be without saturation. The branch never feeds the
 data output. Its values and errors go to clock recovery, the LMS and level

@@ -460,7 +460,7 @@ from its own stage logs and leave out synthesis and the equivalence proof.
 
 ============== ========= ======== ========== ======= ====== =================
 Unit           Cells in  Cells    Last stage Flow    Peak   Result
-               synthesis after             (min)   (GB)
+               synthesis after               (min)   (GB)
                          layout
 ============== ========= ======== ========== ======= ====== =================
 ajr_mlse_block 103,377   116,343  final      4.2     1.6    passes
