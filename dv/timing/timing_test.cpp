@@ -614,6 +614,19 @@ int run_cold(VerilatedContext* ctx, const Options& o) {
   return 0;
 }
 
+// Seeded start: F exact and valid from reset, as for a lane that comes up beside locked ones
+void start_seeded(Lane& lane, const Options& o, const Setup& s) {
+  configure(lane, o, s);
+  auto& d = lane.dut();
+  int32_t freq = static_cast<int32_t>(s.freq) & 0x3FFFFF;
+  d.freq = freq;
+  d.freq_valid = 1;
+  d.common_step = freq;
+  lane.start();
+  release_reset(lane);
+  load_bank(lane, s);
+}
+
 int run_seeded(VerilatedContext* ctx, const Options& o) {
   int64_t worst = 0;
   for (int run = 0; run < o.runs; run++) {
@@ -622,15 +635,8 @@ int run_seeded(VerilatedContext* ctx, const Options& o) {
     local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
     Setup s = make_setup(local, o.p, 12, 3, seed, range_phase(o, run));
     Lane lane(ctx, "lane", s.params);
-    configure(lane, local, s);
+    start_seeded(lane, local, s);
     auto& d = lane.dut();
-    int32_t freq = static_cast<int32_t>(s.freq) & 0x3FFFFF;
-    d.freq = freq;
-    d.freq_valid = 1;
-    d.common_step = freq;
-    lane.start();
-    release_reset(lane);
-    load_bank(lane, s);
     int64_t track_start = -1;
     int64_t lock = -1;
     for (int64_t i = 0; i < 4 * kMaxLockBeats && lock < 0; i++) {
@@ -834,18 +840,9 @@ int run_round_trip(VerilatedContext* ctx, const Options& o) {
   return 0;
 }
 
-// Seeded start: F exact and valid from reset, as for a lane that comes up beside locked ones.
-// Returns the beat of lock or -1.
+// Seeded start, then the beat of lock or -1
 int64_t seeded_lock(Lane& lane, const Options& o, const Setup& s) {
-  configure(lane, o, s);
-  auto& d = lane.dut();
-  int32_t freq = static_cast<int32_t>(s.freq) & 0x3FFFFF;
-  d.freq = freq;
-  d.freq_valid = 1;
-  d.common_step = freq;
-  lane.start();
-  release_reset(lane);
-  load_bank(lane, s);
+  start_seeded(lane, o, s);
   return wait_lock(lane, 4 * kMaxLockBeats);
 }
 
