@@ -36,6 +36,7 @@
 #define AJR_EYE_STATUS 0x058u
 #define AJR_REPAIR_HOLDOFF 0x05Cu
 #define AJR_ACQ_TIMEOUT 0x060u
+#define AJR_HEALTH_ENERGY 0x064u
 #define AJR_EYE_BIN(i) (0x100u + 4u * (i))
 #define AJR_EYE_BINS 64u
 
@@ -73,6 +74,7 @@
 #define AJR_HEALTH_CFG_BURST_THRESH(v) (((v) >> 8) & 0xFu)
 #define AJR_HEALTH_CFG_BAD_MARKER_THRESH(v) (((v) >> 16) & 0xFu)
 #define AJR_HEALTH_CFG_CLOSED_THRESH(v) (((v) >> 24) & 0xFFu)
+#define AJR_HEALTH_ENERGY_LIMIT(v) ((v) & 0xFFu)
 #define AJR_EYE_START (1u << 0)
 #define AJR_EYE_LANE(l) (((l) & 0xFu) << 4)
 #define AJR_EYE_BUSY (1u << 0)
@@ -163,6 +165,7 @@
 #define AJR_EYE_WINDOW_RESET 0x00000100u
 #define AJR_REPAIR_HOLDOFF_RESET 0x00000400u
 #define AJR_ACQ_TIMEOUT_RESET 0x00007530u
+#define AJR_HEALTH_ENERGY_RESET 0x00000030u
 #define AJR_LANE_CTRL_RESET 0x0000003Eu
 #define AJR_FE_TRIM_RESET 0x00000080u
 #define AJR_AGC_CFG_RESET 0x00000423u

@@ -6,8 +6,9 @@
 // gone acq_timeout beats without CDR lock. A failed lane clears after one more
 // whole window of good health. Beside that, a fast quality detector drops
 // quality_ok one cycle after a burst of large errors or a run of inner-only
-// decisions, and two cycles after the beat that closes the eye, long before
-// the slow checks could react.
+// decisions, two cycles after the beat that closes the eye, and three cycles
+// after the beat that takes the error energy of a CDR-locked lane to its
+// absolute limit, long before the slow checks could react.
 module ajr_health #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     parameter type pd_pos_t = ajr_pkg::ajr_pd_pos_t
@@ -32,6 +33,7 @@ module ajr_health #(
     input logic [               7:0] burst_thresh,
     input logic [               3:0] bad_marker_thresh,
     input logic [               7:0] closed_thresh,
+    input logic [               7:0] energy_limit,
     input logic [              15:0] acq_timeout,
 
     output logic [ajr_pkg::MSE_W-1:0] mse,
@@ -70,6 +72,16 @@ module ajr_health #(
   // Half the spacing of the default levels (-48, -16, +16, +48)
   localparam int HALF_SPACING = (int'(LEVEL_DEFAULT[2]) - int'(LEVEL_DEFAULT[1])) / 2;
 
+  // Error energy: eight beats and at least 128 errors, two errors per position
+  localparam int unsigned ENERGY_SAMPLES_PER_BEAT = 2 * CFG.K;
+  localparam int unsigned ENERGY_BEATS = (ENERGY_SAMPLES_PER_BEAT >= 16) ? 8 :
+      (128 + ENERGY_SAMPLES_PER_BEAT - 1) / ENERGY_SAMPLES_PER_BEAT;
+  localparam int unsigned ENERGY_SAMPLES = ENERGY_BEATS * ENERGY_SAMPLES_PER_BEAT;
+  localparam int unsigned CLIP_SQUARE = HALF_SPACING * HALF_SPACING;
+  localparam int unsigned CLIPPED_W = $clog2(CLIP_SQUARE + 1);
+  localparam int unsigned CLIPPED_SUM_W = CLIPPED_W + $clog2(ENERGY_SAMPLES_PER_BEAT);
+  localparam int unsigned WINDOW_ENERGY_W = 8 + $clog2(ENERGY_SAMPLES) + 1;
+
   localparam logic [1:0] LEVEL_OUTER_LOW = 2'd0;
   localparam logic [1:0] LEVEL_OUTER_HIGH = 2'd3;
 
@@ -89,6 +101,7 @@ module ajr_health #(
   logic                 burst_now;
   logic                 dead_now;
   logic                 closed_now;
+  logic                 energy_now;
 
   always_comb begin
     large_count = '0;
@@ -113,7 +126,7 @@ module ajr_health #(
   logic                   quality_next;
 
   assign quality_next = !((burst_now && (&burst_history)) || (dead_now && (&dead_history)) ||
-                          closed_now);
+                          closed_now || energy_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,6 +255,79 @@ module ajr_health #(
       energy_history[0] <= beat_sum;
       average <= average + AVG_W'(beat_sum) - (average >> AVG_SHIFT);
       limit <= LIMIT_W'(closed_thresh) * LIMIT_W'(CLOSED_BEATS) * LIMIT_W'(reference);
+    end
+  end
+
+  // Error energy. The errors of both symbols at every position, each magnitude clipped at half
+  // a level spacing, are summed over the last ENERGY_BEATS beats and compared with
+  // energy_limit per error. The limit is absolute rather than relative to the lane's own
+  // average, so the check keeps its reach at the operating SNR, where that average is already
+  // high. The clip stops one noisy outer-level symbol from counting more than a closed eye
+  // would. The check runs only while the CDR is locked, so that acquisition is not held up. A
+  // zero limit disables it. The position's own error reuses the MSE's square, which keeps the
+  // load on the timing branch's output to one new square per position.
+
+  logic [          CFG.K-1:0][    CLIPPED_W-1:0] previous_square;
+  logic [  CLIPPED_SUM_W-1:0]                    clipped_sum;
+  logic [  CLIPPED_SUM_W-1:0]                    clipped_sum_next;
+  logic [   ENERGY_BEATS-2:0][CLIPPED_SUM_W-1:0] clipped_history;
+  logic [WINDOW_ENERGY_W-1:0]                    window_energy;
+  logic [WINDOW_ENERGY_W-1:0]                    window_energy_next;
+  logic [WINDOW_ENERGY_W-1:0]                    energy_bound;
+
+  function automatic logic [CLIPPED_W-1:0] clipped_square_of(logic signed [ERR_W-1:0] err);
+    logic [ERR_W-1:0] magnitude;
+    magnitude = err[ERR_W-1] ? ERR_W'(-err) : ERR_W'(err);
+    if (magnitude > ERR_W'(HALF_SPACING)) begin
+      magnitude = ERR_W'(HALF_SPACING);
+    end
+    return CLIPPED_W'(magnitude) * CLIPPED_W'(magnitude);
+  endfunction
+
+  function automatic logic [CLIPPED_W-1:0] clipped(logic [SQUARE_W-1:0] value);
+    return (value > SQUARE_W'(CLIP_SQUARE)) ? CLIPPED_W'(CLIP_SQUARE) : CLIPPED_W'(value);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < int'(CFG.K); k++) begin
+      previous_square[k] <= clipped_square_of(pd[k].err_prev);
+    end
+  end
+
+  always_comb begin
+    clipped_sum_next = '0;
+    for (int k = 0; k < int'(CFG.K); k++) begin
+      clipped_sum_next = clipped_sum_next + CLIPPED_SUM_W'(clipped(square[k])) +
+          CLIPPED_SUM_W'(previous_square[k]);
+    end
+  end
+
+  always_comb begin
+    window_energy_next = WINDOW_ENERGY_W'(clipped_sum);
+    for (int b = 0; b < int'(ENERGY_BEATS) - 1; b++) begin
+      window_energy_next = window_energy_next + WINDOW_ENERGY_W'(clipped_history[b]);
+    end
+  end
+
+  assign energy_bound = WINDOW_ENERGY_W'(energy_limit) * WINDOW_ENERGY_W'(ENERGY_SAMPLES);
+  assign energy_now   = cdr_lock && (energy_limit != '0) && (window_energy >= energy_bound);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clipped_sum     <= '0;
+      clipped_history <= '0;
+      window_energy   <= '0;
+    end else if (hold) begin
+      clipped_sum     <= '0;
+      clipped_history <= '0;
+      window_energy   <= '0;
+    end else begin
+      clipped_sum <= square_valid ? clipped_sum_next : '0;
+      for (int b = int'(ENERGY_BEATS) - 2; b > 0; b--) begin
+        clipped_history[b] <= clipped_history[b-1];
+      end
+      clipped_history[0] <= clipped_sum;
+      window_energy <= window_energy_next;
     end
   end
 
@@ -429,6 +515,9 @@ module ajr_health #(
 
   a_closed_drops_quality :
   assert property (@(posedge clk) disable iff (!rst_n || hold) closed_now |=> !quality_ok);
+
+  a_energy_drops_quality :
+  assert property (@(posedge clk) disable iff (!rst_n || hold) energy_now |=> !quality_ok);
 
   a_quality_alarm_held :
   assert property (@(posedge clk) disable iff (!rst_n || hold) $fell(

@@ -23,6 +23,7 @@ module ajr_lane #(
     input logic                   [               7:0] burst_thresh,
     input logic                   [               3:0] bad_marker_thresh,
     input logic                   [               7:0] closed_thresh,
+    input logic                   [               7:0] energy_limit,
     input logic                   [              15:0] acq_timeout,
 
     // Frequency sharing
@@ -91,6 +92,7 @@ module ajr_lane #(
   logic [7:0] burst_thresh_q;
   logic [3:0] bad_marker_thresh_q;
   logic [7:0] closed_thresh_q;
+  logic [7:0] energy_limit_q;
   logic [15:0] acq_timeout_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -100,6 +102,7 @@ module ajr_lane #(
       burst_thresh_q      <= 8'(BURST_THRESH_DEFAULT);
       bad_marker_thresh_q <= BAD_MARKER_THRESH_DEFAULT;
       closed_thresh_q     <= CLOSED_THRESH_DEFAULT;
+      energy_limit_q      <= ENERGY_LIMIT_DEFAULT;
       acq_timeout_q       <= ACQ_TIMEOUT_DEFAULT;
     end else begin
       mse_thresh_q        <= mse_thresh;
@@ -107,6 +110,7 @@ module ajr_lane #(
       burst_thresh_q      <= burst_thresh;
       bad_marker_thresh_q <= bad_marker_thresh;
       closed_thresh_q     <= closed_thresh;
+      energy_limit_q      <= energy_limit;
       acq_timeout_q       <= acq_timeout;
     end
   end
@@ -321,6 +325,7 @@ module ajr_lane #(
       .burst_thresh(burst_thresh_q),
       .bad_marker_thresh(bad_marker_thresh_q),
       .closed_thresh(closed_thresh_q),
+      .energy_limit(energy_limit_q),
       .acq_timeout(acq_timeout_q),
       .mse(mse),
       .quality_ok(quality_ok),

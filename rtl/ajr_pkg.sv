@@ -145,6 +145,7 @@ package ajr_pkg;
   localparam logic [3:0] BURST_THRESH_DEFAULT = 4'd4;
   localparam logic [3:0] BAD_MARKER_THRESH_DEFAULT = 4'd4;
   localparam logic [7:0] CLOSED_THRESH_DEFAULT = 8'd20;
+  localparam logic [7:0] ENERGY_LIMIT_DEFAULT = 8'd48;
   localparam logic [15:0] REPAIR_HOLDOFF_DEFAULT = 16'd1024;
   localparam logic [15:0] ACQ_TIMEOUT_DEFAULT = 16'd30000;
 
@@ -316,6 +317,7 @@ package ajr_pkg;
     logic [7:0]             burst_err_thresh;
     logic [3:0]             bad_marker_thresh;
     logic [7:0]             closed_thresh;
+    logic [7:0]             energy_limit;
     logic [15:0]            repair_holdoff;
     logic [15:0]            acq_timeout;
     logic                   eye_start;

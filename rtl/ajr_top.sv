@@ -143,6 +143,7 @@ module ajr_top #(
         .burst_thresh(glob_cfg.burst_err_thresh),
         .bad_marker_thresh(glob_cfg.bad_marker_thresh),
         .closed_thresh(glob_cfg.closed_thresh),
+        .energy_limit(glob_cfg.energy_limit),
         .acq_timeout(glob_cfg.acq_timeout),
         .freq(freq),
         .freq_valid(freq_valid),

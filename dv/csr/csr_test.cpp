@@ -131,12 +131,15 @@ void test_reset_values(Harness& h) {
   h.expect_read(AJR_EYE_WINDOW, AJR_EYE_WINDOW_RESET, "EYE_WINDOW");
   h.expect_read(AJR_REPAIR_HOLDOFF, AJR_REPAIR_HOLDOFF_RESET, "REPAIR_HOLDOFF");
   h.expect_read(AJR_ACQ_TIMEOUT, AJR_ACQ_TIMEOUT_RESET, "ACQ_TIMEOUT");
+  h.expect_read(AJR_HEALTH_ENERGY, AJR_HEALTH_ENERGY_RESET, "HEALTH_ENERGY");
   h.check(h.dut.closed_thresh == AJR_HEALTH_CFG_CLOSED_THRESH(AJR_HEALTH_CFG_RESET),
           "closed_thresh out", h.dut.closed_thresh, AJR_HEALTH_CFG_CLOSED_THRESH(AJR_HEALTH_CFG_RESET));
   h.check(h.dut.repair_holdoff == AJR_REPAIR_HOLDOFF_RESET, "repair_holdoff out",
           h.dut.repair_holdoff, AJR_REPAIR_HOLDOFF_RESET);
   h.check(h.dut.acq_timeout == AJR_ACQ_TIMEOUT_RESET, "acq_timeout out", h.dut.acq_timeout,
           AJR_ACQ_TIMEOUT_RESET);
+  h.check(h.dut.energy_limit == AJR_HEALTH_ENERGY_LIMIT(AJR_HEALTH_ENERGY_RESET), "energy_limit out",
+          h.dut.energy_limit, AJR_HEALTH_ENERGY_LIMIT(AJR_HEALTH_ENERGY_RESET));
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
     h.expect_read(AJR_LANE_REG(lane, AJR_LANE_CTRL), AJR_LANE_CTRL_RESET, "LANE_CTRL");
     h.expect_read(AJR_LANE_REG(lane, AJR_FE_OFFSET), 0, "FE_OFFSET");
@@ -192,7 +195,7 @@ void test_status_fields(Harness& h) {
 }
 
 void test_errors(Harness& h) {
-  const uint32_t unmapped[] = {0x064, 0x0FC, 0x200, 0x0FFC,
+  const uint32_t unmapped[] = {0x068, 0x0FC, 0x200, 0x0FFC,
                                AJR_LANE_REG(kNumPhys, 0), AJR_LANE_REG(kNumPhys + 3, 0x10),
                                0xFFFC, AJR_LANE_REG(0, 0x020), AJR_LANE_REG(0, 0x03C),
                                AJR_LANE_REG(0, AJR_SHADOW_TAP(kNumTaps)),
@@ -245,7 +248,8 @@ void test_read_write(Harness& h, std::mt19937& rng) {
                                {AJR_FREQ_CTRL, 0x0F0F},   {AJR_REPAIR_TIMEOUT, 0xFFFF},
                                {AJR_HEALTH_MSE, 0xFFFF},  {AJR_HEALTH_CFG, 0xFF0F0F0Fu},
                                {AJR_EYE_WINDOW, 0xFFFF},  {AJR_REPAIR_HOLDOFF, 0xFFFF},
-                               {AJR_ACQ_TIMEOUT, 0xFFFF}};
+                               {AJR_ACQ_TIMEOUT, 0xFFFF},
+                               {AJR_HEALTH_ENERGY, 0xFF}};
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
     registers.push_back({AJR_LANE_REG(lane, AJR_FE_OFFSET), 0xFF});
     registers.push_back({AJR_LANE_REG(lane, AJR_FE_TRIM), 0xFF});
@@ -273,9 +277,11 @@ void test_read_write(Harness& h, std::mt19937& rng) {
   h.write(AJR_HEALTH_CFG, 0x5A040408u);
   h.write(AJR_REPAIR_HOLDOFF, 0x1234);
   h.write(AJR_ACQ_TIMEOUT, 0xBEEF);
+  h.write(AJR_HEALTH_ENERGY, 0x3C);
   h.check(h.dut.closed_thresh == 0x5A, "closed_thresh out", h.dut.closed_thresh, 0x5A);
   h.check(h.dut.repair_holdoff == 0x1234, "repair_holdoff out", h.dut.repair_holdoff, 0x1234);
   h.check(h.dut.acq_timeout == 0xBEEF, "acq_timeout out", h.dut.acq_timeout, 0xBEEF);
+  h.check(h.dut.energy_limit == 0x3C, "energy_limit out", h.dut.energy_limit, 0x3C);
 }
 
 void test_irq(Harness& h) {

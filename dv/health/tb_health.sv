@@ -20,6 +20,11 @@ module tb_health #(
   localparam int unsigned CLOSED_BEATS = (K >= 16) ? 2 : (32 + K - 1) / K;
   localparam longint FLOOR_SUM = 8 * K;
 
+  // Error energy, as the interface specification gives it: both errors of every position,
+  // each magnitude clipped at half a spacing, over the last eight beats (at least 128 errors)
+  localparam int unsigned ENERGY_BEATS = (2 * K >= 16) ? 8 : (128 + 2 * K - 1) / (2 * K);
+  localparam int unsigned ENERGY_SAMPLES = ENERGY_BEATS * 2 * K;
+
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
   logic                    soft_reset = 1'b0;
@@ -37,6 +42,7 @@ module tb_health #(
   logic        [      7:0] burst_thresh = 8'd4;
   logic        [      3:0] bad_marker_thresh = 4'd3;
   logic        [      7:0] closed_thresh = 8'd28;
+  logic        [      7:0] energy_limit = 8'd48;
   logic        [     15:0] acq_timeout = 16'd0;
   logic        [MSE_W-1:0] mse;
   logic                    quality_ok;
@@ -66,6 +72,7 @@ module tb_health #(
       .burst_thresh(burst_thresh),
       .bad_marker_thresh(bad_marker_thresh),
       .closed_thresh(closed_thresh),
+      .energy_limit(energy_limit),
       .acq_timeout(acq_timeout),
       .mse(mse),
       .quality_ok(quality_ok),
@@ -112,6 +119,7 @@ module tb_health #(
 
   longint unsigned since_reset;
   longint unsigned beat_sums[$];
+  longint unsigned clipped_sums[$];
   int model_burst_run;
   int model_dead_run;
   bit model_quality;
@@ -137,9 +145,22 @@ module tb_health #(
     return longint'(beat_sums[i]);
   endfunction
 
+  function automatic longint clipped_at(longint i);
+    if (i < 0 || i >= longint'(clipped_sums.size())) return 0;
+    return longint'(clipped_sums[i]);
+  endfunction
+
+  function automatic longint clipped_square(int e);
+    int magnitude;
+    magnitude = (e < 0) ? -e : e;
+    if (magnitude > HALF) magnitude = HALF;
+    return longint'(magnitude * magnitude);
+  endfunction
+
   function automatic void model_reset();
     since_reset = 0;
     beat_sums.delete();
+    clipped_sums.delete();
     model_burst_run = 0;
     model_dead_run = 0;
     model_quality = 1;
@@ -174,6 +195,9 @@ module tb_health #(
     bit bad_hit;
     bit closed;
     bit acq_expired;
+    bit energy_high;
+    longint clipped;
+    longint window_energy;
     longint reference;
     int unsigned length;
 
@@ -181,9 +205,11 @@ module tb_health #(
     large_count = 0;
     outer = 0;
     beat = 0;
+    clipped = 0;
     for (int k = 0; k < int'(K); k++) begin
       int e;
       e = int'(pd[k].err);
+      clipped += clipped_square(e) + clipped_square(int'(pd[k].err_prev));
       if (e > HALF || e < -HALF) large_count++;
       if (pd[k].level == 2'd0 || pd[k].level == 2'd3) outer = 1;
       beat += longint'(e * e);
@@ -195,7 +221,18 @@ module tb_health #(
 
     // Closed eye, from the energy and limit of the previous edge and the threshold now
     closed = closed_thresh != 0 && 4 * model_energy >= model_limit;
-    model_quality = !(model_burst_run >= 4 || model_dead_run >= 3 || closed);
+
+    // Error energy: squares, beat sum and window take one stage each, so the compare at this
+    // edge sees the window that ends with the beat presented three edges before
+    window_energy = 0;
+    for (int b = 0; b < int'(ENERGY_BEATS); b++) begin
+      window_energy += clipped_at(longint'(since_reset) - 3 - b);
+    end
+    energy_high = cdr_lock && energy_limit != 0 &&
+        window_energy >= longint'(energy_limit) * longint'(ENERGY_SAMPLES);
+    clipped_sums.push_back(pd_valid ? clipped : 0);
+
+    model_quality = !(model_burst_run >= 4 || model_dead_run >= 3 || closed || energy_high);
     if (!model_quality && marker_lock) model_quality_alarm = 1;
     else if (marker_lock && !model_lock_q) model_quality_alarm = 0;
     model_lock_q = marker_lock;
@@ -490,8 +527,9 @@ module tb_health #(
   task automatic case_fast_detector();
     int latency;
     $display("case: fast detector latency");
-    // The bursts below close the eye too, so that check is off here
+    // The bursts below close the eye too, so those checks are off here
     closed_thresh = 8'd0;
+    energy_limit = 8'd0;
     burst_thresh = 8'd4;
     healthy_inputs();
     for (int b = 0; b < 10; b++) begin
@@ -540,6 +578,7 @@ module tb_health #(
     if (!quality_ok) fail("burst check fired with a zero threshold");
     burst_thresh = 8'd4;
     closed_thresh = 8'd28;
+    energy_limit = 8'd48;
   endtask
 
   // Every position at the error `e`, signs alternating, with an outer decision
@@ -566,6 +605,7 @@ module tb_health #(
     healthy_inputs();
     burst_thresh = 8'd0;
     closed_thresh = 8'd28;
+    energy_limit = 8'd0;
 
     // Errors of 4 LSB settle the average at 16 per position, above the floor of 8. Beats
     // with every error at 16 (256 per position) then fire once 4 x energy reaches
@@ -663,6 +703,160 @@ module tb_health #(
     end
     closed_thresh = 8'd28;
     burst_thresh = 8'd4;
+    energy_limit = 8'd48;
+    settle_flat(4, 300);
+  endtask
+
+  // Errors for the error-energy case. A beat of `count` errors at `high` and the rest at `low`,
+  // spread over both errors of the positions, with an outer decision so no other check fires.
+  function automatic void energy_beat(int high, int count, int low);
+    for (int k = 0; k < int'(K); k++) begin
+      pd[k].err = ERR_W'((2 * k < count) ? high : low);
+      pd[k].err_prev = ERR_W'((2 * k + 1 < count) ? -high : -low);
+      pd[k].level = 2'(rand_range(0, 3));
+    end
+    pd[0].level = 2'd3;
+  endfunction
+
+  // Noise with a mean square of 20 LSB per error, the slicer's at the operating SNR
+  function automatic int noise();
+    return rand_range(-4, 4) + rand_range(-4, 4) + rand_range(-4, 4);
+  endfunction
+
+  // Every error drawn from `spread` (0 for operating noise), with an outer decision
+  function automatic void noisy_beat(int spread);
+    for (int k = 0; k < int'(K); k++) begin
+      pd[k].err = ERR_W'(spread > 0 ? rand_range(-spread, spread) : noise());
+      pd[k].err_prev = ERR_W'(spread > 0 ? rand_range(-spread, spread) : noise());
+      pd[k].level = 2'(rand_range(0, 3));
+    end
+    pd[0].level = 2'd3;
+  endfunction
+
+  task automatic case_error_energy();
+    int latency;
+    int needed;
+    bit dropped;
+    $display("case: error energy, %0d beats of %0d errors against an absolute limit", ENERGY_BEATS,
+             2 * K);
+    healthy_inputs();
+    burst_thresh = 8'd0;
+    closed_thresh = 8'd0;
+    energy_limit = 8'd48;
+
+    // Three quarters of the errors at 8 LSB give exactly 48 per error: one error of 7 in the
+    // window keeps it below the limit, and a whole window at 48 reaches it
+    for (int b = 0; b < int'(ENERGY_BEATS) + 6; b++) begin
+      energy_beat(8, 3 * int'(K) / 2, 0);
+      if (b == 2) pd[0].err = ERR_W'(7);
+      tick();
+      if (b <= int'(ENERGY_BEATS) + 4 && !quality_ok) begin
+        fail("a window of 15 LSB below the limit dropped quality_ok");
+        break;
+      end
+    end
+    if (quality_ok) fail("a window exactly at the limit did not drop quality_ok");
+    energy_beat(0, 0, 0);
+    tick(int'(ENERGY_BEATS) + 4);
+    if (!quality_ok) fail("quality_ok still low after a silent window");
+
+    // Latency from silence: errors at the clip give 256 per error, so the window reaches
+    // the limit after `needed` such beats, and quality_ok drops three edges later
+    needed = (48 * int'(ENERGY_SAMPLES) + 256 * 2 * int'(K) - 1) / (256 * 2 * int'(K));
+    latency = -1;
+    for (int b = 0; b < int'(ENERGY_BEATS) + 6; b++) begin
+      if (b < needed) energy_beat(16, 2 * int'(K), 0);
+      else energy_beat(0, 0, 0);
+      tick();
+      if (!quality_ok && latency < 0) latency = b + 1;
+    end
+    $display("  error energy: quality_ok low %0d beats after the first loud beat (%0d needed)", latency,
+             needed);
+    if (latency != needed + 3)
+      fail($sformatf("error-energy latency %0d beats, expected %0d", latency, needed + 3));
+    if (!quality_alarm) fail("quality_alarm not set by an error-energy drop of a locked lane");
+    tick(int'(ENERGY_BEATS) + 4);
+
+    // Magnitudes are clipped at half a spacing: two errors of 100 LSB in a quiet window count
+    // 256 each, where unclipped they would take the window far past the limit
+    for (int b = 0; b < 3 * int'(ENERGY_BEATS); b++) begin
+      energy_beat(4, 2 * int'(K), 4);
+      if (b == int'(ENERGY_BEATS)) begin
+        pd[1].err = ERR_W'(100);
+        pd[1].err_prev = -ERR_W'(100);
+      end
+      tick();
+      if (!quality_ok) begin
+        fail("two outlying errors in a quiet window dropped quality_ok");
+        break;
+      end
+    end
+
+    // Operating noise (20 per error) never fires. Beats with their errors spread over most of
+    // the eye (60 per error, as after a phase step at the operating SNR) fire, although they
+    // stay below the closed-eye limit at its default of 5 times the lane's average.
+    closed_thresh = CLOSED_THRESH_DEFAULT;
+    burst_thresh = 8'(BURST_THRESH_DEFAULT);
+    energy_limit = ENERGY_LIMIT_DEFAULT;
+
+    // The closed-eye limit is formed a beat after its threshold leaves zero, which fires once
+    for (int b = 0; b < 20; b++) begin
+      noisy_beat(0);
+      tick();
+    end
+    for (int b = 0; b < 4000; b++) begin
+      noisy_beat(0);
+      tick();
+      if (!quality_ok) begin
+        fail("operating noise dropped quality_ok");
+        break;
+      end
+    end
+    dropped = 0;
+    for (int b = 0; b < 20; b++) begin
+      if (b < 12) noisy_beat(13);
+      else noisy_beat(0);
+      tick();
+      if (!quality_ok) dropped = 1;
+    end
+    if (!dropped) fail("twelve beats of errors across the eye did not drop quality_ok");
+    for (int b = 0; b < 400; b++) begin
+      noisy_beat(0);
+      tick();
+    end
+
+    // The same beats with the check off pass every other check
+    energy_limit = 8'd0;
+    dropped = 0;
+    for (int b = 0; b < 20; b++) begin
+      if (b < 12) noisy_beat(13);
+      else noisy_beat(0);
+      tick();
+      if (!quality_ok) dropped = 1;
+    end
+    if (dropped) fail("errors across the eye dropped quality_ok with the energy check off");
+    energy_limit = ENERGY_LIMIT_DEFAULT;
+
+    // Without CDR lock the check is off, and it fires in the first edge with lock
+    burst_thresh = 8'd0;
+    closed_thresh = 8'd0;
+    cdr_lock = 0;
+    for (int b = 0; b < int'(ENERGY_BEATS) + 4; b++) begin
+      energy_beat(16, 2 * int'(K), 0);
+      tick();
+      if (!quality_ok) begin
+        fail("error energy dropped quality_ok without CDR lock");
+        break;
+      end
+    end
+    cdr_lock = 1;
+    tick();
+    if (quality_ok) fail("error energy did not drop quality_ok in the first edge with CDR lock");
+    energy_beat(0, 0, 0);
+    tick(int'(ENERGY_BEATS) + 4);
+    closed_thresh = 8'd28;
+    burst_thresh = 8'd4;
+    energy_limit = 8'd48;
     settle_flat(4, 300);
   endtask
 
@@ -757,7 +951,11 @@ module tb_health #(
       if (kind < 70) quiet_beat(rand_range(0, 12));
       else if (kind < 80) burst_beat(rand_range(0, 16));
       else if (kind < 88) dead_beat();
-      else quiet_beat(rand_range(0, 127));
+      else if (kind < 95) quiet_beat(rand_range(0, 127));
+      else noisy_beat(rand_range(0, 20));
+      if (rand_range(0, 1) == 0) begin
+        for (int k = 0; k < int'(K); k++) pd[k].err_prev = ERR_W'(rand_range(-12, 12));
+      end
       pd_valid = rand_range(0, 99) < 97;
       signal_detect = rand_range(0, 999) < 997;
       cdr_lock = rand_range(0, 999) < 996;
@@ -774,6 +972,7 @@ module tb_health #(
       end
       burst_thresh = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 17)) : burst_thresh;
       closed_thresh = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 40)) : closed_thresh;
+      energy_limit = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 120)) : energy_limit;
       acq_timeout = (rand_range(0, 1999) == 0) ? 16'(rand_range(0, 300)) : acq_timeout;
       if (dark_left == 0 && rand_range(0, 1999) == 0) dark_left = rand_range(1, 400);
       if (dark_left > 0) begin
@@ -812,6 +1011,7 @@ module tb_health #(
     case_causes();
     case_fast_detector();
     case_closed_eye();
+    case_error_energy();
     case_acq_timeout();
     case_random();
     tick(5);

@@ -147,6 +147,7 @@ module tb_lane_dut
       .burst_thresh({4'd0, health_cfg[11:8]}),
       .bad_marker_thresh(health_cfg[19:16]),
       .closed_thresh(health_cfg[31:24]),
+      .energy_limit(ENERGY_LIMIT_DEFAULT),
       .acq_timeout(ACQ_TIMEOUT_DEFAULT),
       .freq(freq),
       .freq_valid(freq_valid),

@@ -68,13 +68,14 @@ inline std::vector<RegSpec> global_registers(const BuildConfig& cfg) {
   };
 }
 
-// Registers and fields added for the dead-lane, hold-off and alarm rules,
+// Registers and fields added for the dead-lane, hold-off, alarm and error-energy rules,
 // checked on their own until the register block has them
 inline std::vector<RegSpec> added_global_registers() {
   return {
       {reg::HEALTH_CFG, 'W', 0x14040408, 0xFF0F0F0F},
       {reg::REPAIR_HOLDOFF, 'W', 0x0400, 0xFFFF},
       {reg::ACQ_TIMEOUT, 'W', 0x7530, 0xFFFF},
+      {reg::HEALTH_ENERGY, 'W', 0x30, 0xFF},
   };
 }
 
@@ -170,7 +171,7 @@ void test_registers_added(Bench<Dut>& bench) {
   uint32_t v = bench.read(reg::HEALTH_CFG);
   if (v != 0x55040408) bench.fail("HEALTH_CFG with strobe 1000 read 0x%08X, expected 0x55040408", v);
   bench.write(reg::HEALTH_CFG, 0x14040408);
-  if (bench.apb(false, 0x064).error == false) bench.fail("read of unmapped 0x0064 completed without PSLVERR");
+  if (bench.apb(false, 0x068).error == false) bench.fail("read of unmapped 0x0068 completed without PSLVERR");
 }
 
 template <class Dut>
@@ -210,7 +211,7 @@ void test_registers(Bench<Dut>& bench, const TestArgs& args) {
   }
 
   // Unmapped addresses: error on read and on write, nothing changes
-  std::vector<uint16_t> unmapped = {0x064, 0x0FC, 0x200, 0x800, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x068, 0x0FC, 0x200, 0x800, 0xFFC};
   for (int p = 0; p < cfg.phys(); ++p) {
     for (uint16_t o : {0x020, 0x03C, 0x0DC, 0x0EC, 0x100, 0x1FC}) unmapped.push_back(reg::lane(p, uint16_t(o)));
     for (int i = cfg.taps; i < 16; ++i) unmapped.push_back(reg::lane(p, uint16_t(reg::SHADOW_TAP + 4 * i)));
