@@ -413,6 +413,18 @@ module ajr_lane #(
     end
   end
 
+  // The status reads its own copy of the MSE. The monitor's register also feeds the monitor's
+  // threshold compare, and its path to the lane's border missed the layout estimate.
+  logic [MSE_W-1:0] mse_status;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mse_status <= '0;
+    end else begin
+      mse_status <= mse;
+    end
+  end
+
   // Status and counted events
   always_comb begin
     lane_stat = '0;
@@ -430,7 +442,7 @@ module ajr_lane #(
     lane_stat.swap_pending = swap_pending;
     lane_stat.shadow = shadow;
     lane_stat.active = banks[active_sel];
-    lane_stat.mse = mse;
+    lane_stat.mse = mse_status;
     lane_stat.phase_alarm = phase_alarm_held;
     lane_stat.quality_alarm = quality_alarm;
     lane_stat.acq_failed = acq_failed;
