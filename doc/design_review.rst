@@ -10,7 +10,8 @@ at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
 to T8. C1 is a change of clock recovery made after its S-curve and its late
-inputs had been measured. Each row
+inputs had been measured. H6 comes from the phase-step run at the operating
+SNR and T9 from the layout estimate of the merged design. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -762,3 +763,37 @@ so.
        on the lost valid, lowers the good state in the following beat.
      - ``health``, ``health_k8``, ``top_loss_of_signal``, ``top_repair``,
        the ci tests of the 2 + 1 build, ``make synth``
+   * - H6
+     - At 19.45 dB a locked lane that follows a 0.25 UI step of the
+       partner's phase samples off the eye centre for up to about 30 beats
+       with its CDR lock kept. Beats with 9 to 16 of their 32 symbols wrong
+       left unflagged (13 words in ``top_phase_step_quarter_low_snr``),
+       because the lane's own average is already high at that SNR and the
+       closed-eye ratio stayed below 5.
+     - High
+     - A fourth check of the fast quality detector compares the clipped
+       squared slicer errors of both symbols at every position over eight
+       beats with an absolute limit (``HEALTH_ENERGY``, 48 per error by
+       default), while the CDR is locked. It drops the good state 7 beats
+       after the ADC word that completes the window, against the 59 of the
+       erasure bound, so the window may end well after the first bad beat.
+       The limit was set from the measured spread at the operating SNR,
+       and below it the check takes a noisy lane down (interface chapter,
+       "Bonded output").
+     - ``health``, ``health_k8`` (limit, clip, latency, CDR-lock gating, and
+       beats at 60 per error that pass every other check; both fail with
+       the check removed), ``csr_header``, ``top_registers_added_l1`` and
+       ``_l2``, ``top_phase_step_quarter_low_snr`` (no unflagged wrong
+       word). The long runs ``_l4`` and ``_shipped`` and the shipped
+       jitter runs at 19.45 dB were not run on this RTL: open
+   * - T9
+     - The layout estimate of the shipped build missed the clock by 27 ps
+       from the health monitor's ``mse`` to the lane's status. That
+       register also feeds the monitor's MSE threshold compare.
+     - Low
+     - The lane keeps its own copy of ``mse`` for the status, one cycle
+       later, so the path to the lane's border starts at a register with
+       no other load. The lane's ``MSE`` register shows the value one cycle
+       after the monitor publishes it.
+     - The ci tests of the 2 + 1 build run with it, but no test checks the
+       value of ``MSE``. ``make synth`` was not run on this RTL: open

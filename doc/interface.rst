@@ -356,6 +356,11 @@ Closed eye     the squared slicer errors of the last two to four     6
                beats (at least 32 timing positions) reach
                ``CLOSED_THRESH``/4 times the lane's own average of
                about 256 beats (at least 8 per position)
+Error energy   while ``CDR_LOCK`` is set, the squared slicer errors  7
+               of both symbols at every timing position, each
+               magnitude clipped at half a level spacing, summed
+               over the last eight beats (at least 128 errors),
+               reach ``HEALTH_ENERGY`` times the number of errors
 Burst          in four consecutive beats, at least ``BURST_THRESH``  4
                of the K timing positions have a slicer error above
                half a level spacing
@@ -423,6 +428,19 @@ before the first shifted beat of that lane leaves the block:
   otherwise normal signal, and payload beats carry no redundancy, so only
   the next marker can show it.
 
+A lane that follows a fractional step of the partner's phase keeps its CDR
+lock but samples off the eye centre for several beats. At the operating SNR
+such beats can carry half their symbols wrong while staying below the
+closed-eye limit, because the lane's own average is already high there. The
+error-energy check catches them with an absolute limit. A beat with half its
+symbols wrong spreads its slicer errors over the whole ±16 LSB, about 85 per
+error whatever the SNR, and normal traffic at 19.45 dB gives about 20. The
+default limit is 48 per error. For example, after a 0.25 UI step at 19.45 dB
+on the 2 + 1 build (seeds 52 to 58, 14 steps) the stepped lane's eight-beat
+mean reached 59 to 93 per error, and the first window at or above 48 ended 2
+to 5 beats after the first ADC word sampled at the new phase, so the good
+state was low 9 to 12 beats after that word, inside the 59.
+
 The closed-eye check compares the lane with its own average, so its
 false-alarm behaviour does not depend on the SNR. In normal traffic on the
 reference channel, from 17.5 to 26 dB (the detector's operating point, SER
@@ -432,8 +450,19 @@ stayed at or below 3.75 times the average over about 4·10^6 lane-beats,
 against the default threshold of 5, and no false alarm has been seen. A
 false alarm would cost the lane one restarted hunt, up to two marker periods
 of erased beats, and never a wrong beat. The phase watch's sum has stayed
-within 20 codes under the same conditions, against its limit of 32. The lane
-management chapter gives the measurements.
+within 20 codes under the same conditions, against its limit of 32.
+
+The error-energy limit is absolute, so its false-alarm rate does depend on
+the SNR, and the default assumes a lane at or above the operating SNR. At
+19.45 dB with ±200 ppm and 0.2 UIpp of 2 MHz jitter the mean square is about
+19.3 per error on the 2 + 1 build, and in 10^7 symbols on each of its three
+lanes at each sign of the offset (1.4·10^6 eight-beat windows) the
+eight-beat mean stayed at or below 39.7. A Chernoff bound for eight
+independent beats drawn from the measured beat sums puts the chance of a
+window at 48 at about 2·10^-13 per beat at K = 8. The shipped build sums 512
+errors in the same eight beats, so its spread is half as wide. Software can
+raise ``HEALTH_ENERGY`` for a noisier channel or clear it to turn the check
+off. The lane management chapter gives the measurements.
 
 Active map and lane count
 -------------------------
@@ -748,6 +777,10 @@ Offset Name            Type Reset       Fields
                                         without CDR lock and has never come
                                         up is declared failed while mapped
                                         (zero turns the check off)
+0x064  HEALTH_ENERGY   RW   0x30        [7:0] ENERGY_LIMIT, the error-energy
+                                        limit in squared LSB per slicer
+                                        error ("Bonded output"; zero turns
+                                        the check off)
 0x100  EYE_BIN[i]      RO   0x0         64 bins at 0x100 + 4i, [15:0] count
 ====== =============== ==== =========== =============================================
 
@@ -823,8 +856,8 @@ lane manager see the good state of their own cycle ("Bonded output").
 * [16] phase alarm: the lane's phase watch fired, which only an armed watch
   does ("Bonded output"). It is set from the alarm until the lane's marker
   lock rises again, and cleared by the lane's soft reset.
-* [17] quality alarm: the fast quality detector dropped (closed eye, burst
-  or dead input) while the lane was marker-locked. It is set from the drop
+* [17] quality alarm: the fast quality detector dropped (closed eye, error
+  energy, burst or dead input) while the lane was marker-locked. It is set from the drop
   until the lane's marker lock rises again, and cleared by the lane's soft
   reset. While it is set the lane is not healthy for the master election
   ("Frequency sharing").

@@ -108,6 +108,9 @@ Fast quality detector
   check off),
 * the eye has closed: the squared slicer errors of the last W beats reach
   ``closed_thresh``/4 times the lane's own average (below),
+* the error energy of a CDR-locked lane has reached its absolute limit:
+  the clipped squared errors of the last eight beats reach
+  ``energy_limit`` per error (below),
 * in three consecutive beats, no position has a decision on an outer level.
   A dead input that swings between the inner levels would otherwise look
   like a locked lane with a small error.
@@ -193,6 +196,78 @@ beats, 64 positions, whose tail is lower than that of 32 positions; it has
 no jump test, and its jitter run (``top_jitter``, 30,000 beats by hand) is
 given under "Verification".
 
+Error energy
+^^^^^^^^^^^^
+
+The closed-eye check loses its reach as the SNR falls, because the lane's
+own average rises with the noise. At the operating SNR of 19.45 dB a lane
+that follows a 0.25 UI step of the partner's phase samples up to a quarter
+UI off the eye centre for a few beats, and words with 9 to 16 of their 32
+symbols wrong left the 2 + 1 build unflagged, while the closed-eye ratio
+stayed below 5 (``top_phase_step_quarter_low_snr`` on the design before
+this check). The error-energy check compares the errors with a fixed limit
+instead:
+
+* every beat contributes both errors of each of its K positions (``err``
+  and ``err_prev``, 2·K errors), each magnitude clipped at 16 LSB (half the
+  level spacing) before it is squared, so at most 256 per error,
+* the energy is the sum over the last eight beats, or over as many beats as
+  hold 128 errors where K is below 8,
+* the check fires when that sum reaches ``energy_limit`` times the number of
+  errors in it (128 at K = 8, 256 at K = 16 and 512 at K = 32), and only
+  while ``cdr_lock`` is high.
+
+The clip matters in normal traffic. An outer-level symbol well past its
+level (an error of 30 LSB or more showed in about 8 of 10^5 beats at 19.45 dB)
+would otherwise count as much as a whole beat of closed eye. A wrong
+decision is folded to at most half a spacing anyway, so the clip costs the
+check nothing on a closing eye. The check waits for CDR lock so that a lane
+still pulling in keeps its marker hunt. A lane that loses the lock is not
+good anyway. The position's own error reuses the square that the MSE
+already registers (clipped as min(e², 256)), and only ``err_prev`` gets a
+new square, which keeps the extra load on the timing branch's output to one
+input per position. ``energy_limit`` comes from ``HEALTH_ENERGY``, whose
+reset value of 48 is set by the figures below. A zero limit turns the check
+off.
+
+The figures are the eight-beat mean of the clipped squares per error,
+measured on the timing branch's output of the design before the check.
+
+============================================= =============== =============
+Condition                                     Windows         Eight-beat
+                                                              mean
+============================================= =============== =============
+2 + 1 build (K = 8), 19.45 dB, +200 ppm and   1,416,702       19.3 on
+-200 ppm with 0.2 UIpp at 2 MHz, 10^7 symbols                 average,
+a lane on each of the three lanes                             highest 39.7
+(``jitter_lanes`` on that build by hand)
+The same build, 19.45 dB, the lanes and beats about 507,000   highest 40.0
+away from the steps in ``phase_step`` (seeds
+52 to 58)
+Stepped lane after the +0.25 UI step and the  14 steps        peaks 58.8 to
+-0.25 UI step, same runs                                      92.8
+Timing-loop testbench at P = 160 (K = 32),    about 17,000    highest 27.3
+19.45 dB, +200 ppm, tracking away from its
+steps (``timing_step_quarter_p160``, run 0)
+The same, after its two steps                 2 steps         peaks 82.9
+                                                              and 83.3
+============================================= =============== =============
+
+The default of 48 sits 1.2 times above the highest mean of normal traffic
+and 1.2 times below the weakest step at K = 8, and both sides widen at
+K = 32, where the window holds four times as many errors. For a false-alarm
+figure beyond the measured windows we took the beat sums of the jitter runs
+as independent draws: the Chernoff bound for eight of them to reach 48 per
+error is 2.1·10^-13 per window (4.4·10^-11 at 44 and 1.7·10^-14 at 50).
+The slow swing of the noise with the 2 MHz jitter widens the spread of the
+eight-beat mean by about 7% over that of independent beats, which the bound
+leaves out. The limit is absolute, so these figures hold at and above
+the operating SNR only. The mean square grows with the noise power, by
+about 25% per dB, and a lane well below the operating SNR will be taken
+down and relock over and over, which its erasure counter shows. As with the
+closed eye, a false alarm costs the lane a restarted hunt and up to two
+marker periods of erased beats, never a wrong beat.
+
 Latency
 ^^^^^^^
 
@@ -206,9 +281,11 @@ Step                                           Beats
 ============================================== =========
 ADC word to timing-branch output               3
 Squares and beat sum (closed eye only)         2
+Squares, beat sum and window (error energy)    3
 Register of ``quality_ok``                     1
 Total, burst or dead input                     4
 Total, closed eye                              6
+Total, error energy                            7
 ============================================== =========
 
 Counted from the first beat of the pattern, a burst takes 3 + 4 + 1 = 8
@@ -220,8 +297,14 @@ position). The
 interface chapter ("Bonded output") sets these against DMIN. The health
 tests measure the register and the closed-eye pipeline from the monitor's
 input: the flag is low exactly one cycle after the fourth burst beat and
-after the third inner-only beat, and exactly two cycles after the closed
-beat that completes the limit.
+after the third inner-only beat, exactly two cycles after the closed
+beat that completes the limit, and exactly three cycles after the beat that
+takes the error energy to its limit. Counted from the first beat of a
+pattern, the error energy from a quiet lane fires after 3 + n + 3 + 1 beats,
+with n the beats needed to fill the limit: two beats of errors at the clip
+fill 48 per error over the eight, so 9 beats. After a phase step the window
+filled 2 to 5 beats after the step (the table above), well inside the 59
+beats of the interface chapter ("Bonded output").
 
 Phase watch
 ~~~~~~~~~~~
