@@ -437,7 +437,7 @@ symbols wrong spreads its slicer errors over the whole ±16 LSB, about 85 per
 error whatever the SNR, and normal traffic at 19.45 dB gives about 20. The
 default limit is 48 per error. For example, after a 0.25 UI step at 19.45 dB
 on the 2 + 1 build (seeds 52 to 58, 14 steps) the stepped lane's eight-beat
-mean reached 59 to 93 per error, and the first window at or above 48 ended 2
+mean reached 66 to 93 per error, and the first window at or above 48 ended 2
 to 5 beats after the first ADC word sampled at the new phase, so the good
 state was low 9 to 12 beats after that word, inside the 59.
 
@@ -857,9 +857,9 @@ lane manager see the good state of their own cycle ("Bonded output").
   does ("Bonded output"). It is set from the alarm until the lane's marker
   lock rises again, and cleared by the lane's soft reset.
 * [17] quality alarm: the fast quality detector dropped (closed eye, error
-  energy, burst or dead input) while the lane was marker-locked. It is set from the drop
-  until the lane's marker lock rises again, and cleared by the lane's soft
-  reset. While it is set the lane is not healthy for the master election
+  energy, burst or dead input) while the lane was marker-locked. It is set
+  from the drop until the lane's marker lock rises again, and cleared by the
+  lane's soft reset. While it is set the lane is not healthy for the master election
   ("Frequency sharing").
 * [18] acquisition timeout: the lane was declared failed because it was
   mapped and had gone ``ACQ_TIMEOUT`` beats in a row without CDR lock since

@@ -237,25 +237,26 @@ measured on the timing branch's output of the design before the check.
 Condition                                     Windows         Eight-beat
                                                               mean
 ============================================= =============== =============
-2 + 1 build (K = 8), 19.45 dB, +200 ppm and   1,416,702       19.3 on
+2 + 1 build (K = 8), 19.45 dB, +200 ppm and   about 1.42·10^6 19.3 on
 -200 ppm with 0.2 UIpp at 2 MHz, 10^7 symbols                 average,
 a lane on each of the three lanes                             highest 39.7
 (``jitter_lanes`` on that build by hand)
 The same build, 19.45 dB, the lanes and beats about 507,000   highest 40.0
 away from the steps in ``phase_step`` (seeds
 52 to 58)
-Stepped lane after the +0.25 UI step and the  14 steps        peaks 58.8 to
+Stepped lane after the +0.25 UI step and the  14 steps        peaks 65.5 to
 -0.25 UI step, same runs                                      92.8
 Timing-loop testbench at P = 160 (K = 32),    about 17,000    highest 27.3
 19.45 dB, +200 ppm, tracking away from its
-steps (``timing_step_quarter_p160``, run 0)
+steps (``timing_step_quarter_p160``, first
+run)
 The same, after its two steps                 2 steps         peaks 82.9
                                                               and 83.3
 ============================================= =============== =============
 
 The default of 48 sits 1.2 times above the highest mean of normal traffic
-and 1.2 times below the weakest step at K = 8, and both sides widen at
-K = 32, where the window holds four times as many errors. For a false-alarm
+and 1.36 times below the lowest peak of a step at K = 8, and both sides
+widen at K = 32, where the window holds four times as many errors. For a false-alarm
 figure beyond the measured windows we took the beat sums of the jitter runs
 as independent draws: the Chernoff bound for eight of them to reach 48 per
 error is 2.1·10^-13 per window (4.4·10^-11 at 44 and 1.7·10^-14 at 50).
@@ -267,6 +268,13 @@ about 25% per dB, and a lane well below the operating SNR will be taken
 down and relock over and over, which its erasure counter shows. As with the
 closed eye, a false alarm costs the lane a restarted hunt and up to two
 marker periods of erased beats, never a wrong beat.
+
+Synthesized alone at the shipped size (``make synth SYNTH_TOP=ajr_health
+SYNTH_KEEP=``), the monitor went from 4,642 cells (647 registers) to 7,276
+(1,032) with the check. The check's own paths have at least +873 ps before
+repair, and the unit's worst path is still the closed-eye limit from its
+threshold port (-112 ps, against -158 ps in the run without the check),
+which in the lane starts at a register.
 
 Latency
 ^^^^^^^
