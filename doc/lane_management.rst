@@ -254,6 +254,16 @@ The same, after its two steps                 2 steps         peaks 82.9
                                                               and 83.3
 ============================================= =============== =============
 
+With the check on, ``jitter_lanes`` on the 2 + 1 build by hand at 19.45 dB
+(+200 ppm with seed 22, -200 ppm with seed 24, 10^7 symbols a lane) erased
+no beat on either logical lane, at SER 1.3·10^-4, and the +200 ppm run gave
+the same symbol errors as the same run without the check. Each of these
+runs, and the +200 ppm and -200 ppm runs without the check, left one word
+with 9 of its 32 symbols wrong in normal traffic. Around the two such words
+of the runs without the check, the timing branch's errors stayed normal (at
+most 40 per error in a beat), so those words come from the detector, and no
+check of the lane can see them.
+
 The default of 48 sits 1.2 times above the highest mean of normal traffic
 and 1.36 times below the lowest peak of a step at K = 8, and both sides
 widen at K = 32, where the window holds four times as many errors. For a false-alarm
@@ -265,7 +275,10 @@ eight-beat mean by about 7% over that of independent beats, which the bound
 leaves out. The limit is absolute, so these figures hold at and above
 the operating SNR only. The mean square grows with the noise power, by
 about 25% per dB, and a lane well below the operating SNR will be taken
-down and relock over and over, which its erasure counter shows. As with the
+down and relock over and over, which its erasure counter shows. In
+``phase_step`` by hand (seed 52), the lane without a step was not erased at
+18.5 dB, and at 17.5 dB it was erased for 11,454 beats, against 5,181 on the
+design without the check. As with the
 closed eye, a false alarm costs the lane a restarted hunt and up to two
 marker periods of erased beats, never a wrong beat.
 
