@@ -252,6 +252,20 @@ module ajr_lane #(
       .out_data(det_data)
   );
 
+  // Registered signal detect
+  // Clock recovery, the health monitor and the lane's health take the ADC's valid from a
+  // register. The valid arrives with the full input delay, the health reaches frequency sharing
+  // in the same beat, and in clock recovery the valid starts the loop's sums.
+  logic signal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signal_q <= 1'b0;
+    end else begin
+      signal_q <= adc_valid;
+    end
+  end
+
   // Clock recovery
   ajr_cdr #(
       .CFG(CFG)
@@ -260,7 +274,7 @@ module ajr_lane #(
       .rst_n(rst_n),
       .soft_reset(soft_reset),
       .cdr_run(cdr_run),
-      .signal_detect(adc_valid),
+      .signal_detect(signal_q),
       .kp_shift(setting.cdr_kp_shift),
       .ki_shift(setting.cdr_ki_shift),
       .lock_thresh(setting.cdr_lock_thresh),
@@ -278,18 +292,6 @@ module ajr_lane #(
   );
 
   // Health monitor
-  // The monitor and the lane's health take the ADC's valid from a register. The valid arrives
-  // with the full input delay, and the health reaches frequency sharing in the same beat.
-  logic signal_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      signal_q <= 1'b0;
-    end else begin
-      signal_q <= adc_valid;
-    end
-  end
-
   logic marker_lock_next;
   logic good_marker;
   logic crc_error;
