@@ -210,6 +210,28 @@ module ajr_cdr #(
 
   localparam int unsigned CS_LEVELS = levels_to_two(PARTS);
 
+  // The sums behind the detector are written out as prefix adders. Written as sums, they were
+  // built as ripple chains that took a third of the beat after the carry-save tree.
+  localparam int unsigned FAST_W = (ACC_W > CS_W) ? ACC_W : CS_W;
+
+  function automatic logic [FAST_W-1:0] fast_sum(
+      input logic [FAST_W-1:0] first, input logic [FAST_W-1:0] second, input logic carry_in);
+    logic [FAST_W-1:0] half;
+    logic [FAST_W-1:0] g;
+    logic [FAST_W-1:0] p;
+    half = first ^ second;
+    g = first & second;
+    g[0] = g[0] | (half[0] & carry_in);
+    p = half;
+    for (int distance = 1; distance < FAST_W; distance = 2 * distance) begin
+      for (int position = FAST_W - 1; position >= distance; position--) begin
+        g[position] = g[position] | (p[position] & g[position-distance]);
+        p[position] = p[position] & p[position-distance];
+      end
+    end
+    return half ^ {g[FAST_W-2:0], carry_in};
+  endfunction
+
   logic [CS_W-1:0] pd_save;
   logic [CS_W-1:0] pd_carry;
 
@@ -371,11 +393,13 @@ module ajr_cdr #(
 
   function automatic logic sum_negative(input logic [CS_W-1:0] first, input logic [CS_W-1:0] second,
                                         input logic [CS_W-1:0] third);
-    logic [CS_W-1:0] save;
-    logic [CS_W-1:0] carry;
-    save  = first ^ second ^ third;
+    logic [  CS_W-1:0] save;
+    logic [  CS_W-1:0] carry;
+    logic [FAST_W-1:0] low_sum;
+    save = first ^ second ^ third;
     carry = ((first & second) | (first & third) | (second & third)) << 1;
-    return save[CS_W-1] ^ carry[CS_W-1] ^ (save[CS_W-2:0] > ~carry[CS_W-2:0]);
+    low_sum = fast_sum(FAST_W'(save[CS_W-2:0]), FAST_W'(carry[CS_W-2:0]), 1'b0);
+    return save[CS_W-1] ^ carry[CS_W-1] ^ low_sum[CS_W-1];
   endfunction
 
   always_comb begin
@@ -442,8 +466,18 @@ module ajr_cdr #(
   assign phase_base = phase + base_bits;
 
   always_comb begin
-    phase_sum = phase_base + save_shifted + carry_shifted;
-    step_sum  = base_bits + save_shifted + carry_shifted;
+    logic [ACC_W-1:0] phase_save;
+    logic [ACC_W-1:0] phase_carry;
+    logic [ACC_W-1:0] step_save;
+    logic [ACC_W-1:0] step_carry;
+    phase_save = phase_base ^ save_shifted ^ carry_shifted;
+    phase_carry = ((phase_base & save_shifted) | (phase_base & carry_shifted) |
+                   (save_shifted & carry_shifted)) << 1;
+    step_save = base_bits ^ save_shifted ^ carry_shifted;
+    step_carry = ((base_bits & save_shifted) | (base_bits & carry_shifted) |
+                  (save_shifted & carry_shifted)) << 1;
+    phase_sum = ACC_W'(fast_sum(FAST_W'(phase_save), FAST_W'(phase_carry), 1'b0));
+    step_sum = ACC_W'(fast_sum(FAST_W'(step_save), FAST_W'(step_carry), 1'b0));
   end
 
   always_comb begin
@@ -590,7 +624,14 @@ module ajr_cdr #(
   logic pd_hold_valid;
 
   // The rows hold the detector sum exactly, so the correction is taken off them in one sum
-  assign pd_hold_next = (PD_W + 1)'(pd_save + pd_carry - CS_W'(comp));
+  logic [CS_W-1:0] comp_row;
+  logic [CS_W-1:0] hold_save;
+  logic [CS_W-1:0] hold_carry;
+
+  assign comp_row = ~CS_W'(comp);
+  assign hold_save = pd_save ^ pd_carry ^ comp_row;
+  assign hold_carry = ((pd_save & pd_carry) | (pd_save & comp_row) | (pd_carry & comp_row)) << 1;
+  assign pd_hold_next = (PD_W + 1)'(fast_sum(FAST_W'(hold_save), FAST_W'(hold_carry), 1'b1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -809,12 +850,39 @@ module ajr_cdr #(
   // integrator at the same edge leaves the sum unchanged, and a start takes F at once, as the
   // integrator is cleared at the same edge. F arrives late in the beat, so it enters each sum
   // once, after the part from registers.
+  // The start and the soft reset come late as well, so each sum is formed twice, with the
+  // offset and with F alone, and they choose between the finished sums. Selecting a zero
+  // offset ahead of the sum put them in front of the carry chains.
   logic signed [BASE_W-1:0] base_offset;
-  logic signed [BASE_W-1:0] base_next;
+  logic signed [TOTAL_W-1:0] up_offset;
+  logic signed [TOTAL_W-1:0] down_offset;
+  logic signed [TOTAL_W-1:0] lift_offset;
+  logic signed [BASE_W-1:0] base_run;
+  logic signed [TOTAL_W-1:0] room_up_run;
+  logic signed [TOTAL_W-1:0] room_down_run;
+  logic signed [TOTAL_W-1:0] lift_down_run;
+  logic signed [BASE_W-1:0] base_start;
+  logic signed [TOTAL_W-1:0] room_up_start;
+  logic signed [TOTAL_W-1:0] room_down_start;
+  logic signed [TOTAL_W-1:0] lift_down_start;
+  logic base_clear;
 
-  assign base_offset = (soft_reset || (track_now && !tracking)) ? '0 :
-      BASE_W'(integrator) - BASE_W'(kp_comp);
-  assign base_next = BASE_W'(freq) + base_offset;
+  assign base_offset = BASE_W'(integrator) - BASE_W'(kp_comp);
+  assign up_offset = TOTAL_MAX - TOTAL_W'(base_offset);
+  assign down_offset = TOTAL_MIN - TOTAL_W'(base_offset);
+  assign lift_offset = TOTAL_MAX + TOTAL_W'(base_offset);
+
+  assign base_run = BASE_W'(freq) + base_offset;
+  assign room_up_run = up_offset - TOTAL_W'(freq);
+  assign room_down_run = down_offset - TOTAL_W'(freq);
+  assign lift_down_run = lift_offset + TOTAL_W'(freq);
+
+  assign base_start = BASE_W'(freq);
+  assign room_up_start = TOTAL_MAX - TOTAL_W'(freq);
+  assign room_down_start = TOTAL_MIN - TOTAL_W'(freq);
+  assign lift_down_start = TOTAL_MAX + TOTAL_W'(freq);
+
+  assign base_clear = soft_reset || (track_now && !tracking);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -822,11 +890,16 @@ module ajr_cdr #(
       room_up <= TOTAL_MAX;
       room_down <= TOTAL_MIN;
       lift_down <= TOTAL_MAX;
+    end else if (base_clear) begin
+      base <= base_start;
+      room_up <= room_up_start;
+      room_down <= room_down_start;
+      lift_down <= lift_down_start;
     end else begin
-      base <= base_next;
-      room_up <= TOTAL_MAX - TOTAL_W'(base_offset) - TOTAL_W'(freq);
-      room_down <= TOTAL_MIN - TOTAL_W'(base_offset) - TOTAL_W'(freq);
-      lift_down <= TOTAL_MAX + TOTAL_W'(base_offset) + TOTAL_W'(freq);
+      base <= base_run;
+      room_up <= room_up_run;
+      room_down <= room_down_run;
+      lift_down <= lift_down_run;
     end
   end
 
