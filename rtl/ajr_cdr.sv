@@ -850,9 +850,10 @@ module ajr_cdr #(
   // integrator at the same edge leaves the sum unchanged, and a start takes F at once, as the
   // integrator is cleared at the same edge. F arrives late in the beat, so it enters each sum
   // once, after the part from registers.
-  // The start and the soft reset come late as well, so each sum is formed twice, with the
-  // offset and with F alone, and they choose between the finished sums. Selecting a zero
-  // offset ahead of the sum put them in front of the carry chains.
+  // The start and the soft reset come late as well. Each sum is formed and registered twice,
+  // with the offset and with F alone, and the registered start picks one of them in the loop
+  // stage. Chosen before the register, they put the start in front of the carry chains, because
+  // synthesis builds one chain for two sums of F that it sees chosen in the same beat.
   logic signed [BASE_W-1:0] base_offset;
   logic signed [TOTAL_W-1:0] up_offset;
   logic signed [TOTAL_W-1:0] down_offset;
@@ -868,40 +869,38 @@ module ajr_cdr #(
   logic base_clear;
 
   assign base_offset = BASE_W'(integrator) - BASE_W'(kp_comp);
-  assign up_offset = TOTAL_MAX - TOTAL_W'(base_offset);
+  assign up_offset   = TOTAL_MAX - TOTAL_W'(base_offset);
   assign down_offset = TOTAL_MIN - TOTAL_W'(base_offset);
   assign lift_offset = TOTAL_MAX + TOTAL_W'(base_offset);
 
-  assign base_run = BASE_W'(freq) + base_offset;
-  assign room_up_run = up_offset - TOTAL_W'(freq);
-  assign room_down_run = down_offset - TOTAL_W'(freq);
-  assign lift_down_run = lift_offset + TOTAL_W'(freq);
-
-  assign base_start = BASE_W'(freq);
-  assign room_up_start = TOTAL_MAX - TOTAL_W'(freq);
-  assign room_down_start = TOTAL_MIN - TOTAL_W'(freq);
-  assign lift_down_start = TOTAL_MAX + TOTAL_W'(freq);
-
-  assign base_clear = soft_reset || (track_now && !tracking);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base <= '0;
-      room_up <= TOTAL_MAX;
-      room_down <= TOTAL_MIN;
-      lift_down <= TOTAL_MAX;
-    end else if (base_clear) begin
-      base <= base_start;
-      room_up <= room_up_start;
-      room_down <= room_down_start;
-      lift_down <= lift_down_start;
+      base_run <= '0;
+      room_up_run <= TOTAL_MAX;
+      room_down_run <= TOTAL_MIN;
+      lift_down_run <= TOTAL_MAX;
+      base_start <= '0;
+      room_up_start <= TOTAL_MAX;
+      room_down_start <= TOTAL_MIN;
+      lift_down_start <= TOTAL_MAX;
+      base_clear <= 1'b1;
     end else begin
-      base <= base_run;
-      room_up <= room_up_run;
-      room_down <= room_down_run;
-      lift_down <= lift_down_run;
+      base_run <= BASE_W'(freq) + base_offset;
+      room_up_run <= up_offset - TOTAL_W'(freq);
+      room_down_run <= down_offset - TOTAL_W'(freq);
+      lift_down_run <= lift_offset + TOTAL_W'(freq);
+      base_start <= BASE_W'(freq);
+      room_up_start <= TOTAL_MAX - TOTAL_W'(freq);
+      room_down_start <= TOTAL_MIN - TOTAL_W'(freq);
+      lift_down_start <= TOTAL_MAX + TOTAL_W'(freq);
+      base_clear <= soft_reset || (track_now && !tracking);
     end
   end
+
+  assign base = base_clear ? base_start : base_run;
+  assign room_up = base_clear ? room_up_start : room_up_run;
+  assign room_down = base_clear ? room_down_start : room_down_run;
+  assign lift_down = base_clear ? lift_down_start : lift_down_run;
 
   // Lock filter
   logic signed [AVG_W-1:0] pd_average;
