@@ -4,8 +4,9 @@
 # keeps the stages of the run for an equivalence check. The SDC may source files beside it.
 # seed= picks the draw (0 by default). The same inputs, options and seed give the same netlist
 # at any thread count, so a table compares only between runs whose inputs.txt match.
+# margins=FILE gives paths a margin that synthesis builds for and the reports leave out.
 
-array set opt {threads 1 dont_use {} keep {} stages {} seed 0}
+array set opt {threads 1 dont_use {} keep {} stages {} seed 0 margins {}}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -56,13 +57,60 @@ if {[llength $opt(keep)]} {
   set_keep_hierarchy -ports {*}$opt(keep)
 }
 
+# Margins, one row a margin in ps and the cell patterns of the registers whose incoming paths
+# get it. A row that names no register stops the run, because the margin would be lost silently.
+proc read_margins {path} {
+  set rows {}
+  if {$path eq ""} {
+    return $rows
+  }
+  set channel [open $path]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim [regsub {#.*$} $line {}]]
+    if {$line eq ""} {
+      continue
+    }
+    set fields [regexp -all -inline {\S+} $line]
+    if {[llength $fields] < 2 || ![string is double -strict [lindex $fields 0]]} {
+      error "synth.tcl: $path: expected a margin and cell patterns: $line"
+    }
+    lappend rows $fields
+  }
+  close $channel
+  return $rows
+}
+
+proc margin_ends {row} {
+  set cells {}
+  foreach pattern [lrange $row 1 end] {
+    lappend cells {*}[get_cells -quiet $pattern]
+  }
+  if {![llength $cells]} {
+    error "synth.tcl: margin row names no register: $row"
+  }
+  return $cells
+}
+
 read_rtl -top $opt(top) {*}[read_list $opt(files)]
 read_sdc -read_dir [file dirname $opt(sdc)] $opt(sdc)
+
+set margin_rows [read_margins $opt(margins)]
+foreach row $margin_rows {
+  set ends [margin_ends $row]
+  set_path_margin [lindex $row 0] -to $ends
+  puts "synth.tcl: margin [lindex $row 0] ps on [llength $ends] registers"
+}
 
 if {$opt(stages) ne ""} {
   synthesize -seed $opt(seed) -stages $opt(stages)
 } else {
   synthesize -seed $opt(seed)
+}
+
+# The reports time every path against the clock. The estimate report and the closing note of
+# synthesize keep the margins.
+foreach row $margin_rows {
+  unset_path_exceptions -to [margin_ends $row]
 }
 
 report_results > $opt(out)/results.txt
