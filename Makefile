@@ -40,6 +40,9 @@ SYNTH_SDC := syn/ajr_synth.sdc
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_SEED ?= 0
 
+# Margins that synthesis builds for and its reports leave out, on the shipped top and the lane
+SYNTH_MARGINS ?= $(if $(filter $(DESIGN_TOP) ajr_lane,$(SYNTH_TOP)),syn/synth_margins.txt)
+
 # Three threads on the shared machine. The netlist does not depend on the count.
 SYNTH_THREADS ?= 3
 
@@ -164,11 +167,12 @@ synth: $(BUILD)/design.f
 	@mkdir -p $(SYNTH_DIR)
 	@{ echo "tool: $$($(SYNTH_VERSION))"; \
 	  echo "options: top=$(SYNTH_TOP) keep=$(SYNTH_KEEP) seed=$(SYNTH_SEED) script=$(SYNTH_SCRIPT)"; \
-	  sha256sum $$(grep -v '^-' $(BUILD)/design.f) $(SYNTH_SDC) syn/ajr_top.sdc $(SYNTH_SIGNALS) \
+	  sha256sum $$(grep -v '^-' $(BUILD)/design.f) $(SYNTH_SDC) syn/ajr_top.sdc $(SYNTH_SIGNALS) $(SYNTH_MARGINS) \
 	    $(SYNTH_SCRIPT) tools/synth.tcl $(SLOW_LIBS) $(MACRO_LIBS); } > $(SYNTH_DIR)/inputs.txt
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(SYNTH_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
 	  out=$(SYNTH_DIR) threads=$(SYNTH_THREADS) seed=$(SYNTH_SEED) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" paths=$(SYNTH_PATHS) signals=$(SYNTH_SIGNALS) \
+	  margins=$(SYNTH_MARGINS) \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@cat $(SYNTH_DIR)/results.txt
 	$(SYNTH_TABLE) $(SYNTH_DIR) $(SYNTH_DIR)/units.rst $(if $(SYNTH_SIGNALS),--signals $(SYNTH_SIGNALS)) \
