@@ -164,6 +164,13 @@ beat:
   the common phase stops tracking and loses CDR lock, is steered back to
   within 32 codes as above, and then acquires again.
 
+A lane's clock recovery takes signal detect from a register of the lane. If
+``adc_valid`` is high for the first time in cycle c (with clock recovery
+enabled and the lane out of soft reset), the lane clears its integrator and
+takes F at the edge that ends cycle c + 1 and tracks from cycle c + 2. If
+``adc_valid`` falls in cycle c, the lane stops tracking from cycle c + 2 as
+well.
+
 Every code, the common one included, moves by at most 4 codes per beat in
 every beat outside ``rst_n``. Asserting ``rst_n`` moves every code to zero at
 once, and the PHY must be reset together with the block.

@@ -453,6 +453,13 @@ module ajr_lane #(
   endproperty
   assert property (p_alarm_lowers_good);
 
+  // Clock recovery takes signal detect from a register, so it stops tracking two cycles after
+  // the ADC's valid falls
+  property p_signal_loss_stops_tracking;
+    @(posedge clk) disable iff (!rst_n) !adc_valid |-> ##2 !tracking;
+  endproperty
+  assert property (p_signal_loss_stops_tracking);
+
   // Good marker and bad marker never in one beat
   property p_marker_verdict_exclusive;
     @(posedge clk) disable iff (!rst_n) !(good_marker && bad_marker);
