@@ -267,7 +267,8 @@ frequency sharing, the lane manager's ``hunt_restart``, ``hunt_id``,
 ``lanes_active``, the register block's ``glob_cfg`` and ``lane_cfg``, the
 crossbar's outputs and the eye histogram's outputs. ``transfer`` and the
 health monitor's ADC valid joined this list with the changes of cases T6
-and T7 of the design review.
+and T7 of the design review, and clock recovery's signal detect, which now
+comes from the same register of the lane, with case T9.
 
 The signals below do not leave from a register. Shares are of the period,
 and the two sides with the wire allowance add up to at most 100%.
@@ -317,6 +318,13 @@ ADC's valid straight from the block's port, and frequency sharing gated its
 ``transfer`` with the master's health in the same beat, so one path ran from
 the ADC port through a lane, frequency sharing and every lane's integrator.
 Both ends are now registers.
+
+A registered signal leaves the receiving side the rest of the beat, and a
+miss there is the receiver's to fix. The detector's ``pd``, for example,
+leaves the timing branch from its register, and its paths end in clock
+recovery's loop stage, which takes the detector's tree, the gain shift and
+the phase sum in one beat. Synthesis builds that stage's registers with a
+margin (case T10).
 
 ``make synth`` reports every signal of these two lists that has source
 registers of its own (``syn/unit_signals.txt``). The lane is synthesized once

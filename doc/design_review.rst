@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T8. C1 is a change of clock recovery made after its S-curve and its late
+to T10. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
@@ -762,3 +762,41 @@ so.
        on the lost valid, lowers the good state in the following beat.
      - ``health``, ``health_k8``, ``top_loss_of_signal``, ``top_repair``,
        the ci tests of the 2 + 1 build, ``make synth``
+   * - T9
+     - Clock recovery missed the clock before repair by 447 ps at
+       ``lift_down`` in the shipped build. The lane's ``adc_valid`` port,
+       with the full 1.0 ns input delay, reached clock recovery's signal
+       detect directly, and the start that it decides chose a zero offset
+       in front of the sum of the offset and F. Choosing between two
+       finished sums in the same beat does not help, because synthesis
+       builds one carry chain for both and puts the choice in front of it
+       again.
+     - Medium
+     - Clock recovery takes the lane's registered valid, which the health
+       monitor already used, so it starts and stops tracking one beat later
+       (two cycles after the valid, as the interface specification states).
+       The sums with the offset and with F alone are registered apart, and
+       the registered start picks one of them in the loop stage, where both
+       are early. The results are otherwise unchanged, and the round trip
+       stays at 5 beats.
+     - ``cdr_*`` against the model, ``lane_*``, the timing-loop ci tests,
+       ``top_loss_of_signal``, ``top_dead_lane``, ``top_repair``, the
+       lane's assertion that tracking stops two cycles after the valid
+       falls, ``make synth``
+   * - T10
+     - The report of signals between units failed on ``pd`` (-20 ps).
+       ``pd`` leaves the timing branch from its register, as the rule asks,
+       so the receiving side is at fault: clock recovery's loop stage takes
+       the detector's carry-save tree, the gain shift and the phase sum in
+       one beat. Synthesis trades time for area on these paths until its
+       layout estimate just meets the clock, and their slack before repair
+       then lands near zero, on either side from one draw to the next.
+     - Medium
+     - The sums after the detector's tree (phase, step, the held detector
+       and the clamp compares) are written as prefix adders on carry-save
+       rows, and synthesis builds the loop registers ``phase``, ``step`` and
+       ``ki_term`` for the clock less 150 ps and reports them against the
+       clock (chapter "Synthesis, timing and layout", section "Constraints"). A register in the
+       loop stage would make the round trip 6 beats, so none was added.
+     - ``cdr_*`` against the model, the timing-loop ci tests, ``make
+       synth``

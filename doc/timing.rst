@@ -31,6 +31,18 @@ before placement, so synthesis would see one net into every register and
 stretch the clock for it. The layout builds the reset tree and times
 recovery and removal from ``rst_n`` with setup and hold at both corners.
 
+Synthesis also builds a few paths for less than the clock. On the shipped
+top and the lane, ``make synth`` gives clock recovery's loop registers
+(``phase``, ``step`` and ``ki_term``) a margin of 150 ps
+(``syn/synth_margins.txt``). Those paths run from the detector's register
+through its carry-save tree, the gain shift and the phase sum, and
+synthesis trades any spare time on them for area until its layout estimate
+just meets the clock, so their slack before repair would land near zero and
+change sign from one draw to the next. The margin is taken off again before
+the reports, so every slack before repair in the tables below is against
+the clock. The layout estimate of the closing note keeps it, so it is
+pessimistic by up to 150 ps on those paths.
+
 The lane's configuration inputs come from registers of the register block,
 but they reach the lane as ports with the full 1.0 ns input delay. The front
 end and the adaptation unit therefore register their settings where they
