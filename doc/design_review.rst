@@ -782,7 +782,8 @@ so.
      - ``cdr_*`` against the model, ``lane_*``, the timing-loop ci tests,
        ``top_loss_of_signal``, ``top_dead_lane``, ``top_repair``, the
        lane's assertion that tracking stops two cycles after the valid
-       falls, ``make synth``
+       falls, ``make synth`` on 0dbf2fb, in which the path from the valid
+       is gone
    * - T10
      - The report of signals between units failed on ``pd`` (-20 ps).
        ``pd`` leaves the timing branch from its register, as the rule asks,
@@ -795,8 +796,11 @@ so.
      - The sums after the detector's tree (phase, step, the held detector
        and the clamp compares) are written as prefix adders on carry-save
        rows, and synthesis builds the loop registers ``phase``, ``step`` and
-       ``ki_term`` for the clock less 150 ps and reports them against the
-       clock (chapter "Synthesis, timing and layout", section "Constraints"). A register in the
-       loop stage would make the round trip 6 beats, so none was added.
-     - ``cdr_*`` against the model, the timing-loop ci tests, ``make
-       synth``
+       ``ki_term`` for the clock less 350 ps and the sums of F for the
+       clock less 300 ps, and reports them against the clock (chapter
+       "Synthesis, timing and layout", section "Constraints"). A register in
+       the loop stage would make the round trip 6 beats, so none was added.
+     - ``cdr_*`` against the model, the timing-loop ci tests. With a margin
+       of 150 ps on the loop registers alone, the shipped build still
+       missed by 1.5 ps on ``pd`` and by 98 ps on the sums of F. The larger
+       margins have not been synthesized in the shipped build: open

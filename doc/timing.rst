@@ -33,15 +33,16 @@ recovery and removal from ``rst_n`` with setup and hold at both corners.
 
 Synthesis also builds a few paths for less than the clock. On the shipped
 top and the lane, ``make synth`` gives clock recovery's loop registers
-(``phase``, ``step`` and ``ki_term``) a margin of 150 ps
-(``syn/synth_margins.txt``). Those paths run from the detector's register
-through its carry-save tree, the gain shift and the phase sum, and
-synthesis trades any spare time on them for area until its layout estimate
-just meets the clock, so their slack before repair would land near zero and
-change sign from one draw to the next. The margin is taken off again before
-the reports, so every slack before repair in the tables below is against
-the clock. The layout estimate of the closing note keeps it, so it is
-pessimistic by up to 150 ps on those paths.
+(``phase``, ``step`` and ``ki_term``) a margin of 350 ps and the registers
+of its sums of F (``base_run``, ``room_up_run`` and the others, with their
+start copies) 300 ps (``syn/synth_margins.txt``). Synthesis trades any spare
+time on a path for area until its layout estimate just meets the clock, and
+on these paths the timing before repair of the shipped build is far more
+pessimistic than the estimate, so their slack before repair would land near
+or under zero. The margin is taken off again before the reports, so every
+slack before repair in the tables below is against the clock. The layout
+estimate of the closing note keeps it, so it is pessimistic by up to the
+margin on those paths.
 
 The lane's configuration inputs come from registers of the register block,
 but they reach the lane as ports with the full 1.0 ns input delay. The front
@@ -106,6 +107,76 @@ signals with shares in the design chapter) is covered by the rows of the
 registers it is formed from. Their worst slack is a lower bound of the
 slack of its path.
 
+The latest run was made on commit 0dbf2fb, which adds cases T9 and T10 of
+the design review to the design of the run on 04d3157 below (its RTL,
+constraints and scripts are those of 02f7f40). Clock recovery
+takes the lane's registered signal detect, registers its start values and
+its sums of F apart, writes the sums after the detector's tree as prefix
+adders, and is built with a margin of 150 ps on ``phase``, ``step`` and
+``ki_term``. It ran once under ``make synth`` on three threads, in 34
+minutes with 826 s of CPU time and a peak of 9.95 GB by the tool's own count
+(11.5 GB resident by the system's count), and came to 17,894,050 cells, of
+them 1,586,099 registers. By the layout estimate it misses the clock by
+25 ps, from the health monitor's ``mse`` to the lane's status, as in the run
+on 04d3157. Two units and two signals miss the clock before repair, so
+``make synth`` fails.
+
+==================== ========== ================================================================================
+Unit                 Slack (ps) End point (0dbf2fb)
+==================== ========== ================================================================================
+(top)                +1558      ``lm_status[16]``
+u_csr                +1206      ``u_csr.prdata_q[2]$_DFF_PN0_/D``
+u_deskew             +592       ``u_deskew.g_lane[7].u_lane.state[1]$_DFFE_PN0P_/D``
+u_eye_hist           +1249      ``u_eye_hist.hits[28]$_DFF_P_/D``
+u_freq_share         +641       ``u_freq_share.ref_phase[21]$_DFF_PN0_/D``
+u_lane               +1175      ``g_lane[0].u_lane/good_q$_DFF_PN0_/D``
+u_lane/u_adapt       +382       ``g_lane[2].u_lane/u_adapt.level_acc[3][0]$_DFFE_PN0P_/D``
+u_lane/u_cdr         -98        ``g_lane[0].u_lane/u_cdr.room_up_run[25]$_DFF_PN0_/D``
+u_lane/u_ffe         +535       ``g_lane[6].u_lane/u_ffe.products[286]$_DFF_P_/D``
+u_lane/u_frontend    +345       ``g_lane[0].u_lane/u_frontend.fe_data[810]$_DFF_P_/D``
+u_lane/u_health      +463       ``g_lane[1].u_lane/u_health.limit[28]$_DFF_PN1_/D``
+u_lane/u_marker      +806       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +610       ``g_lane[0].u_lane/u_mlse.g_block[7].u_block.g_step[26].branch_q[58]$_DFF_P_/D``
+u_lane/u_phase_watch +510       ``g_lane[0].u_lane/u_phase_watch.armed$_DFFE_PN0P_/D``
+u_lane/u_slicer      -37        ``g_lane[0].u_lane/u_slicer.pd[478]$_DFF_P_/D``
+u_lane_mgr           +253       ``u_lane_mgr.u_repair.keep[3]$_DFF_PN0_/D``
+u_reset_sync         +2869      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
+u_xbar               +447       ``u_xbar.m_axis_tdata[1233]$_DFF_PN0_/D``
+==================== ========== ================================================================================
+
+The report of the signals between units ran to the end. Two rows are
+negative, and the table gives them beside the other rows that start at or
+end in clock recovery's registers across the lane's border:
+
+=============== ========= ========== =================================================
+Signal          Registers Slack (ps) Start (0dbf2fb)
+=============== ========= ========== =================================================
+``pd``          9,576     -1.5       ``g_lane[0].u_lane/u_slicer.pd[307]$_DFF_P_/QN``
+``freq``        23        -98.1      ``u_freq_share.freq[0]$_DFFE_PN0P_/QN``
+``step``        198       +133.1     ``g_lane[0].u_lane/u_cdr.step[0]$_DFF_PN0_/QN``
+``common_step`` 22        +279.1     ``u_freq_share.common_step[2]$_DFF_PN0_/QN``
+``lane_cfg``    2,302     +424.9     ``u_csr.lane_regs[1760]$_DFFE_PN0P_/QN``
+=============== ========= ========== =================================================
+
+The other rows of ``build/synth/signals.rst`` lie between +212 ps
+(``integrator``) and +2,817 ps (``eq_data``). The path from the ADC's valid
+is gone, and ``lift_down``, the room registers and F + Ip no longer see the
+start. Clock recovery now misses on the sums of F. F leaves frequency
+sharing from a register, but its bit 0 reaches the nine lanes through one
+inverter with a fan-out of 38, which the timing before repair does not
+buffer (344 ps, with a slew of 692 ps), and synthesis built the 27-bit sum
+``room_up_run`` behind it as a ripple chain. The detector's paths from
+``pd`` into ``step`` and ``phase`` end at -1.5 ps. The estimate gives the
+same path 28.6 ps to spare against the margin, so 179 ps against the clock,
+and the timing before repair of the shipped build is therefore about 180 ps
+more pessimistic than the estimate on it. The timing branch misses by 37 ps at ``pd``, a
+path into its own register. It was +58 ps on 04d3157 with the same text,
+a move of the size that a redrawing of the cells gives.
+
+Commit 9a87eeb raises the margin of the detector's paths to 350 ps and
+gives the sums of F 300 ps. That commit has not been synthesized in the
+shipped build.
+
 The run on the merged design, the RTL of commit 04d3157, has the timing
 branch fed from the ADC word with its entry split into a products stage and
 a values stage (case T8), clock recovery with its late inputs restructured
@@ -154,8 +225,8 @@ through the start condition that zeroes ``base_offset`` and then through
 the carry chain of ``base_offset`` plus F into ``lift_down``. The health
 monitor already takes a registered copy of the valid (case T7), and giving
 clock recovery the same copy would remove the port from this path, at the
-cost of starting and stopping the loop one beat later. That change was not
-made or tested. The signal report fails on ``pd`` (-20 ps), whose registers
+cost of starting and stopping the loop one beat later. That change was made
+afterwards (case T9). The signal report fails on ``pd`` (-20 ps), whose registers
 start the paths into clock recovery's sums. Clock recovery's best figure in
 any full run stays -156 ps.
 
@@ -661,22 +732,20 @@ top's netlist is not laid out.
 Known limits
 ------------
 
-* Clock recovery (-256 ps) and the timing branch (-88 ps) miss the clock
-  before repair in the run on 900536d, so ``make synth`` fails. The best
-  figures of the timing branch and clock recovery in any full run are
-  -76 ps and -156 ps.
-* The shipped build misses the layout estimate by 42 ps on the path from
-  the register block into bit 111 of a lane's ``lane_cfg``, which the lane
-  takes without a register. A higher synthesis effort was not tried.
-* Both full runs on 900536d stopped at the report of the signals between
-  units, so ``make synth-repeat`` itself has not yet passed on the shipped
-  build, and no figure of ``signals.rst`` has been measured on it. The two
-  runs gave the same netlist and the same unit table. Two runs of the
-  marker unit alone (11,585 cells) gave the same netlist and table, and two
-  of frequency sharing at one and three threads the same netlist. The corrected report
-  has run only on frequency sharing alone and on a small design, not part
-  of the project, with two kept instances named as the lanes are
-  (``g_lane[p].u_lane``), where it found the lanes' registers.
+* Clock recovery (-98 ps, on the sums of F) and the timing branch (-37 ps)
+  miss the clock before repair in the run on 0dbf2fb, and the signals
+  ``freq`` (-98 ps) and ``pd`` (-1.5 ps) miss it too, so ``make synth``
+  fails. The larger margins of commit 9a87eeb have not been synthesized in
+  the shipped build, and ``make synth-repeat`` has not been run on either
+  commit.
+* The margins of ``syn/synth_margins.txt`` stay in the layout estimate, so
+  the estimate is pessimistic by up to the margin on those paths.
+* The shipped build misses the layout estimate by 25 ps on the path from
+  the health monitor's ``mse`` to the lane's status (run on 0dbf2fb). A
+  higher synthesis effort was not tried.
+* ``make synth-repeat`` has not yet passed on the shipped build, since each
+  run fails on its negative slacks. The last pair of runs, on 04d3157, gave
+  the same record of inputs, the same netlist and the same unit table.
 * The unit layouts keep the uniform 1.0 ns port delays, so the signals that
   the design chapter lists with shares are timed end to end only by the
   synthesis of the whole top, where a path across the lane's border is
