@@ -167,7 +167,7 @@ inverter with a fan-out of 38, which the timing before repair does not
 buffer (344 ps, with a slew of 692 ps), and synthesis built the 27-bit sum
 ``room_up_run`` behind it as a ripple chain. Registering the start values
 apart from the sums with the offset doubled the loads that F drives in each
-lane, from four sums to eight. The detector's paths from
+lane, from four sums to seven sums and a register. The detector's paths from
 ``pd`` into ``step`` and ``phase`` end at -1.5 ps. The estimate gives the
 same path 28.6 ps to spare against the margin, so 179 ps against the clock,
 and the timing before repair of the shipped build is therefore about 180 ps
