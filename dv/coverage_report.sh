@@ -122,10 +122,11 @@ for dir in "${counted_tests[@]}"; do
 done >"$out/cover_property_counts.tsv"
 
 # Cover points the bench printed, as TEST<TAB>POINT<TAB>COUNT, from the
-# tests whose data is merged. A top-level test prints every point it knows,
-# hit or not, so one that printed none did not reach its end.
+# tests whose data is merged and from those run without coverage. A
+# top-level test prints every point it knows, hit or not, so one that
+# printed none did not reach its end.
 silent_tests=()
-for dir in "${counted_tests[@]}"; do
+for dir in "${counted_tests[@]}" "${uncovered_tests[@]/#/$runs/}"; do
   name=$(basename "$dir")
   lines=$(sed -n "s/^cover \(.*\): \([0-9][0-9]*\)$/$name\t\1\t\2/p" "$dir/run.log" 2>/dev/null)
   if [[ -n $lines ]]; then
@@ -181,7 +182,7 @@ status=0
 {
   echo "covered tests merged: $tests_merged"
   if ((${#uncovered_tests[@]})); then
-    echo "tests of the shipped build, run without coverage: ${uncovered_tests[*]}"
+    echo "tests run without coverage (cover points from the bench only): ${uncovered_tests[*]}"
   fi
   if ((${#known_without_data[@]})); then
     echo "known-issue tests without data, not counted: ${known_without_data[*]}"
