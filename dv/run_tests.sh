@@ -5,7 +5,8 @@
 # of each build), SEED (random start state and $urandom, default 1),
 # COVERAGE=1 (build with Verilator's line, branch and cover-property
 # coverage into build/cov, one build shared by the tests that differ only in
-# ARGS; tests of the shipped top run in the simulator without coverage),
+# ARGS; tests of the tops in UNCOVERED_TOPS run in the simulator without
+# coverage),
 # BUILD_TIMEOUT (seconds for one build, default 1800, or 7200 when covered),
 # FIRST_FAILURE=1 (start no further test once one has failed a check, for
 # the mutant runs, where one failing test decides the outcome; a build
@@ -16,7 +17,9 @@
 # bench point that has spaces in its name in double quotes. In a covered
 # run the test fails unless each was hit at least once in its own run: a
 # cover property of the RTL by its label, summed over every instance, and a
-# point of the bench by its "cover NAME: COUNT" line.
+# point of the bench by its "cover NAME: COUNT" line. A test that a covered
+# run takes without coverage has only the bench's lines, so there a cover
+# property of the RTL cannot be found and fails the test.
 #
 # Each test leaves resources in its folder (build and run: wall seconds, user
 # and system CPU seconds, peak memory in kB), and the run ends with their sum,
@@ -147,13 +150,10 @@ build_and_run() {
   local start=$SECONDS status
   local -a run_cmd
 
-  # Verilator's own build of the shipped top takes about an hour, so a
-  # covered run takes its tests through the simulator without coverage. The
-  # smaller builds run the same RTL.
   local covered=$coverage
-  if ((coverage)) && [[ $top == "$shipped_top" ]]; then
+  if ((coverage)) && [[ " $uncovered_tops " == *" $top "* ]]; then
     covered=0
-    echo "shipped build, run without coverage" >"$dir/uncovered"
+    echo "$top, run without coverage" >"$dir/uncovered"
   fi
 
   if ((covered)) || ((${#harness[@]})); then
@@ -198,9 +198,10 @@ build_and_run() {
       --top-module "$top"
       "${defines[@]}" "${params[@]}" "${includes[@]}" "${cxx_includes[@]}"
       "${files[@]}" "${harness[@]}")
-    if ((covered)); then
-      # Tests with the same sources and parameters share one covered build,
-      # which the first of them makes under a lock while the others wait.
+    if ((coverage)); then
+      # Tests with the same sources and parameters share one build, which
+      # the first of them makes under a lock while the others wait. In a
+      # covered run that holds for the uncovered tops too.
       local key
       key=$(printf '%s\n' "${build_cmd[@]}" | sha1sum | cut -c1-12)
       obj=build/cov/builds/$top-$key
@@ -283,7 +284,7 @@ check_covers() {
     reason="COVERS= cannot be read from: $rest"
     return
   fi
-  if ((!covered)); then
+  if ((!coverage)); then
     reason+="; COVERS not checked, no coverage in this run"
     return
   fi
@@ -293,7 +294,7 @@ check_covers() {
   local counts
   counts=$(
     {
-      cat "$dir"/coverage.dat "$dir"/coverage.dat.* 2>/dev/null |
+      ((covered)) && cat "$dir"/coverage.dat "$dir"/coverage.dat.* 2>/dev/null |
         awk -F "'" '/^C / && index($2, "\001t\002user\001") {
           n = split($2, pair, "\001"); label = ""
           for (i = 1; i <= n; i++) if (substr(pair[i], 1, 2) == "o\002") label = substr(pair[i], 3)
@@ -314,17 +315,29 @@ check_covers() {
   if [[ -n $unknown ]]; then
     verdict=FAIL
     reason="cover point not found in the run's data: $unknown ($dir)"
+    ((covered)) || reason+=", which has the bench's points only"
   elif [[ -n $missed ]]; then
     verdict=FAIL
     reason="cover point not hit: $missed ($dir)"
-  else
+  elif ((covered)); then
     reason+=", ${#names[@]} cover point(s) hit"
+  else
+    reason+=", ${#names[@]} cover point(s) hit in the bench's report"
   fi
 }
 
 coverage=${COVERAGE:-0}
 seed=${SEED:-1}
-shipped_top=ajr_top
+
+# Tops whose tests a covered run takes through the simulator without
+# coverage. Verilator's covered build of the shipped top takes about an
+# hour. Those of the four-lane and eight-lane tops took 2,282 s and 1,693 s
+# of CPU time against 43 s and 34 s in the simulator, because Verilator
+# emits the code of every lane instance apart. Their lanes run the same RTL
+# as the 2 + 1 lane build, and the bench's points in their COVERS lines are
+# checked from its report.
+uncovered_tops=${UNCOVERED_TOPS-ajr_top ajr_top_p64_l4 ajr_top_p32_l8}
+
 # A covered build of a whole lane or the top takes several times longer, and
 # in CI it shares the cores with every other step: the four-lane top's build
 # (about 1,900 s of CPU time) ran past 3,600 s on a loaded 8-core machine
@@ -441,7 +454,6 @@ if ((coverage)); then
   harness_builds=()
   other_builds=()
   for file in "${selected[@]}"; do
-    [[ $(sed -n 's/^TOP=//p' "$file" | tr -d '\r' | tail -n 1) == "$shipped_top" ]] && continue
     key=$(grep -E '^(TOP|FILES|HARNESS|DEFINES|PARAMS|INCLUDES)=' "$file" | tr -d '\r' | sha1sum)
     [[ -n ${build_seen[$key]:-} ]] && continue
     build_seen[$key]=1
@@ -454,7 +466,7 @@ if ((coverage)); then
     fi
   done
   builds=("${top_builds[@]}" "${harness_builds[@]}" "${other_builds[@]}")
-  echo "building ${#builds[@]} covered build(s), $jobs at a time"
+  echo "building ${#builds[@]} build(s), $jobs at a time"
   ((${#builds[@]})) && printf '%s\n' "${builds[@]}" | xargs -d '\n' -P "$jobs" -n 1 "$0" --build
   echo "builds done after $SECONDS s"
 fi
