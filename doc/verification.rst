@@ -666,10 +666,12 @@ coverage. ``make test`` builds every ci test with Verilator's
 property`` of the RTL. Tests that differ only in their arguments share one
 build. A C++ harness writes its own data before it returns (under ``#if
 VM_COVERAGE``), a SystemVerilog testbench writes it at ``$finish``, and the
-runner fails a test that leaves no data. The one ci test of the shipped top
-(``top_all_lanes_skew_short``) runs in the team's simulator without
-coverage, because Verilator cannot build the shipped top in the time of a CI
-run (see "Known issues" in the README). ``make coverage-report`` then runs
+runner fails a test that leaves no data. The ci tests of the shipped, the
+four-lane and the eight-lane tops run in the team's simulator without
+coverage (the runner's ``UNCOVERED_TOPS``), because Verilator's covered
+builds of these tops cost far more than the simulator's (see "Cost of each
+step" below). They share one build per top, as the covered tests do.
+``make coverage-report`` then runs
 ``dv/coverage_report.sh``, which merges the data of the tests that passed or
 failed as known issues, counts each RTL line and branch arm once over every
 instance and parameter set, and writes ``build/coverage/summary.txt``.
@@ -689,9 +691,24 @@ every instance, or a point of the bench, which prints ``cover NAME: COUNT``
 for every point it knows at the end of a test. A bench point whose name has
 spaces goes in double quotes. In the covered run the runner fails the test
 when a point is not hit, and also when it is not found in the run's data at
-all, which a known issue does not excuse. The shipped-top test has no
-coverage data, so a ``COVERS=`` line there is not checked, and its result
-says so.
+all, which a known issue does not excuse. A test that the covered run takes
+without coverage has the bench's report and no coverage data. Its bench
+points are checked from the report in the same way, and a cover property of
+the RTL in its ``COVERS`` line is not found, so the test fails.
+``top_marker_reads_l8`` lists bench points only. The report also counts the
+plan points that these tests print.
+
+Because every line and branch arm is counted once over every instance, a
+line that any lane of any build reaches is covered, and a lane of the 2 + 1
+build covers the lane's code as well as a lane of the eight-lane build
+does. What the four-lane and eight-lane tops alone can reach is the code
+whose path depends on the lane count or on P, such as the lane-manager,
+crossbar and deskew decisions for lanes 3 to 8 and the 16-tap equalizer at
+P = 64 inside a lane. The unit testbenches of the lane manager and of the
+bonding path (``tb_lane_mgr`` and ``tb_bond``, eight lanes) and of the
+equalizer (``tb_ffe``, 16 taps at P = 64) run at those sizes. Whether they
+reach every such line that the two tops reached has not been checked, and
+the figures below come from a run that still had the two tops covered.
 
 The figure leaves out the following, each for the reason given:
 
@@ -962,9 +979,42 @@ Compiled file by file (``--output-groups 0``) the four-lane top peaked at
 2.1 GB and took 1,904 s of CPU time, about the 1,876 s of the single file.
 Built alone on three cores of the loaded machine, the one-lane top took
 451 s file by file and 474 s in four files. The eight-lane top at P = 32
-turns the lane class alone into 224 MB of C++ and took 1,547 s, and why
-its lane class is so much larger than the whole one-lane top was not looked
-into.
+turns the lane class alone into 224 MB of C++ and took 1,547 s.
+
+The lane's C++ grows with the number of lane instances, because Verilator
+emits the lane's code once for every instance. We converted the three P = 32
+tops with the covered build's options and no compile (``verilator --cc``
+as the runner calls it, on commit d5a3afa):
+
+=================== ===== ========= ============== ============== =========
+Top                 Lanes All C++   Lane class     Functions per  Convert
+                                    with its MLSE  lane instance  CPU time
+=================== ===== ========= ============== ============== =========
+``ajr_top_p32_l1``  2     84.2 MB   80.2 MB        38 to 42       43 s
+``ajr_top_p32_l2``  3     118.7 MB  115.0 MB       36 to 42       68 s
+``ajr_top_p32_l8``  9     282.2 MB  273.7 MB       46 to 62       212 s
+=================== ===== ========= ============== ============== =========
+
+(MB as Verilator counts them, 2^20 bytes.) The first lane costs about
+80 MB and each further lane 28 to 35 MB. Verilator flattens the design and
+optimizes each lane instance against its own port connections, so the
+lane's code reads the signals of the top directly (in ``ajr_top_p32_l2``
+the lane code names the top's ``adc_data`` 18,474 times, each instance its
+own slice of it). Every instance then gets functions of its own, named for
+its scope, which Verilator's merging of equal functions cannot join. The
+two detector blocks of each lane are copied in the same way. Coverage is
+not the cause: without ``--coverage-line`` and ``--coverage-user`` the
+2 + 1 build gave 111.3 MB with the same copies.
+
+We tried five ways to keep one copy, each on the 2 + 1 build. ``-fno-gate``
+gave 115.5 MB, and ``-fno-gate -fno-dfg`` 135.5 MB, with each further lane
+still holding about 16 MB of its own. ``-fno-inline`` gave 101.9 MB, with
+the slicer now copied for each instance. Marking the lane's inputs public left
+the copies as they were (119.8 MB). A hierarchical build with the lane as a
+``hier_block`` converted the lane alone into 47.8 MB, but the top's
+conversion did not put the block in place of its lanes and emitted them
+in full again (119.8 MB), most likely because the lane's only parameter is
+a packed structure. None of these is used.
 
 The optimization level stays at ``-O1`` for the code that runs every cycle.
 At ``-O0`` the one-lane top built in 176 s of CPU time instead of 346 s,
@@ -997,6 +1047,55 @@ a tenth less than before. Dropping the plain run saved about 2,000 s, but
 here the mutants and the proofs took 1,183 s and 430 s, against 764 s and
 285 s on the 8 cores. The package step took 7 s in a run of commit
 0bff786. The 8-core time of this arrangement has not been measured.
+
+Top-level builds in the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Since commit c6191b0 the covered run takes the tests of the four-lane and
+eight-lane tops through the team's simulator, as it does those of the
+shipped top, because Verilator copies the lane for each instance (see
+above) and the simulator builds the same harness in a fraction of the
+time. The builds below were made by ``COVERAGE=1 JOBS=2 BUILD_JOBS=1
+dv/run_tests.sh ci 'top_*'`` on commit c6191b0 (the covered run of every
+top-level ci test, ``make test`` cut down to dv/top), at a load average of
+about 30 on the 8 cores. Their CPU time and peak memory come from the
+runner's ``.time`` files. The covered figures before the change are those
+of the CI job on 5bb4304.
+
+=================== ======================== =========================
+Build               Covered in Verilator     In the simulator
+=================== ======================== =========================
+``ajr_top_p64_l4``  2,282 s                  50 s, 1.1 GB
+``ajr_top_p32_l8``  1,693 s                  36 s, 0.7 GB
+``ajr_top``         not built                96 s, 2.6 GB
+=================== ======================== =========================
+
+The shipped top was built in the simulator before as well, by its one
+test, and is now made in the first pass with the other builds. In the
+same run the covered builds of ``ajr_top_p32_l1`` and ``_p32_l2``, which
+did not change, took 488 s and 644 s of CPU time (0.6 GB and 0.9 GB).
+
+We also measured the compiler's share once more, on files of the covered
+``ajr_top_p32_l2`` build compiled one by one without the precompiled
+header. Four files of code that runs every cycle took 30.3 s of CPU time
+at ``-O1``, 22.8 s at ``-Og`` and 14.9 s at ``-O0``, and with those and
+two files of once-only code at ``-O0``, GCC 12 took 40.8 s where clang 14
+took 34.2 s. A whole covered build of ``ajr_top_p32_l1`` with ``-Og`` for
+that code took 364 s of CPU time against the 488 s above, but its
+5,000-beat ``top_one_lane`` run took 8.1 s instead of 4.4 s and
+``top_model`` 1.2 s instead of 0.6 s, with the same coverage data. Scaled
+to the whole suite, a quarter off the covered builds (about 10,300 s after
+the change above) against runs 85% longer (1,371 s in the CI job) would
+save some 1,400 s, but that rests on one build and two runs. Longer runs
+also come closer to their time-outs, so the level stays at ``-O1`` until a
+whole covered run at ``-Og`` has been made. Clang is not installed by
+``.ci/run``.
+
+Most of the remaining CPU time is in the covered unit builds at P = 160,
+which are unchanged here. There the lane is a single instance, and only
+the detector's blocks are copied: in ``tb_lane_dut`` at P = 160 (211 MB of
+C++ in all) eight of the ten blocks carry 1.8 MB of functions of their own
+each, 14 MB together.
 
 Current state
 -------------
