@@ -1073,7 +1073,35 @@ Build               Covered in Verilator     In the simulator
 The shipped top was built in the simulator before as well, by its one
 test, and is now made in the first pass with the other builds. In the
 same run the covered builds of ``ajr_top_p32_l1`` and ``_p32_l2``, which
-did not change, took 488 s and 644 s of CPU time (0.6 GB and 0.9 GB).
+did not change, took 488 s and 644 s of CPU time (0.6 GB and 0.9 GB), both
+through an empty ccache.
+
+That run passed: 43 of the 46 tests passed and the other three failed as
+their known issues (``top_phase_jump_step``, ``top_phase_step_quarter`` and
+``_low_snr``). It took 1,971 s of CPU time, of which builds 1,218 s and runs
+753 s. The five tests of the two tops ran for 134 s of CPU time in the
+simulator (``top_marker_reads_l8`` 70 s, ``top_traffic_l4`` 46 s and the
+three register tests 18 s). Only ``top_marker_reads_l8`` has a covered run
+to compare with, 46 s (see "Current state"), so the runs cost a few tens of
+seconds more. ``top_marker_reads_l8`` passed with its twelve points hit in
+the bench's report. The runner was also tried on a copy of that test whose
+``COVERS`` line named a bench point, an RTL cover property and an unknown
+name, and on one that named a bench point the run does not hit. Both
+copies failed, the first with the property and the unknown name not found
+and the second with the point not hit.
+
+``dv/coverage_report.sh``, which ``make coverage-report`` runs, on the
+data of that run, the top-level tests alone, gave 95.9% of the lines (2,381 of 2,482) and 94.3% of the branches
+(773 of 820), with every plan point and the three cover properties of the
+RTL hit. The report on the whole ci suite after this change has not been
+made yet, so any drop against the figures under "Coverage" is not known.
+The same report without the five tests of the one-lane top lost three
+lines and two branch arms of clock recovery, so that build stays covered.
+
+On the CI job's figures the change takes the job from 17,800 s to about
+13,900 s of CPU time. That is still more than a two-core machine can give
+in 75 minutes, and the covered unit builds (about 9,000 s) are the bulk of
+what is left.
 
 We also measured the compiler's share once more, on files of the covered
 ``ajr_top_p32_l2`` build compiled one by one without the precompiled
