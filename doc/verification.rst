@@ -1099,7 +1099,7 @@ The same report without the five tests of the one-lane top lost three
 lines and two branch arms of clock recovery, so that build stays covered.
 
 On the CI job's figures the change takes the job from 17,800 s to about
-13,900 s of CPU time. That is still more than a two-core machine can give
+14,000 s of CPU time. That is still more than a two-core machine can give
 in 75 minutes, and the covered unit builds (about 9,000 s) are the bulk of
 what is left.
 
