@@ -13,6 +13,10 @@
 # failure or a time-out does not stop the run, and the tests left out are
 # marked SKIP).
 #
+# A test file with an UNCOVERED= line, which gives the reason, runs in the
+# simulator without coverage in a covered run too, as do the tests of the
+# tops in UNCOVERED_TOPS.
+#
 # A test file may list cover points in COVERS=, separated by spaces, with a
 # bench point that has spaces in its name in double quotes. In a covered
 # run the test fails unless each was hit at least once in its own run: a
@@ -74,7 +78,7 @@ run_one() {
       key=${BASH_REMATCH[1]}
       value=${BASH_REMATCH[2]}
       case $key in
-        TOP | FILES | HARNESS | DEFINES | PARAMS | INCLUDES | ARGS | TIMEOUT | SUITE | KNOWN_ISSUE | COVERS)
+        TOP | FILES | HARNESS | DEFINES | PARAMS | INCLUDES | ARGS | TIMEOUT | SUITE | KNOWN_ISSUE | COVERS | UNCOVERED)
           cfg[$key]=$value
           ;;
         *) problem="unknown key $key" ;;
@@ -154,6 +158,9 @@ build_and_run() {
   if ((coverage)) && [[ " $uncovered_tops " == *" $top "* ]]; then
     covered=0
     echo "$top, run without coverage" >"$dir/uncovered"
+  elif ((coverage)) && [[ -n ${cfg[UNCOVERED]:-} ]]; then
+    covered=0
+    echo "run without coverage: ${cfg[UNCOVERED]}" >"$dir/uncovered"
   fi
 
   if ((covered)) || ((${#harness[@]})); then
@@ -454,7 +461,7 @@ if ((coverage)); then
   harness_builds=()
   other_builds=()
   for file in "${selected[@]}"; do
-    key=$(grep -E '^(TOP|FILES|HARNESS|DEFINES|PARAMS|INCLUDES)=' "$file" | tr -d '\r' | sha1sum)
+    key=$(grep -E '^(TOP|FILES|HARNESS|DEFINES|PARAMS|INCLUDES|UNCOVERED)=' "$file" | tr -d '\r' | sha1sum)
     [[ -n ${build_seen[$key]:-} ]] && continue
     build_seen[$key]=1
     if grep -q '^FILES=.*\(rtl/ajr\.f\|dv/builds/\)' "$file"; then
