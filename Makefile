@@ -207,10 +207,10 @@ FORMAL_PROOFS ?=
 formal:
 	@formal/run.sh $(FORMAL_PROOFS)
 
-# One failing test decides that a mutant is killed, so the runner starts no
-# further test of that mutant after it
+# One failing test decides that a mutant is killed, so the runner runs a
+# mutant's tests one at a time, cheapest first, and stops at the first kill
 mutants:
-	@FIRST_FAILURE=1 mutants/run.sh
+	@mutants/run.sh
 
 model:
 	@if [ -x model/run.sh ]; then model/run.sh; \

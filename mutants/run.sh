@@ -6,7 +6,12 @@
 # outcome column. Environment: JOBS (mutants at once, default nproc),
 # MUTANT_REV (take the copies from this git revision instead of the working
 # tree), MUTANT_DIR (scratch folder, default build/formal-mutants/mutants).
+#
+# A row's test field holds name patterns of ci tests, tried in the order
+# given, cheapest first. A mutant's tests run one at a time and stop at the
+# first test that fails a check, since one failing test decides the outcome.
 set -uo pipefail
+unset FIRST_FAILURE
 
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -23,6 +28,30 @@ copy_design() {
   else
     tar -c --exclude=./build --exclude=./.git . | tar -x -C "$dest" || return 1
   fi
+}
+
+# The ci tests that the patterns select, in the order of the patterns and
+# without repeats: tests_of PATTERN...
+tests_of() {
+  local pattern name
+  local -A seen=()
+  for pattern in "$@"; do
+    while read -r name; do
+      # shellcheck disable=SC2053
+      [[ $name == $pattern && -z ${seen[$name]:-} ]] || continue
+      seen[$name]=1
+      echo "$name"
+    done <"$work/ci_tests"
+  done
+}
+
+# Whether a test's result is a kill: a failed check, not a build error or a
+# time-out: is_kill RESULT-FILE
+is_kill() {
+  local state reason
+  [[ -f $1 ]] || return 1
+  read -r state reason <"$1"
+  [[ $state == FAIL && ! $reason =~ ^(build\ failed|build\ timed\ out|timed\ out) ]]
 }
 
 # Verdict of one run of the test runner in a copy: verdict DIR
@@ -124,8 +153,16 @@ EOF
     return
   fi
 
-  (cd "$dest" && JOBS=1 BUILD_JOBS=1 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900} dv/run_tests.sh ci "$test") \
-    >"$dest/run.log" 2>&1
+  local -a patterns names
+  read -r -a patterns <<<"$test"
+  mapfile -t names < <(tests_of "${patterns[@]}")
+  local name
+  : >"$dest/run.log"
+  for name in "${names[@]}"; do
+    (cd "$dest" && JOBS=1 BUILD_JOBS=1 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900} dv/run_tests.sh ci "$name") \
+      >>"$dest/run.log" 2>&1
+    is_kill "$dest/build/tests/$name/result" && break
+  done
   local result
   result=$(verdict "$dest")
 
@@ -176,7 +213,7 @@ import csv, sys
 rows = csv.DictReader(l for l in open(sys.argv[1]) if not l.startswith("#"))
 for row in rows:
     if row["unit"] in sys.argv[2:]:
-        print(row["id"] + " " + row["test"])
+        print(row["id"])
 EOF
 )
 if ((${#selected[@]} == 0)); then
@@ -189,32 +226,42 @@ mkdir -p "$work"
 jobs=${JOBS:-$(nproc)}
 ((jobs < 1)) && jobs=1
 
-# Every named test must pass on the unmutated design first
-mapfile -t tests < <(printf '%s\n' "${selected[@]}" | cut -d' ' -f2 | sort -u)
+# Names of the ci tests, for the rows' patterns
+while IFS= read -r file; do
+  [[ $(sed -n 's/^SUITE=//p' "$file" | tr -d '\r' | tail -n 1) == ci ]] && basename "$file" .test
+done < <(find dv -name '*.test' -type f | sort) >"$work/ci_tests"
+
 echo "mutants: units ${units[*]}, ${#selected[@]} row(s), $jobs at a time"
-baseline_failed=0
-for test in "${tests[@]}"; do
-  dest=$work/baseline-${test//[^A-Za-z0-9_]/_}
+printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -n 1 "$root/mutants/run.sh" --one
+
+# A kill counts only if the test that made it passes on the unmutated design.
+# Every such test is run once on an unmutated copy, after the mutants, so that
+# only the tests that decided an outcome are run twice.
+mapfile -t killers < <(sed -n 's/^[^|]*|killed|\([^:]*\):.*/\1/p' "$work"/*.outcome 2>/dev/null | sort -u)
+: >"$work/baseline_failed"
+if ((${#killers[@]})); then
+  dest=$work/baseline
   copy_design "$dest" || { echo "mutants: copy failed"; exit 1; }
-  if ! (cd "$dest" && JOBS=$jobs dv/run_tests.sh ci "$test") >"$dest/run.log" 2>&1; then
-    echo "mutants: the unmutated design fails $test ($dest/run.log)"
-    baseline_failed=1
-  fi
-done
-if ((baseline_failed)); then
-  echo "mutants: FAILED, fix the unit's own tests before its mutants run"
-  exit 1
+  printf '%s\n' "${killers[@]}" | (cd "$dest" &&
+    xargs -P "$jobs" -I '{}' env JOBS=1 BUILD_JOBS=1 dv/run_tests.sh ci '{}') >"$dest/run.log" 2>&1
+  for test in "${killers[@]}"; do
+    read -r state _ <"$dest/build/tests/$test/result" 2>/dev/null || state=none
+    if [[ $state != PASS ]]; then
+      echo "mutants: the unmutated design fails $test ($dest/build/tests/$test)"
+      echo "$test" >>"$work/baseline_failed"
+    fi
+  done
+  echo "mutants: ${#killers[@]} killing test(s) run on the unmutated design"
 fi
 
-printf '%s\n' "${selected[@]}" | cut -d' ' -f1 | xargs -P "$jobs" -n 1 "$root/mutants/run.sh" --one
-
 # Outcome column, and the verdict
-printf '%s\n' "${selected[@]}" | cut -d' ' -f1 >"$work/selected"
+printf '%s\n' "${selected[@]}" >"$work/selected"
 python3 - "$table" "$work" <<'EOF'
 import csv, sys
 from pathlib import Path
 table, work = Path(sys.argv[1]), Path(sys.argv[2])
 selected = set((work / "selected").read_text().split())
+baseline_failed = set((work / "baseline_failed").read_text().split())
 text = table.read_text().split("\n")
 comments = [line for line in text if line.startswith("#")]
 rows = list(csv.DictReader(line for line in text if line and not line.startswith("#")))
@@ -230,6 +277,9 @@ for row in rows:
         failed = True
         continue
     _, outcome, detail = outcome_file.read_text().strip().split("|", 2)
+    if outcome == "killed" and detail.split(":")[0] in baseline_failed:
+        outcome = "error"
+        detail = f"killed by {detail.split(':')[0]}, which fails on the unmutated design too"
     row["outcome"] = outcome
     counts[outcome] = counts.get(outcome, 0) + 1
     waived = row["note"].startswith("waived")
