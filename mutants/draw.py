@@ -14,25 +14,26 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 FIELDS = ["id", "class", "unit", "file", "line", "operator", "old", "new", "test", "outcome", "note"]
 
-# Unit of each RTL file, and the name glob of that unit's own ci tests
+# Unit of each RTL file, and the name patterns of that unit's own ci tests,
+# cheapest first
 UNITS = [
-    (r"ajr_adapt(_lms)?\.sv", "adapt", "adapt_*"),
-    (r"ajr_cdr\.sv", "cdr", "cdr_*"),
+    (r"ajr_adapt(_lms)?\.sv", "adapt", "adapt_p32_t8 adapt_p64_t16 adapt_*"),
+    (r"ajr_cdr\.sv", "cdr", "cdr_p32 cdr_k32 cdr_p160 cdr_*"),
     (r"ajr_csr\.sv", "csr", "csr_*"),
     (r"ajr_deskew(_lane)?\.sv", "deskew", "deskew_*"),
-    (r"ajr_eye_hist\.sv", "eye", "eye_*"),
-    (r"ajr_ffe\.sv", "ffe", "ffe_*"),
-    (r"ajr_freq_share\.sv", "freq_share", "freq_share*"),
-    (r"ajr_frontend\.sv", "frontend", "frontend_*"),
-    (r"ajr_health\.sv", "health", "health*"),
+    (r"ajr_eye_hist\.sv", "eye", "eye_p32_l1 eye_p64_l4 eye_*"),
+    (r"ajr_ffe\.sv", "ffe", "ffe_p32_t8 ffe_p64_t8 ffe_p64_t12 ffe_p32_t16 ffe_*"),
+    (r"ajr_freq_share\.sv", "freq_share", "freq_share_l1 freq_share*"),
+    (r"ajr_frontend\.sv", "frontend", "frontend_p32 frontend_p64 frontend_*"),
+    (r"ajr_health\.sv", "health", "health_k8 health*"),
     (r"ajr_phase_watch\.sv", "health", "phase_watch"),
-    (r"ajr_lane_mgr(_\w+)?\.sv", "lane_mgr", "lane_mgr*"),
+    (r"ajr_lane_mgr(_\w+)?\.sv", "lane_mgr", "lane_mgr_l1 lane_mgr_l2 lane_mgr*"),
     (r"ajr_lane\.sv", "top", "top_one_lane"),
-    (r"ajr_marker(_\w+)?\.sv", "marker", "marker_*"),
-    (r"ajr_mlse(_\w+)?\.sv", "mlse", "mlse_*"),
+    (r"ajr_marker(_\w+)?\.sv", "marker", "marker_p32 marker_p32_last_offset marker_p160_offset0 marker_*"),
+    (r"ajr_mlse(_\w+)?\.sv", "mlse", "mlse_p32_a2 mlse_p32_a1 mlse_p64_a1 mlse_p64_a2_o12 mlse_*"),
     (r"ajr_ram_1rw\.sv", "wrappers", "ram_*"),
     (r"ajr_reset_sync\.sv", "wrappers", "ram_*"),
-    (r"ajr_slicer\.sv", "slicer", "slicer_*"),
+    (r"ajr_slicer\.sv", "slicer", "slicer_p32_t8 slicer_p64_t16 slicer_*"),
     (r"ajr_top\.sv", "top", "top_one_lane"),
     (r"ajr_xbar\.sv", "bond", "bond_*"),
 ]
