@@ -11,7 +11,6 @@ module tb_slicer #(
   localparam int unsigned NUM_PRE = CFG.NUM_PRE;
   localparam int unsigned K = CFG.K;
   localparam int unsigned SPACING = P / K;
-  localparam int unsigned WATCHDOG = 4 * BEATS + 1000;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -92,6 +91,7 @@ module tb_slicer #(
   beat_t expected[$];
   longint unsigned cycle;
   int unsigned errors = 0;
+  int unsigned beats = BEATS;
   int unsigned checked_beats = 0;
   int unsigned tag_changes = 0;
   int unsigned clean_checked = 0;
@@ -361,6 +361,7 @@ module tb_slicer #(
     int sigma_tenths;
     cycle = 0;
     if ($value$plusargs("seed=%d", seed)) rng_state = 32'h9E37_79B9 ^ seed;
+    void'($value$plusargs("beats=%d", beats));
     if ($value$plusargs("noise=%d", sigma_tenths)) noise_sigma = real'(sigma_tenths) / 10.0;
     void'(rand32());
 
@@ -370,8 +371,8 @@ module tb_slicer #(
     #2 rst_n = 1'b1;
 
     swap_gap = 3;
-    for (int beat = 0; beat < BEATS; beat++) begin
-      phase = beat * 5 / BEATS;
+    for (int beat = 0; beat < beats; beat++) begin
+      phase = beat * 5 / beats;
       mode  = (beat / 89) % 3;
 
       #1;
@@ -427,7 +428,7 @@ module tb_slicer #(
       end
 
       soft_reset = (phase != 4) && (rand32() % 211) == 0;
-      if (beat == BEATS / 2 + 7) begin
+      if (beat == beats / 2 + 7) begin
         #2 rst_n = 1'b0;
         reference_reset();
         @(posedge clk);
@@ -442,22 +443,22 @@ module tb_slicer #(
     repeat (5) @(posedge clk);
     #1;
 
-    if (checked_beats < BEATS / 2) begin
+    if (checked_beats < beats / 2) begin
       $display("ERROR: only %0d beats checked", checked_beats);
       errors++;
     end
-    if (tag_changes < BEATS / 10) begin
+    if (tag_changes < beats / 10) begin
       $display("ERROR: only %0d tag changes seen", tag_changes);
       errors++;
     end
     if (noise_sigma > 0.0) begin
       $display("noise sigma %0.1f LSB: %0d of %0d tentative decisions wrong (%0.2e)", noise_sigma,
                noisy_wrong, noisy_checked, real'(noisy_wrong) / real'(noisy_checked));
-      if (noisy_checked < K * BEATS / 10) begin
+      if (noisy_checked < K * beats / 10) begin
         $display("ERROR: only %0d noisy positions checked", noisy_checked);
         errors++;
       end
-    end else if (clean_checked < K * BEATS / 10) begin
+    end else if (clean_checked < K * beats / 10) begin
       $display("ERROR: only %0d clean positions checked", clean_checked);
       errors++;
     end
@@ -506,7 +507,9 @@ module tb_slicer #(
   end
 
   initial begin
-    repeat (WATCHDOG) @(posedge clk);
+    int unsigned watchdog_beats = BEATS;
+    void'($value$plusargs("beats=%d", watchdog_beats));
+    repeat (4 * watchdog_beats + 1000) @(posedge clk);
     $display("TEST FAILED (watchdog)");
     $fatal(1);
   end
