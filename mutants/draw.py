@@ -33,7 +33,7 @@ UNITS = [
     (r"ajr_mlse(_\w+)?\.sv", "mlse", "mlse_p32_a2 mlse_p32_a1 mlse_p64_a1 mlse_p64_a2_o12 mlse_*"),
     (r"ajr_ram_1rw\.sv", "wrappers", "ram_*"),
     (r"ajr_reset_sync\.sv", "wrappers", "ram_*"),
-    (r"ajr_slicer\.sv", "slicer", "slicer_p32_t8 slicer_p64_t16 slicer_*"),
+    (r"ajr_slicer\.sv", "slicer", "slicer_p32_t8 slicer_p80_t8 slicer_p64_t16 slicer_*"),
     (r"ajr_top\.sv", "top", "top_one_lane"),
     (r"ajr_xbar\.sv", "bond", "bond_*"),
 ]
