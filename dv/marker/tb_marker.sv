@@ -400,11 +400,13 @@ module tb_marker #(
   bit quiet;
   int signal_loss_left = 0;
   int unsigned seed = 1;
+  int unsigned shift = SHIFT;
 
   initial begin
     rx = new[TOTAL_BEATS * P + 4 * P];
     rx_valid = new[TOTAL_BEATS + 4];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("shift=%d", shift));
     prbs = 31'(seed * 2654435761) | 31'h1;
 
     // Marker plan
@@ -423,7 +425,7 @@ module tb_marker #(
     for (int m = MARKERS; m < MARKERS + SILENT_PERIODS + 4; m++) plan[m] = M_NONE;
     silent_start = (MARKERS + 5) * PERIOD;
 
-    for (int k = 0; k < SHIFT; k++) tx_queue.push_back(prbs_symbol());
+    for (int k = 0; k < shift; k++) tx_queue.push_back(prbs_symbol());
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
