@@ -84,7 +84,9 @@ induction fails the run. ``FORMAL_JOBS`` sets the proofs that run at once and
      - 1 s
 
 Run times are from one run of ``make formal`` with two proofs at a time
-(``FORMAL_JOBS=2``), which took 523 s, with other jobs on the machine.
+(``FORMAL_JOBS=2``), which took 523 s, with other jobs on the machine. On
+commit 6be8ecb the same target took 305 s of CPU time and 1,014 s of wall
+time at a load average near 30, with every proof passing.
 
 Phase step
 ~~~~~~~~~~
@@ -239,8 +241,8 @@ the row's own place in the list, that applies to the line:
 
 Only the first match on the line is changed. The table
 ``mutants/table.csv`` keeps the id, class, unit, file, line, operator, old
-text, new text, the unit's tests (a name pattern for
-``dv/run_tests.sh ci``), the outcome and a note. The table is committed
+text, new text, the unit's tests (name patterns for
+``dv/run_tests.sh ci``, cheapest first), the outcome and a note. The table is committed
 before any run. A row leaves it only if it does not build or its line is
 gone, and a later draw only adds rows, up to 15 of each class.
 
@@ -249,11 +251,17 @@ Running
 
 ``mutants/run.sh``, the script for ``make mutants``, takes the rows of the units
 listed in ``mutants/units.txt`` (or the units given on its command line).
-A unit is listed once its own ci tests pass. The runner first runs each
-unit's tests on an unmutated copy and stops if any fails. It then runs the
-mutants in parallel, as many as ``nproc`` gives (or ``JOBS``), each on its
-own copy, and writes the outcome column. A mutant is applied at its recorded
-line when that line still has the row's text. Otherwise the runner looks for
+A unit is listed once its own ci tests pass. The runner runs the mutants
+in parallel, as many as ``nproc`` gives (or ``JOBS``), each on its own copy,
+and writes the outcome column. A mutant's tests run one at a time in the
+order of the row's patterns and stop at the first test that fails a check,
+because one such test decides the outcome. The patterns name each unit's
+tests from the cheapest to the dearest in the simulator (``mlse_p32_a2``
+before ``mlse_p160_a2``, for example) and end with the unit's whole
+pattern, so every test of the unit still runs on a survivor. After the
+mutants, each test that killed one runs on an unmutated copy, and a kill
+by a test that fails there too is an error and fails the run. A mutant is
+applied at its recorded line when that line still has the row's text. Otherwise the runner looks for
 the text elsewhere in the file and takes it only if exactly one line has it,
 so a line that has moved still counts. A text that now stands on several
 lines, none of them the recorded one, is reported as ambiguous, and the
@@ -311,7 +319,15 @@ gave ``m19`` as equivalent and ``m32`` and ``m33`` as killed. So 24 rows are
 killed, 4 are proved equivalent and 2 are waived. After ``m27`` left, the
 MLSE rows were run again alone (``mutants/run.sh mlse``, one at a time), and
 ``mlse_p160_a2`` kills ``m42`` (drawn as ``m40`` on its branch). The full
-run of the merged table is the one in CI, whose count the README gives. The test ``dv/csr/mutant_csr_lanes.test`` was added for
+run of the merged table is the one in CI, whose count the README gives.
+
+With the cheapest tests first and the unmutated copy running only the
+killing tests, ``make mutants`` took 952 s of CPU time on commit 6be8ecb
+(one mutant at a time), against 1,217 s on d5a3afa (three at a time), for
+the same 24 killed, 4 proved equivalent and 2 waived. The four equivalence
+proofs take about 370 s of either figure.
+
+The test ``dv/csr/mutant_csr_lanes.test`` was added for
 two earlier survivors that routed one lane's CSR field to the next lane, the
 top-level register test loads a bank through the shadow and reads it back
 from the active bank, which kills ``m20``, and the clock-recovery unit test
