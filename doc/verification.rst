@@ -883,12 +883,12 @@ writes the CPU time and memory of every test's build and run to
 ``resources.txt`` in its results folder, and ends with their sum and the
 longest test.
 
-``make mutants`` sets ``FIRST_FAILURE=1`` for the test runner, so the tests
-of a mutant stop at the first test that fails a check. One failing test
-decides the outcome, and a build failure or a time-out does not stop the
-run, so every outcome is the same as with all tests run. The mutants run
-in the team's simulator on their own copies of the design, and each named
-test is first run on an unmutated copy.
+``make mutants`` runs a mutant's tests one at a time, cheapest first, and
+stops at the first test that fails a check. One failing test decides the
+outcome, and a build failure or a time-out does not stop the run, so every
+outcome is the same as with all tests run. The mutants run in the team's
+simulator on their own copies of the design, and each test that killed a
+mutant is then run on an unmutated copy, where it must pass.
 
 The job passed in a fresh clone of commit 5bb4304 on 8 cores in 2,843 s,
 with two shipped-build simulations and a synthesis on the machine for its
@@ -997,6 +997,78 @@ a tenth less than before. Dropping the plain run saved about 2,000 s, but
 here the mutants and the proofs took 1,183 s and 430 s, against 764 s and
 285 s on the 8 cores. The package step took 7 s in a run of commit
 0bff786. The 8-core time of this arrangement has not been measured.
+
+Unit builds and the side steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tests that differ only in their arguments share a covered build, so a
+setting that only the testbench reads costs a build of its own when it is
+a parameter. Three such pairs now pass the setting at run time or name the
+same design, and one test moved to a smaller beat:
+
+=========================== ==================================================
+Test                        Change
+=========================== ==================================================
+``slicer_noise_p160_t12``   ``+beats=10000`` in place of the parameter
+                            ``BEATS``, so it shares the build of
+                            ``slicer_p160_t12``
+``marker_p32_last_offset``  ``+shift=31`` in place of the parameter ``SHIFT``,
+                            so it shares the build of ``marker_p32``
+``cdr_k32``                 No ``POSITIONS=32``, which is the build's own K at
+                            P = 160, so it shares the build of ``cdr_p160``
+``slicer_p80_t8``           Was ``slicer_p160_t8``. At P = 80 the timing
+                            branch has 16 positions 5 symbols apart, so eight
+                            taps keep the same 6-sample history and two
+                            pre-cursors as at P = 160. The 32 positions of
+                            P = 160 stay checked by ``slicer_p160_t12`` and its
+                            noisy run.
+=========================== ==================================================
+
+The noisy run gives the same count of wrong decisions (125 of 63,904) as
+before, and ``marker_p32_last_offset`` and ``cdr_k32`` print the same logs in
+the team's simulator. The covered builds were measured as ``make test``
+makes them (``COVERAGE=1 dv/run_tests.sh ci PATTERN``, one compile job each),
+under ``taskset -c 2-7`` on the shared machine at a load average of 25 to
+35, so they are higher than on a quiet machine. Before is commit d5a3afa,
+after is 6be8ecb:
+
+============================================ ============== ============
+Covered build                                Before         After
+============================================ ============== ============
+``slicer_p160_t12``                          747 s          not rebuilt
+``slicer_noise_p160_t12``                    747 s          shared
+``slicer_p160_t8``, now ``slicer_p80_t8``    380 s          276 s
+``marker_p32``                               88 s           62 s
+``marker_p32_last_offset``                   73 s           shared
+``cdr_p160``                                 not measured   78 s
+``cdr_k32``                                  not measured   shared
+============================================ ============== ============
+
+The build of ``slicer_p160_t12`` was not measured again on 6be8ecb, since
+its key and its design are those of d5a3afa and only the testbench reads
+the beat count from an argument. The two clock-recovery builds of d5a3afa
+gave the same C++ to the byte (11,353,270 bytes from Verilator with the
+covered build's options), so the build that ``cdr_k32`` no longer makes is
+one ``cdr_p160`` build.
+
+``make mutants`` used to run every named test on an unmutated copy first
+and then each mutant's tests in the order of the longest time-out, which
+put a shipped-size test first in most units. It now runs each mutant's
+tests one at a time, cheapest first, stops at the first kill, and runs only
+the killing tests on an unmutated copy. On d5a3afa the step took 1,217 s of
+CPU time (1,092 s of wall time, three mutants at a time), of which the
+first runs on the unmutated copy took about 260 s and the equivalence
+proofs of the four survivors about 370 s. On 6be8ecb it took
+952 s (3,163 s of wall time, one mutant at a time), of which the mutants'
+tests took about 230 s and the killing tests on the unmutated copy 54 s.
+Both runs gave 24 killed, 4 proved equivalent and 2 waived.
+
+``make lint`` took 156 s of CPU time and ``make elab`` 12 s on d5a3afa.
+Nearly all of the lint is Verilator's conversion of ``ajr_top_p32_l2``
+whole (106 s) and of the lane at the shipped size (41 s), which check
+different things (see "Lint of the shipped build"), so neither changed.
+``make formal`` (``FORMAL_JOBS=2``) took 305 s of CPU time on 6be8ecb, and
+every proof passed.
 
 Current state
 -------------
