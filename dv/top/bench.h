@@ -115,6 +115,7 @@ class Bench {
     streak_.assign(cfg.lanes, 0);
     clean_.assign(cfg.lanes, 0);
     erased_.assign(cfg.lanes, 0);
+    lane_errors_.assign(cfg.lanes, 0);
     adc_override_.assign(cfg.phys(), -1);
     detect_.assign(cfg.phys(), false);
     lane_ctrl_.assign(cfg.phys(), kLaneCtrlReset);
@@ -158,6 +159,7 @@ class Bench {
   int64_t clean_beats(int logical) const { return clean_[logical]; }
   int64_t erased_beats(int logical) const { return erased_[logical]; }
   int64_t symbol_errors() const { return symbol_errors_; }
+  int64_t lane_symbol_errors(int logical) const { return lane_errors_[logical]; }
   int64_t symbols_checked() const { return symbols_checked_; }
   int64_t marker_reads() const { return marker_reads_; }
   int64_t step_beats() const { return step_beats_; }
@@ -656,6 +658,7 @@ class Bench {
         wrong += int(get_bits(dut_->m_axis_tdata, base + 2 * k, 2)) != expected[k];
       symbols_checked_ += cfg_.p;
       symbol_errors_ += wrong;
+      lane_errors_[l] += wrong;
       if (wrong) {
         streak_[l] = 0;
         if (options_.strict || wrong > cfg_.p / 4)
@@ -739,7 +742,7 @@ class Bench {
   int active_count_ = 0;
   std::vector<bool> must_erase_;
   int64_t since_reset_ = 0;
-  std::vector<int64_t> streak_, clean_, erased_;
+  std::vector<int64_t> streak_, clean_, erased_, lane_errors_;
   int64_t symbol_errors_ = 0, symbols_checked_ = 0;
   int64_t step_beats_ = 0, steps_checked_ = 0;
   int largest_step_ = 0;
