@@ -2518,6 +2518,12 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
   if (worst > 10000) bench.fail("a repair took %lld beats", (long long)worst);
 }
 
+}  // namespace ajr
+
+#include "step_tests.h"
+
+namespace ajr {
+
 template <class Dut>
 int run_test(const BuildConfig& cfg, int argc, char** argv) {
   TestArgs args;
@@ -2576,6 +2582,10 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"idle_hold", test_idle_hold<Dut>},
       {"window_edges", test_window_edges<Dut>},
       {"reconfig", test_reconfig<Dut>},
+      {"step_sweep", test_step_sweep<Dut>},
+      {"step_marker", test_step_marker<Dut>},
+      {"step_swap", test_step_swap<Dut>},
+      {"step_train", test_step_train<Dut>},
   };
   auto it = tests.find(args.name);
   if (it == tests.end()) {
