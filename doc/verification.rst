@@ -304,6 +304,29 @@ top_relock                      ci              A marker-locked payload lane tha
                                                 and every lane is clean again within 4 marker
                                                 periods. Health settings at their reset values,
                                                 strict scoreboard
+top_step_sweep,                 ci              One lane's sampling phase steps by +0.125 UI, back,
+top_step_sweep_low_snr,                         then -0.125 UI and back, and the same at 0.25 and
+top_step_sweep_master,                          0.375 UI, at 26 dB (strict) and 19.45 dB
+top_step_sweep_master_low_snr                   (``_low_snr``). The lane is a payload lane that is
+                                                not the master, or in ``_master`` the master after
+                                                it has been moved onto logical lane 0. Each step is
+                                                a shot, checked as described below
+top_step_marker                 ci              Quarter-UI steps and their steps back, with the first
+                                                stepped ADC word 2 words before, on and 2 words
+                                                after the word that holds the first symbol of one
+                                                of the lane's markers, 26 dB
+top_step_swap                   ci              Quarter-UI steps and their steps back, each followed
+                                                by a software bank load (the model's taps, α one
+                                                LSB from the active value) whose first word on the
+                                                new bank comes 2, 12 and 48 beats after the first
+                                                stepped word. The first ``BANK_CTRL`` read after
+                                                the commit must find the swap done and the new α
+                                                active, 26 dB
+top_step_train,                 ci              Steps faster than the loop settles: eight steps of
+top_step_train_low_snr                          alternately +0.25 and -0.25 UI, 16 beats apart,
+                                                three steps of 0.125 UI 24 beats apart each way and
+                                                back, and quarter-UI steps taken back after 64
+                                                beats, at 26 and 19.45 dB
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
                                                 its signal, with the master first moved onto the
@@ -417,6 +440,51 @@ top_lock_time                   long            Cold lock within 30,000 beats at
                                                 lane has relocked on two markers, longer than any
                                                 gap between reads
 =============================== =============== =======================================================
+
+The ``top_step_*`` tests share one way of checking a shot, which is one
+step or a group of steps of the lane's sampling offset. The bench changes
+the model's offset between two ADC words, and every output word is checked
+by the scoreboard as usual. For each shot the bench also requires:
+
+* The lane's code, averaged over 512 beats before the first step and over
+  the last 512 beats of the shot, moves by -64 codes per UI of net offset,
+  within 4 codes. A shot that the lane need not ride (a 0.375 UI step or
+  a train) may instead slip by one whole UI either way, never by more,
+  because after a CDR lock loss the frequency is held and the proportional
+  path alone takes the lane to the nearest stable point (lane loops
+  chapter, "Acquisition").
+* On a single step of at most 0.25 UI the lane keeps its CDR lock (case
+  V18 of the design review). After any lock loss it locks again within
+  3,000 beats, the seeded lock target.
+* The lane leaves no erased beat after its deadline and none in the 1,000
+  or more beats from the deadline to the end of the shot. The deadline is
+  the later of the last step plus the closed-eye latency (10 beats at
+  K = 8), two marker periods, 41 beats to the deskew buffer, the lane's
+  delay, 2 beats of read and 8 of output registers, and the last CDR lock
+  loss plus 3,000 beats and the same two marker periods and path. This is
+  the rule of "Bonded output" that a lane taken down by a check is erased
+  until it has locked on two good markers and rejoined at the group's
+  read, and that after a lock loss it waits for a good marker taken with
+  CDR lock.
+* No other lane is erased during the shot, except in ``_master`` when the
+  master lost its lock or stepped by more than 0.25 UI. The common phase
+  then follows the master, so the other lanes' phase watches may fire, and
+  they must meet the same deadline.
+* At 19.45 dB the scoreboard counts symbol errors and fails a word with
+  more than a quarter of its symbols wrong. The shot also fails when more
+  than 32 wrong symbols (a word's worth) leave unflagged on the lane within
+  256 beats plus the path of any step. The channel's own error events,
+  at about one symbol in 10^4, left up to 10 in the 512 beats before a
+  step.
+
+Each shot prints the code's movement, the CDR and marker lock falls and
+rises, the erased span against the deadline, the unflagged wrong symbols
+near the steps and in the 512 beats before, the worst word near the steps
+and elsewhere, the lane's lock-loss, bad-marker and alignment counters,
+and the alarms in ``LANE_STATUS`` 1,000 beats after the step. In
+``_master`` a step that takes the master down hands the role to another
+lane, and the bench moves it back (``PREF_MASTER`` and 200 beats of soft
+reset of the new master) before the next shot.
 
 The names of the tests on the larger builds end in the build (``_l4``,
 ``_l8``). They run the test function of the two-lane test of the same name
@@ -1052,6 +1120,78 @@ run on the merged design before the CI run: ``top_relock`` passes,
 ``top_marker_reads_l8`` pass, and ``top_phase_step_quarter`` and
 ``_low_snr`` fail as their known issues with the figures of their test
 files.
+
+Runs of the step-shot tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made on the RTL of commit 2b74a5f, the design as it
+stands, through ``dv/run_tests.sh ci NAME`` (the ``_master`` pair through
+the same command before they moved to the long suite), three at a time on
+the shared 8-core machine at a load average of 25 to 30. CPU time is user
+time of the run alone. Every test below fails, and each stays in with its
+failure as a known issue in its test file. A step is named by its first
+stepped ADC word, and an output word by the partner's payload beat that it
+carries.
+
+=============================== ======== ======== ==================================================
+Test                            SNR      CPU run  Result
+=============================== ======== ======== ==================================================
+top_step_sweep                  26 dB    122 s    12 shots, 151,479 beats. Output word 10,639 of
+                                                  logical lane 1 leaves with 2 of 32 symbols wrong
+                                                  and unflagged, 4 words after a +0.125 UI step,
+                                                  with no check fired. The -0.25 UI step back
+                                                  from +0.25 UI drops CDR lock and slips one UI,
+                                                  and the first +0.375 UI step slips three UI
+                                                  (-216.23 codes against -24)
+top_step_sweep_low_snr          19.45 dB 131 s    15 words with 9 to 15 of 32 symbols wrong leave
+                                                  unflagged within 36 beats of the -0.25 UI step
+                                                  back, and 101 wrong symbols after a +0.25 UI step,
+                                                  with no check fired. The -0.25 UI step from the
+                                                  centre loses lock and slips one UI. Word 112,682
+                                                  of logical lane 0, which no step touched, leaves
+                                                  with 10 of 32 wrong
+top_step_sweep_master           26 dB    200 s    Output word 35,205 of the master's logical lane
+                                                  leaves with 2 of 32 wrong, 3 words after a -0.125
+                                                  UI step, with no check fired. Both -0.25 UI steps
+                                                  lose lock and slip one UI. Ten of the twelve
+                                                  shots moved the master role to the other lane
+                                                  (quality alarm or lock loss)
+top_step_sweep_master_low_snr   19.45 dB 203 s    The master rides both -0.375 UI steps with its
+                                                  lock kept and no check fired, and words with up to
+                                                  19 and 23 of 32 symbols wrong leave unflagged (286
+                                                  and 563 wrong symbols near the steps). Three
+                                                  quarter-UI steps lose lock and slip one UI
+top_step_marker                 26 dB    75 s     The -0.25 UI step 2 words before a marker word
+                                                  loses lock, slips one UI and leaves the lane
+                                                  erased 12,392 beats against its deadline of
+                                                  11,393. The +0.25 UI step 2 words after a marker
+                                                  word loses lock without a slip. No wrong word
+top_step_swap                   26 dB    67 s     Every swap landed on its aimed word with the new
+                                                  α active. Every -0.25 UI step loses lock, slips
+                                                  one UI and leaves the lane erased 11,752 to more
+                                                  than 12,385 beats against deadlines of about
+                                                  11,390. No wrong word
+top_step_train                  26 dB    85 s     The square wave walks the lane 7 UI (-449.02
+                                                  codes) with one CDR lock loss, erased throughout.
+                                                  Every other train is followed. No wrong word
+top_step_train_low_snr          19.45 dB 72 s     The square wave and both quarter-UI steps taken
+                                                  back after 64 beats lose lock and slip one UI.
+                                                  After the square wave and the -0.25 UI one the
+                                                  lane stays erased 12,173 and 12,167 beats against
+                                                  deadlines of 11,398 and 11,380
+=============================== ======== ======== ==================================================
+
+Two patterns run through these runs. First, at 26 dB every quarter-UI
+step and some eighth-UI steps set the lane's quality alarm, and the lane is
+erased for one to two marker periods, while two eighth-UI steps set no
+alarm and left a word with 2 wrong symbols. At 19.45 dB the same steps set no alarm, and the
+lane's words stay unflagged through the transient. Second, after a CDR lock
+loss the lane's marker lock returns at the second marker after the step, as
+the marker-lock rules give, but the lane reads aligned only one marker
+period later (marker lock back 7,567 and aligned 11,754 beats after the
+step in the first swap shot that lost lock, against 91 beats between the
+two without a lock loss). That extra period is what takes the lane past
+its deadline.
 
 Runs of the swap-word and marker-read tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
