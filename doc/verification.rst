@@ -1193,6 +1193,18 @@ step in the first swap shot that lost lock, against 91 beats between the
 two without a lock loss). That extra period is what takes the lane past
 its deadline.
 
+``top_step_sweep_low_snr`` was also run by hand on a copy with every step
+set to zero, which is not in the project. That run made no step at all,
+and still left two words with more than a quarter of their symbols wrong:
+word 40,451 of logical lane 1 (9 of 32) and word 112,682 of logical lane 0
+(10 of 32, the same word as in the stepped run), at SER 1.49e-4 over
+8.1·10^6 symbols. The most wrong symbols unflagged in the 395 beats after
+a (zero) step was 9, which supports the limit of 32 above. At 19.45 dB the
+P = 32 build therefore leaves a word with 9 or more of its 32 symbols
+wrong about once in 1.3·10^5 words without any event, so the counting
+scoreboard's quarter-word rule can fail a 19.45 dB test of that build by
+itself.
+
 Runs of the swap-word and marker-read tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
