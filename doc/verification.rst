@@ -304,8 +304,8 @@ top_relock                      ci              A marker-locked payload lane tha
                                                 and every lane is clean again within 4 marker
                                                 periods. Health settings at their reset values,
                                                 strict scoreboard
-top_step_sweep,                 ci              One lane's sampling phase steps by +0.125 UI, back,
-top_step_sweep_low_snr,                         then -0.125 UI and back, and the same at 0.25 and
+top_step_sweep,                 ci, long        One lane's sampling phase steps by +0.125 UI, back,
+top_step_sweep_low_snr,         (``_master``)   then -0.125 UI and back, and the same at 0.25 and
 top_step_sweep_master,                          0.375 UI, at 26 dB (strict) and 19.45 dB
 top_step_sweep_master_low_snr                   (``_low_snr``). The lane is a payload lane that is
                                                 not the master, or in ``_master`` the master after
@@ -1126,7 +1126,8 @@ Runs of the step-shot tests
 
 These runs were made on the RTL of commit 2b74a5f, the design as it
 stands, through ``dv/run_tests.sh ci NAME`` (the ``_master`` pair through
-the same command before they moved to the long suite), three at a time on
+the same command before they moved to the long suite, since each run took
+more than 3 minutes of CPU time), three at a time on
 the shared 8-core machine at a load average of 25 to 30. CPU time is user
 time of the run alone. Every test below fails, and each stays in with its
 failure as a known issue in its test file. A step is named by its first
