@@ -448,11 +448,14 @@ by the scoreboard as usual. For each shot the bench also requires:
 
 * The lane's code, averaged over 512 beats before the first step and over
   the last 512 beats of the shot, moves by -64 codes per UI of net offset,
-  within 4 codes. A shot that the lane need not ride (a 0.375 UI step or
-  a train) may instead slip by one whole UI either way, never by more,
+  within 4 codes. A shot that the lane need not ride (a 0.375 UI step or a
+  train) may instead slip by one whole UI either way, never by more,
   because after a CDR lock loss the frequency is held and the proportional
   path alone takes the lane to the nearest stable point (lane loops
-  chapter, "Acquisition").
+  chapter, "Acquisition"). Every step test runs at 0 ppm, where a locked
+  lane's code holds still between steps. With a frequency offset the code
+  moves throughout and this check fails (in a hand run at +200 ppm the
+  code moved 3,817 to 5,182 codes in each shot).
 * On a single step of at most 0.25 UI the lane keeps its CDR lock (case
   V18 of the design review). After any lock loss it locks again within
   3,000 beats, the seeded lock target.
@@ -1193,6 +1196,14 @@ period later (marker lock back 7,567 and aligned 11,754 beats after the
 step in the first swap shot that lost lock, against 91 beats between the
 two without a lock loss). That extra period is what takes the lane past
 its deadline.
+
+The outcome of a shot depends on the exact beat of the step. A hand run
+of the six ci tests on a copy whose bench made one more register read
+before the first shot, which moved every unaimed step by 3 beats, gave
+other results: in ``top_step_sweep`` no word was wrong and only the
+-0.25 UI step back lost lock, the square wave of ``top_step_train``
+walked 3 UI instead of 7, and ``top_step_marker``, whose steps are aimed,
+gave the same shots as above.
 
 ``top_step_sweep_low_snr`` was also run by hand on a copy with every step
 set to zero, which is not in the project. That run made no step at all,
