@@ -23,6 +23,7 @@ module ajr_lane #(
     input logic                   [               7:0] burst_thresh,
     input logic                   [               3:0] bad_marker_thresh,
     input logic                   [               7:0] closed_thresh,
+    input logic                   [               7:0] energy_limit,
     input logic                   [              15:0] acq_timeout,
 
     // Frequency sharing
@@ -91,6 +92,7 @@ module ajr_lane #(
   logic [7:0] burst_thresh_q;
   logic [3:0] bad_marker_thresh_q;
   logic [7:0] closed_thresh_q;
+  logic [7:0] energy_limit_q;
   logic [15:0] acq_timeout_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -100,6 +102,7 @@ module ajr_lane #(
       burst_thresh_q      <= 8'(BURST_THRESH_DEFAULT);
       bad_marker_thresh_q <= BAD_MARKER_THRESH_DEFAULT;
       closed_thresh_q     <= CLOSED_THRESH_DEFAULT;
+      energy_limit_q      <= ENERGY_LIMIT_DEFAULT;
       acq_timeout_q       <= ACQ_TIMEOUT_DEFAULT;
     end else begin
       mse_thresh_q        <= mse_thresh;
@@ -107,6 +110,7 @@ module ajr_lane #(
       burst_thresh_q      <= burst_thresh;
       bad_marker_thresh_q <= bad_marker_thresh;
       closed_thresh_q     <= closed_thresh;
+      energy_limit_q      <= energy_limit;
       acq_timeout_q       <= acq_timeout;
     end
   end
@@ -252,6 +256,20 @@ module ajr_lane #(
       .out_data(det_data)
   );
 
+  // Registered signal detect
+  // Clock recovery, the health monitor and the lane's health take the ADC's valid from a
+  // register. The valid arrives with the full input delay, the health reaches frequency sharing
+  // in the same beat, and in clock recovery the valid starts the loop's sums.
+  logic signal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signal_q <= 1'b0;
+    end else begin
+      signal_q <= adc_valid;
+    end
+  end
+
   // Clock recovery
   ajr_cdr #(
       .CFG(CFG)
@@ -260,7 +278,7 @@ module ajr_lane #(
       .rst_n(rst_n),
       .soft_reset(soft_reset),
       .cdr_run(cdr_run),
-      .signal_detect(adc_valid),
+      .signal_detect(signal_q),
       .kp_shift(setting.cdr_kp_shift),
       .ki_shift(setting.cdr_ki_shift),
       .lock_thresh(setting.cdr_lock_thresh),
@@ -278,18 +296,6 @@ module ajr_lane #(
   );
 
   // Health monitor
-  // The monitor and the lane's health take the ADC's valid from a register. The valid arrives
-  // with the full input delay, and the health reaches frequency sharing in the same beat.
-  logic signal_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      signal_q <= 1'b0;
-    end else begin
-      signal_q <= adc_valid;
-    end
-  end
-
   logic marker_lock_next;
   logic good_marker;
   logic crc_error;
@@ -321,6 +327,7 @@ module ajr_lane #(
       .burst_thresh(burst_thresh_q),
       .bad_marker_thresh(bad_marker_thresh_q),
       .closed_thresh(closed_thresh_q),
+      .energy_limit(energy_limit_q),
       .acq_timeout(acq_timeout_q),
       .mse(mse),
       .quality_ok(quality_ok),
@@ -408,6 +415,18 @@ module ajr_lane #(
     end
   end
 
+  // The status reads its own copy of the MSE. The monitor's register also feeds the monitor's
+  // threshold compare, and its path to the lane's border missed the layout estimate.
+  logic [MSE_W-1:0] mse_status;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mse_status <= '0;
+    end else begin
+      mse_status <= mse;
+    end
+  end
+
   // Status and counted events
   always_comb begin
     lane_stat = '0;
@@ -425,7 +444,7 @@ module ajr_lane #(
     lane_stat.swap_pending = swap_pending;
     lane_stat.shadow = shadow;
     lane_stat.active = banks[active_sel];
-    lane_stat.mse = mse;
+    lane_stat.mse = mse_status;
     lane_stat.phase_alarm = phase_alarm_held;
     lane_stat.quality_alarm = quality_alarm;
     lane_stat.acq_failed = acq_failed;
@@ -450,6 +469,13 @@ module ajr_lane #(
     @(posedge clk) disable iff (!rst_n) (phase_alarm || !quality_ok) |-> !good_now;
   endproperty
   assert property (p_alarm_lowers_good);
+
+  // Clock recovery takes signal detect from a register, so it stops tracking two cycles after
+  // the ADC's valid falls
+  property p_signal_loss_stops_tracking;
+    @(posedge clk) disable iff (!rst_n) !adc_valid |-> ##2 !tracking;
+  endproperty
+  assert property (p_signal_loss_stops_tracking);
 
   // Good marker and bad marker never in one beat
   property p_marker_verdict_exclusive;
