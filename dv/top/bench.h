@@ -169,6 +169,7 @@ class Bench {
   // marker read, so wrong beats of this lane are only counted until then
   void set_active_count(int count) { active_count_ = count; }
   void set_strict(bool strict) { options_.strict = strict; }
+  bool strict() const { return options_.strict; }
   void allow_group_down(bool allow) { allow_group_down_ = allow; }
   // After a partner restart the group keeps its old read phase, with every
   // lane erased, until it is taken down, so the cadence follows that phase

@@ -394,7 +394,30 @@ bool move_master(Bench<Dut>& bench, int target) {
     bench.fail("master not moved onto physical lane %d (now %d)", target, now);
     return false;
   }
-  if (!bench.wait_all_clean(1000, 4 * int64_t(cfg.marker_period) + 8000)) {
+  // Below 25 dB a word is wrong too often for a clean streak of 1,000 beats,
+  // so the counting scoreboard waits for 1,000 beats without an erasure
+  const int64_t limit = 4 * int64_t(cfg.marker_period) + 8000;
+  bool back;
+  if (bench.strict()) {
+    back = bench.wait_all_clean(1000, limit);
+  } else {
+    auto erased = [&] {
+      int64_t sum = 0;
+      for (int l = 0; l < cfg.lanes; ++l) sum += bench.erased_beats(l);
+      return sum;
+    };
+    int64_t seen = erased(), quiet_from = bench.cycle();
+    back = bench.wait_until(
+        [&] {
+          if (erased() != seen) {
+            seen = erased();
+            quiet_from = bench.cycle();
+          }
+          return bench.group_seen() && bench.cycle() - quiet_from >= 1000;
+        },
+        limit);
+  }
+  if (!back) {
     bench.fail("output not clean again after the master moved");
     return false;
   }
