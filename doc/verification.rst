@@ -1124,11 +1124,56 @@ run on the merged design before the CI run: ``top_relock`` passes,
 ``_low_snr`` fail as their known issues with the figures of their test
 files.
 
+Runs of the step-shot tests on the error-energy check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made after merging commit 16d6375, which adds the health
+monitor's error-energy check and clock recovery's registered signal detect
+and split sums of F. The widened stable range of the timing detector had
+not been merged. They ran through ``dv/run_tests.sh`` two or three at a
+time on the shared machine. ``top_step_sweep_master_low_snr`` was run with
+the bench of commit 9e12007, whose wait after moving the master no longer
+asks a 19.45 dB link for a clean streak, and the others with the bench of
+the runs below, so their steps land on the same beats. Every test still
+fails, and its test file gives the failure.
+
+=============================== ======== ==================================================
+Test                            CPU run  Change against the runs below
+=============================== ======== ==================================================
+top_step_sweep                  89 s     None: the same shots, the same word with 2 of 32
+                                         symbols wrong at 26 dB and the same slips
+top_step_sweep_low_snr          90 s     The error-energy check takes the lane down on
+                                         every quarter-UI step and one eighth-UI step, and
+                                         no step leaves more than 15 wrong symbols in its
+                                         window. Left: the -0.25 UI step from the
+                                         centre slips one UI, a -0.375 UI step leaves the
+                                         lane erased 12,165 beats against 11,387, and word
+                                         112,682 of logical lane 0 as before
+top_step_sweep_master           136 s    None
+top_step_sweep_master_low_snr   118 s    No step leaves more than 18 wrong symbols in its
+                                         window (worst word 5 of 32). Three quarter-UI steps
+                                         lose lock and slip one UI, and the last +0.375 UI
+                                         step slips two UI. One word of logical lane 0 with
+                                         9 of 32 wrong leaves 2,861 beats before a step
+top_step_marker                 48 s     The +0.25 UI step 2 words after a marker word now
+                                         also leaves the lane erased past its deadline
+                                         (12,383 beats against 11,384)
+top_step_swap                   44 s     None
+top_step_train                  52 s     None: the square wave still walks 7 UI
+top_step_train_low_snr          53 s     The staircases no longer leave wrong symbols near
+                                         the steps. The two shots past their deadline stay
+=============================== ======== ==================================================
+
+The existing phase-step tests ran on the same merge.
+``top_phase_step_quarter_low_snr`` passes, ``top_phase_step_quarter`` and
+``top_phase_jump_step`` fail as their known issues, and ``top_relock``,
+``top_phase_clamp`` and ``top_phase_jump`` pass.
+
 Runs of the step-shot tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These runs were made on the RTL of commit 2b74a5f, the design as it
-stands, through ``dv/run_tests.sh ci NAME`` (the ``_master`` pair through
+These runs were made on the RTL of commit 2b74a5f, before the
+error-energy check, through ``dv/run_tests.sh ci NAME`` (the ``_master`` pair through
 the same command before they moved to the long suite, since each run took
 more than 3 minutes of CPU time), three at a time on
 the shared 8-core machine at a load average of 25 to 30. CPU time is user
