@@ -5,7 +5,9 @@
 // * G with no rounding in between. The products stage reduces every value to two carry-save
 // rows, the values stage adds them to the offset term and rounds, and the decision stage runs
 // four decision-feedback paths along each chain of CHAIN values and keeps the path with the
-// smallest summed error.
+// smallest summed error. It does so for three pulse models (the target, and the target as it is
+// seen about a quarter UI early and late), and a beat leaves with the decisions of the model
+// that fitted the recent beats best, so the decisions stay right far from the eye centre.
 module ajr_slicer #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -51,6 +53,17 @@ module ajr_slicer #(
   localparam int unsigned GROUP = 4;
   localparam int unsigned NUM_COPIES = (K + GROUP - 1) / GROUP;
 
+  // Pulse models of the decisions: the target itself, and the target as it is seen about a
+  // quarter UI early (MODEL_SHARE of the main cursor moved onto the post-cursor) and a quarter
+  // UI late (the same share taken off the post-cursor). Sixteenths of a level.
+  localparam int unsigned NUM_MODELS = 3;
+  localparam int unsigned MODEL_NOMINAL = 0;
+  localparam int unsigned MODEL_EARLY = 1;
+  localparam int unsigned MODEL_LATE = 2;
+  localparam int MODEL_SHARE = 3;
+  localparam int unsigned MODEL_W = $clog2(NUM_MODELS);
+  localparam int unsigned FIT_W = METRIC_W + $clog2(K);
+
   typedef logic [1:0] level_t;
   typedef logic signed [EQ_W-1:0] value_t;
   typedef logic signed [EXP_W-1:0] expected_t;
@@ -62,6 +75,8 @@ module ajr_slicer #(
   typedef logic signed [OFFSET_PROD_W-1:0] offset_prod_t;
   typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
   typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [MODEL_W-1:0] model_t;
+  typedef logic [FIT_W-1:0] fit_t;
 
   localparam cost_t COST_MAX = '1;
 
@@ -150,7 +165,7 @@ module ajr_slicer #(
   logic last_entered;
   tap_sum_t [NUM_TAPS:0] split_new;
   tap_sum_t [NUM_TAPS:0] split_history;
-  expected_t [NUM_EXPECTED-1:0] entry_expected;
+  expected_t [NUM_MODELS-1:0][NUM_EXPECTED-1:0] entry_expected;
   logic entry_tag;
 
   assign entering = in_valid && !soft_reset;
@@ -159,6 +174,7 @@ module ajr_slicer #(
   // multipliers start from registers.
   logic signed [NUM_TAPS-1:0][TAP_W-1:0] taps;
   expected_t [NUM_EXPECTED-1:0] bank_expected;
+  logic signed [NUM_LEVELS-1:0][LEVEL_W-1:0] bank_levels;
   logic bank_tag;
 
   for (genvar j = 0; j < NUM_TAPS; j++) begin : g_bank_tap
@@ -177,6 +193,7 @@ module ajr_slicer #(
 
   always_ff @(posedge clk) begin
     bank_expected <= banks[active_sel].expected;
+    bank_levels <= banks[active_sel].levels;
     bank_tag <= active_sel;
   end
 
@@ -216,8 +233,35 @@ module ajr_slicer #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    entry_expected <= bank_expected;
+  // Expected levels of every model, from the bank's own, so they follow α and the levels
+  function automatic expected_t shifted_level(expected_t nominal, logic signed [LEVEL_W:0] shift);
+    logic signed [EXP_W+1:0] sum;
+    sum = (EXP_W + 2)'(nominal) - (EXP_W + 2)'((MODEL_SHARE * int'(shift) + 8) >>> 4);
+    if (sum > $signed((EXP_W + 2)'(2 ** (EXP_W - 1) - 1))) begin
+      return {1'b0, {(EXP_W - 1) {1'b1}}};
+    end else if (sum < -$signed((EXP_W + 2)'(2 ** (EXP_W - 1)))) begin
+      return {1'b1, {(EXP_W - 1) {1'b0}}};
+    end else begin
+      return sum[EXP_W-1:0];
+    end
+  endfunction
+
+  for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_model_level
+    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_model_prev
+      logic signed [LEVEL_W:0] level;
+      logic signed [LEVEL_W:0] level_prev;
+
+      assign level = (LEVEL_W + 1)'($signed(bank_levels[a]));
+      assign level_prev = (LEVEL_W + 1)'($signed(bank_levels[b]));
+
+      always_ff @(posedge clk) begin
+        entry_expected[MODEL_NOMINAL][4*a+b] <= bank_expected[4*a+b];
+        entry_expected[MODEL_EARLY][4*a+b] <= shifted_level(
+            bank_expected[4*a+b], level - level_prev
+        );
+        entry_expected[MODEL_LATE][4*a+b] <= shifted_level(bank_expected[4*a+b], level_prev);
+      end
+    end
   end
 
   // The beat's gain, offset and tag are taken in every cycle, in reset too, so the first beat
@@ -259,7 +303,7 @@ module ajr_slicer #(
   sum_t [NUM_TAPS:0] offset_history;
   logic products_valid;
   logic products_tag;
-  expected_t [NUM_EXPECTED-1:0] products_expected;
+  expected_t [NUM_MODELS-1:0][NUM_EXPECTED-1:0] products_expected;
 
   assign window = {in_data, history};
 
@@ -421,22 +465,24 @@ module ajr_slicer #(
     end
   end
 
-  // Bank constants: thresholds as sums of adjacent expected levels, and the expected levels.
-  // They come with the beat from the scale stage, so they belong to the bank of its taps. Each
-  // group of positions gets its own copy to keep the fan-out of every bit low.
-  thresh_t [NUM_COPIES-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
-  expected_t [NUM_COPIES-1:0][NUM_EXPECTED-1:0] expected;
+  // Bank constants: thresholds as sums of adjacent expected levels, and the expected levels, of
+  // every model. They come with the beat from the scale stage, so they belong to the bank of its
+  // taps. Each group of positions gets its own copy to keep the fan-out of every bit low.
+  thresh_t [NUM_COPIES-1:0][NUM_MODELS-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
+  expected_t [NUM_COPIES-1:0][NUM_MODELS-1:0][NUM_EXPECTED-1:0] expected;
 
   for (genvar g = 0; g < NUM_COPIES; g++) begin : g_copy
     always_ff @(posedge clk) begin
       expected[g] <= products_expected;
     end
 
-    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
-      for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
-        always_ff @(posedge clk) begin
-          thresholds[g][b][a] <= THRESH_W'($signed(products_expected[4*a+b])) +
-              THRESH_W'($signed(products_expected[4*(a+1)+b]));
+    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_thresh_model
+      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
+        for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
+          always_ff @(posedge clk) begin
+            thresholds[g][m][b][a] <= THRESH_W'($signed(products_expected[m][4*a+b])) +
+                THRESH_W'($signed(products_expected[m][4*(a+1)+b]));
+          end
         end
       end
     end
@@ -478,113 +524,214 @@ module ajr_slicer #(
     return magnitude > DIFF_W'(COST_MAX) ? COST_MAX : magnitude[COST_W-1:0];
   endfunction
 
-  // Decision stage
+  // Decision stage. Every model decides each chain on its own. The errors are always taken
+  // against the target's levels, so only the decisions differ between the models, and the beat
+  // leaves with the decisions of the model chosen from the fits of an earlier beat.
   ajr_pd_pos_t [K-1:0] decided;
+  fit_t [NUM_MODELS-1:0][K-1:0] position_fit;
+  model_t model_sel;
 
   for (genvar i = 0; i < K; i++) begin : g_decide
     localparam int unsigned COPY = i / GROUP;
 
-    level_t [CHAIN-1:0][NUM_LEVELS-1:0] candidate;
-    logic signed [1:0][NUM_LEVELS-1:0][ERR_W-1:0] error;
-    cost_t [CHAIN-1:0][NUM_LEVELS-1:0] cost;
-    level_t [NUM_LEVELS-1:0][CHAIN-1:0] path;
-    cost_t [NUM_LEVELS-1:0][CHAIN-1:0] path_cost;
-    logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err;
-    logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err_prev;
-    metric_t [NUM_LEVELS-1:0] metric;
-    logic [NUM_LEVELS-1:0] best;
+    logic signed [1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] level_err;
+    level_t [NUM_MODELS-1:0] model_level;
+    level_t [NUM_MODELS-1:0] model_level_prev;
+    logic signed [NUM_MODELS-1:0][ERR_W-1:0] model_err;
+    logic signed [NUM_MODELS-1:0][ERR_W-1:0] model_err_prev;
 
-    // Decision, error and cost of every symbol for every previous level. The differences to
-    // all four levels are formed beside the threshold compares, and the decision only selects.
-    for (genvar c = 0; c < CHAIN; c++) begin : g_symbol
+    // Errors against the target's levels of the position's symbol and the one before it, for
+    // every previous level
+    for (genvar c = 0; c < 2; c++) begin : g_error
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
-        logic  [NUM_LEVELS-2:0] above;
-        diff_t [NUM_LEVELS-1:0] diff;
-        cost_t [NUM_LEVELS-1:0] level_cost;
-
-        for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_compare
-          assign above[a] = (THRESH_W'(values[i][c]) <<< 1) > thresholds[COPY][b][a];
-        end
-
         for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
-          assign diff[a] = difference(values[i][c], expected[COPY][4*a+b]);
-          assign level_cost[a] = limit(diff[a]);
-        end
-
-        // Disordered levels are allowed, so the passed thresholds are counted
-        assign candidate[c][b] = level_t'(above[0]) + level_t'(above[1]) + level_t'(above[2]);
-        assign cost[c][b] = level_cost[candidate[c][b]];
-
-        // Only the position's symbol and the one before it leave with their errors
-        if (c < 2) begin : g_error
-          logic signed [NUM_LEVELS-1:0][ERR_W-1:0] level_err;
-
-          for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_saturate
-            assign level_err[a] = saturate(diff[a]);
-          end
-
-          assign error[c][b] = level_err[candidate[c][b]];
+          assign level_err[c][b][a] = saturate(
+              difference(values[i][c], expected[COPY][MODEL_NOMINAL][4*a+b])
+          );
         end
       end
     end
 
-    // One decision-feedback path for each level assumed before the oldest symbol
-    for (genvar h = 0; h < NUM_LEVELS; h++) begin : g_path
-      for (genvar c = 0; c < CHAIN; c++) begin : g_step
-        level_t prior;
+    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_model
+      level_t [CHAIN-1:0][NUM_LEVELS-1:0] candidate;
+      logic signed [1:0][NUM_LEVELS-1:0][ERR_W-1:0] error;
+      cost_t [CHAIN-1:0][NUM_LEVELS-1:0] cost;
+      level_t [NUM_LEVELS-1:0][CHAIN-1:0] path;
+      cost_t [NUM_LEVELS-1:0][CHAIN-1:0] path_cost;
+      logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err;
+      logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err_prev;
+      metric_t [NUM_LEVELS-1:0] metric;
+      logic [NUM_LEVELS-1:0] best;
 
-        if (c == CHAIN - 1) begin : g_oldest
-          assign prior = level_t'(h);
-        end else begin : g_later
-          assign prior = g_step[c+1].decision;
+      // Decision and cost of every symbol for every previous level. The differences to all
+      // four levels are formed beside the threshold compares, and the decision only selects.
+      for (genvar c = 0; c < CHAIN; c++) begin : g_symbol
+        for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
+          logic  [NUM_LEVELS-2:0] above;
+          cost_t [NUM_LEVELS-1:0] level_cost;
+
+          for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_compare
+            assign above[a] = (THRESH_W'(values[i][c]) <<< 1) > thresholds[COPY][m][b][a];
+          end
+
+          for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
+            assign level_cost[a] = limit(difference(values[i][c], expected[COPY][m][4*a+b]));
+          end
+
+          // Disordered levels are allowed, so the passed thresholds are counted
+          assign candidate[c][b] = level_t'(above[0]) + level_t'(above[1]) + level_t'(above[2]);
+          assign cost[c][b] = level_cost[candidate[c][b]];
+
+          if (c < 2) begin : g_error
+            assign error[c][b] = level_err[c][b][candidate[c][b]];
+          end
         end
-
-        level_t decision;
-
-        assign decision = candidate[c][prior];
-        assign path[h][c] = decision;
-        assign path_cost[h][c] = cost[c][prior];
       end
 
-      assign path_err[h] = error[0][path[h][1]];
-      assign path_err_prev[h] = error[1][path[h][2]];
+      // One decision-feedback path for each level assumed before the oldest symbol
+      for (genvar h = 0; h < NUM_LEVELS; h++) begin : g_path
+        for (genvar c = 0; c < CHAIN; c++) begin : g_step
+          level_t prior;
+
+          if (c == CHAIN - 1) begin : g_oldest
+            assign prior = level_t'(h);
+          end else begin : g_later
+            assign prior = g_step[c+1].decision;
+          end
+
+          level_t decision;
+
+          assign decision = candidate[c][prior];
+          assign path[h][c] = decision;
+          assign path_cost[h][c] = cost[c][prior];
+        end
+
+        assign path_err[h] = error[0][path[h][1]];
+        assign path_err_prev[h] = error[1][path[h][2]];
+
+        always_comb begin
+          metric[h] = '0;
+          for (int c = 0; c < CHAIN; c++) begin
+            metric[h] = metric[h] + METRIC_W'(path_cost[h][c]);
+          end
+        end
+      end
+
+      // Path with the smallest summed error, the lowest assumed level on a tie. All pairs are
+      // compared at once instead of in a chain of running minima.
+      always_comb begin
+        for (int h = 0; h < NUM_LEVELS; h++) begin
+          best[h] = 1'b1;
+          for (int j = 0; j < NUM_LEVELS; j++) begin
+            if (j < h && metric[j] <= metric[h]) begin
+              best[h] = 1'b0;
+            end
+            if (j > h && metric[j] < metric[h]) begin
+              best[h] = 1'b0;
+            end
+          end
+        end
+      end
 
       always_comb begin
-        metric[h] = '0;
-        for (int c = 0; c < CHAIN; c++) begin
-          metric[h] = metric[h] + METRIC_W'(path_cost[h][c]);
-        end
-      end
-    end
-
-    // Path with the smallest summed error, the lowest assumed level on a tie. All pairs are
-    // compared at once instead of in a chain of running minima.
-    always_comb begin
-      for (int h = 0; h < NUM_LEVELS; h++) begin
-        best[h] = 1'b1;
-        for (int j = 0; j < NUM_LEVELS; j++) begin
-          if (j < h && metric[j] <= metric[h]) begin
-            best[h] = 1'b0;
-          end
-          if (j > h && metric[j] < metric[h]) begin
-            best[h] = 1'b0;
+        model_level[m] = '0;
+        model_level_prev[m] = '0;
+        model_err[m] = '0;
+        model_err_prev[m] = '0;
+        position_fit[m][i] = '0;
+        for (int h = 0; h < NUM_LEVELS; h++) begin
+          if (best[h]) begin
+            model_level[m] = model_level[m] | path[h][0];
+            model_level_prev[m] = model_level_prev[m] | path[h][1];
+            model_err[m] = model_err[m] | path_err[h];
+            model_err_prev[m] = model_err_prev[m] | path_err_prev[h];
+            position_fit[m][i] = position_fit[m][i] | FIT_W'(metric[h]);
           end
         end
       end
     end
 
     always_comb begin
-      decided[i] = '0;
-      for (int h = 0; h < NUM_LEVELS; h++) begin
-        if (best[h]) begin
-          decided[i].level = decided[i].level | path[h][0];
-          decided[i].level_prev = decided[i].level_prev | path[h][1];
-          decided[i].err = decided[i].err | path_err[h];
-          decided[i].err_prev = decided[i].err_prev | path_err_prev[h];
-        end
-      end
-      decided[i].value  = values[i][0];
+      decided[i].level = model_level[model_sel];
+      decided[i].level_prev = model_level_prev[model_sel];
+      decided[i].err = model_err[model_sel];
+      decided[i].err_prev = model_err_prev[model_sel];
+      decided[i].value = values[i][0];
       decided[i].x_sign = signs[i];
+    end
+  end
+
+  // Model choice. The fits of a beat are summed in the cycle after its decisions, and each
+  // model's excess over the target's fit is averaged over about FIT_AVERAGE_SHIFT^2 beats. A
+  // model with a negative average, the lowest of the two, decides from the next beat on. The
+  // average keeps a model from being chosen on the noise of one beat, and the sampling phase
+  // moves by at most four codes a beat, so the three beats of delay cost little.
+  localparam int unsigned FIT_AVERAGE_SHIFT = 2;
+  localparam int unsigned EXCESS_W = FIT_W + 1;
+  localparam int unsigned AVERAGE_W = EXCESS_W + FIT_AVERAGE_SHIFT;
+
+  typedef logic signed [EXCESS_W-1:0] excess_t;
+  typedef logic signed [AVERAGE_W-1:0] average_t;
+
+  fit_t [NUM_MODELS-1:0][K-1:0] fit;
+  fit_t [NUM_MODELS-1:0] fit_total;
+  average_t [NUM_MODELS-1:1] excess_average;
+  average_t [NUM_MODELS-1:1] excess_next;
+  logic fit_valid;
+  logic total_valid;
+
+  always_ff @(posedge clk) begin
+    fit <= position_fit;
+  end
+
+  fit_t [NUM_MODELS-1:0] fit_sum;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MODELS; m++) begin
+      fit_sum[m] = '0;
+      for (int i = 0; i < K; i++) begin
+        fit_sum[m] = fit_sum[m] + fit[m][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fit_total <= fit_sum;
+  end
+
+  for (genvar m = 1; m < NUM_MODELS; m++) begin : g_excess
+    excess_t excess;
+
+    assign excess = EXCESS_W'(fit_total[m]) - EXCESS_W'(fit_total[MODEL_NOMINAL]);
+    assign excess_next[m] = excess_average[m] +
+        ((AVERAGE_W'(excess) <<< FIT_AVERAGE_SHIFT) - excess_average[m] >>> FIT_AVERAGE_SHIFT);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_valid <= 1'b0;
+      total_valid <= 1'b0;
+      excess_average <= '0;
+      model_sel <= model_t'(MODEL_NOMINAL);
+    end else if (soft_reset) begin
+      fit_valid <= 1'b0;
+      total_valid <= 1'b0;
+      excess_average <= '0;
+      model_sel <= model_t'(MODEL_NOMINAL);
+    end else begin
+      fit_valid   <= value_valid;
+      total_valid <= fit_valid;
+      if (total_valid) begin
+        excess_average <= excess_next;
+        if (excess_next[MODEL_EARLY] < 0 && excess_next[MODEL_EARLY] <= excess_next[MODEL_LATE]) begin
+          model_sel <= model_t'(MODEL_EARLY);
+        end else if (excess_next[MODEL_LATE] < 0 &&
+                     excess_next[MODEL_LATE] < excess_next[MODEL_EARLY]) begin
+          model_sel <= model_t'(MODEL_LATE);
+        end else begin
+          model_sel <= model_t'(MODEL_NOMINAL);
+        end
+      end
     end
   end
 
@@ -658,9 +805,22 @@ module ajr_slicer #(
   assert property (p_history_gain);
 
   for (genvar i = 0; i < K; i++) begin : g_check
-    a_one_best_path :
-    assert property (@(posedge clk) disable iff (!rst_n) value_valid |-> $onehot(g_decide[i].best));
+    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_model_check
+      a_one_best_path :
+      assert property (@(posedge clk) disable iff (!rst_n) value_valid |-> $onehot(
+          g_decide[i].g_model[m].best
+      ));
+    end
   end
+
+  a_model_known :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(model_sel) < NUM_MODELS);
+
+  property p_soft_reset_nominal;
+    @(posedge clk) disable iff (!rst_n) soft_reset |=> model_sel == model_t'(MODEL_NOMINAL);
+  endproperty
+  a_soft_reset_nominal :
+  assert property (p_soft_reset_nominal);
 `endif
 
 endmodule

@@ -77,6 +77,7 @@ module tb_slicer #(
     longint unsigned cycle;
     logic tag;
     ajr_pd_pos_t pos[K];
+    int model;
     bit clean;
     int sent[K];
     int sent_prev[K];
@@ -127,14 +128,50 @@ module tb_slicer #(
     return int'($signed(bank.expected[4*a+b]));
   endfunction
 
-  // 1+aD slicer given the previous decision b: one step up per threshold passed
-  function automatic int decide(int y, int b, ajr_bank_t bank);
+  // Pulse models of the decisions: 0 the target, 1 with three sixteenths of a level moved from
+  // the main cursor onto the post-cursor, 2 with three sixteenths taken off the post-cursor
+  localparam int NUM_MODELS = 3;
+
+  function automatic int model_level(ajr_bank_t bank, int model, int a, int b);
+    int level_a = int'($signed(bank.levels[a]));
+    int level_b = int'($signed(bank.levels[b]));
+    int shift = model == 1 ? level_a - level_b : (model == 2 ? level_b : 0);
+    return saturate(expected_level(bank, a, b) - ((3 * shift + 8) >>> 4), EXP_W);
+  endfunction
+
+  // 1+aD slicer of a model given the previous decision b: one step up per threshold passed
+  function automatic int decide(int y, int b, ajr_bank_t bank, int model);
     int level = 0;
     for (int a = 0; a < 3; a++) begin
-      if (2 * y > expected_level(bank, a, b) + expected_level(bank, a + 1, b)) level++;
+      if (2 * y > model_level(bank, model, a, b) + model_level(bank, model, a + 1, b)) level++;
     end
     return level;
   endfunction
+
+  // Model choice: each model's fit of a beat less the target's, averaged by a quarter per beat,
+  // and a beat decided with the choice left by the beats that entered three cycles or more
+  // before it
+  int model_choice = 0;
+  int excess_average[NUM_MODELS];
+  longint unsigned fit_cycle[$];
+  int fit_excess[$][NUM_MODELS];
+  int unsigned model_histogram[NUM_MODELS];
+
+  task automatic update_choice(longint unsigned now);
+    while (fit_cycle.size() != 0 && fit_cycle[0] + 3 <= now) begin
+      int excess[NUM_MODELS];
+      int next[NUM_MODELS];
+      excess = fit_excess.pop_front();
+      void'(fit_cycle.pop_front());
+      for (int m = 1; m < NUM_MODELS; m++) begin
+        next[m] = excess_average[m] + ((4 * excess[m] - excess_average[m]) >>> 2);
+        excess_average[m] = next[m];
+      end
+      if (next[1] < 0 && next[1] <= next[2]) model_choice = 1;
+      else if (next[2] < 0 && next[2] < next[1]) model_choice = 2;
+      else model_choice = 0;
+    end
+  endtask
 
   function automatic int abs_value(int value);
     return value < 0 ? -value : value;
@@ -160,6 +197,8 @@ module tb_slicer #(
     beat_t beat;
     int base;
     ajr_bank_t bank;
+    int fit[NUM_MODELS];
+    int excess[NUM_MODELS];
     bank = entry_bank;
     base = stream.size();
     for (int k = 0; k < P; k++) begin
@@ -170,6 +209,9 @@ module tb_slicer #(
     beat.cycle = cycle + 3;
     beat.tag   = entry_tag;
     beat.clean = 1'b1;
+    update_choice(cycle);
+    beat.model = model_choice;
+    fit = '{default: 0};
     for (int i = 0; i < K; i++) begin
       int position = base + (i + 1) * int'(SPACING) - 1;
       int n = position - int'(NUM_PRE);
@@ -178,29 +220,34 @@ module tb_slicer #(
       int y2 = equalize(n - 2, bank.taps);
       int y3 = equalize(n - 3, bank.taps);
       int chain_values[4];
-      int best_metric = -1;
       int l3, l2, l1, l0;
       chain_values = '{y3, y2, y1, y0};
-      // A decision-feedback pass for each level assumed before the oldest symbol; the
-      // pass with the smallest sum of errors, each limited to 31, wins, the first on a tie
-      for (int assumed = 0; assumed < 4; assumed++) begin
-        int previous = assumed;
-        int metric = 0;
-        int decisions[4];
-        for (int c = 0; c < 4; c++) begin
-          decisions[c] = decide(chain_values[c], previous, bank);
-          metric += min_value(
-              abs_value(chain_values[c] - expected_level(bank, decisions[c], previous)), 31
-          );
-          previous = decisions[c];
+      for (int model = 0; model < NUM_MODELS; model++) begin
+        int best_metric = -1;
+        // A decision-feedback pass for each level assumed before the oldest symbol; the
+        // pass with the smallest sum of errors, each limited to 31, wins, the first on a tie
+        for (int assumed = 0; assumed < 4; assumed++) begin
+          int previous = assumed;
+          int metric = 0;
+          int decisions[4];
+          for (int c = 0; c < 4; c++) begin
+            decisions[c] = decide(chain_values[c], previous, bank, model);
+            metric += min_value(
+                abs_value(chain_values[c] - model_level(bank, model, decisions[c], previous)), 31
+            );
+            previous = decisions[c];
+          end
+          if (best_metric < 0 || metric < best_metric) begin
+            best_metric = metric;
+            if (model == beat.model) begin
+              l3 = decisions[0];
+              l2 = decisions[1];
+              l1 = decisions[2];
+              l0 = decisions[3];
+            end
+          end
         end
-        if (best_metric < 0 || metric < best_metric) begin
-          best_metric = metric;
-          l3 = decisions[0];
-          l2 = decisions[1];
-          l1 = decisions[2];
-          l0 = decisions[3];
-        end
+        fit[model] += best_metric;
       end
       beat.pos[i].level = 2'(l0);
       beat.pos[i].level_prev = 2'(l1);
@@ -218,6 +265,10 @@ module tb_slicer #(
       end
     end
     expected.push_back(beat);
+    for (int m = 0; m < NUM_MODELS; m++) excess[m] = fit[m] - fit[0];
+    fit_cycle.push_back(cycle);
+    fit_excess.push_back(excess);
+    model_histogram[beat.model]++;
   endtask
 
   task automatic reference_reset();
@@ -225,6 +276,10 @@ module tb_slicer #(
     sign_stream.delete();
     sent_stream.delete();
     expected.delete();
+    fit_cycle.delete();
+    fit_excess.delete();
+    excess_average = '{default: 0};
+    model_choice = 0;
   endtask
 
   task automatic check_outputs();
@@ -258,7 +313,7 @@ module tb_slicer #(
           if (beat.clean && noise_sigma > 0.0) begin
             if (int'(pd[i].level) != beat.sent[i]) noisy_wrong++;
             noisy_checked++;
-          end else if (beat.clean) begin
+          end else if (beat.clean && beat.model == 0) begin
             // A noiseless 1+aD signal through the clean bank must be decided exactly
             if (int'(pd[i].level) != beat.sent[i] || int'(pd[i].level_prev) != beat.sent_prev[i]
                 || pd[i].err != 0 || pd[i].err_prev != 0) begin
@@ -465,6 +520,12 @@ module tb_slicer #(
       $display("ERROR: no saturated slicer error seen");
       errors++;
     end
+    for (int m = 0; m < NUM_MODELS; m++) begin
+      if (model_histogram[m] == 0) begin
+        $display("ERROR: model %0d never chosen", m);
+        errors++;
+      end
+    end
     for (int a = 0; a < 4; a++) begin
       if (level_histogram[a] == 0) begin
         $display("ERROR: level %0d never decided", a);
@@ -472,8 +533,9 @@ module tb_slicer #(
       end
     end
     $display(
-        "P=%0d taps=%0d K=%0d: %0d beats, %0d tag changes, %0d clean positions, %0d saturated errors",
-        P, NUM_TAPS, K, checked_beats, tag_changes, clean_checked, saturated_errors);
+        "P=%0d taps=%0d K=%0d: %0d beats, %0d tag changes, %0d clean positions, %0d saturated errors, beats by model %0d %0d %0d",
+        P, NUM_TAPS, K, checked_beats, tag_changes, clean_checked, saturated_errors,
+        model_histogram[0], model_histogram[1], model_histogram[2]);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
