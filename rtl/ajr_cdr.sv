@@ -534,6 +534,16 @@ module ajr_cdr #(
   // The correction of the proportional path is held within 8 codes per beat
   localparam logic signed [KP_W-1:0] COMP_LIMIT = KP_W'(8 << STEP_FRAC);
 
+  // The correction itself is held within 64 per 16 positions, about twice the offset of the
+  // default channel's equalized main cursor. With the slicer's early model the decisions stay
+  // right far from the eye centre, where G measures the main cursor's fall rather than the
+  // gain, and an unheld correction then adds to the pull of a quarter-UI excursion until the
+  // integrator overshoots the step.
+  localparam logic signed [COMP_W-1:0] GAIN_LIMIT = COMP_W'(4 * K);
+  logic signed [COMP_W-1:0] comp_scaled;
+
+  assign comp_scaled  = comp_product >>> 8;
+
   assign kp_comp_wide = KP_W'(comp) <<< up_shift;
 
   always_comb begin
@@ -568,7 +578,15 @@ module ajr_cdr #(
       kp_comp <= '0;
     end else begin
       gain_hold <= pd_valid ? gain_sum : '0;
-      comp <= (acq == ACQ_TRACK) ? PD_W'(comp_product >>> 8) : '0;
+      if (acq != ACQ_TRACK) begin
+        comp <= '0;
+      end else if (comp_scaled > GAIN_LIMIT) begin
+        comp <= PD_W'(GAIN_LIMIT);
+      end else if (comp_scaled < -GAIN_LIMIT) begin
+        comp <= -PD_W'(GAIN_LIMIT);
+      end else begin
+        comp <= PD_W'(comp_scaled);
+      end
       if (kp_comp_wide > COMP_LIMIT) begin
         kp_comp <= (STEP_W + 2)'(COMP_LIMIT);
       end else if (kp_comp_wide < -COMP_LIMIT) begin

@@ -311,7 +311,7 @@ module tb_cdr
     m_pd_prev = pd_now - m_comp;
     m_kp_comp = clamp(scale(m_comp, KP_LEFT - (m_kp > 7 ? 7 : m_kp), 0), 8 * STEP_ONE);
     // The correction counts only on a released loop
-    m_comp = released ? (m_gain_hold * 154) >>> 8 : 0;
+    m_comp = released ? clamp((m_gain_hold * 154) >>> 8, 4 * K) : 0;
     m_gain_hold = gain_error();
     m_integ = integ_next;
     m_base = base_next;
