@@ -662,13 +662,19 @@ module ajr_slicer #(
   end
 
   // Model choice. The fits of a beat are summed in the cycle after its decisions, and each
-  // model's excess over the target's fit is averaged over about FIT_AVERAGE_SHIFT^2 beats. A
-  // model with a negative average, the lowest of the two, decides from the next beat on. The
-  // average keeps a model from being chosen on the noise of one beat, and the sampling phase
-  // moves by at most four codes a beat, so the three beats of delay cost little.
+  // model's excess over the target's fit is averaged over about 2^FIT_AVERAGE_SHIFT beats. The
+  // lower of the two averages decides from the next beat on, if it is below its model's bias.
+  // The average keeps a model from being chosen on the noise of one beat, and the sampling
+  // phase moves by at most four codes a beat, so the three beats of delay cost little.
   localparam int unsigned FIT_AVERAGE_SHIFT = 2;
   localparam int unsigned EXCESS_W = FIT_W + 1;
   localparam int unsigned AVERAGE_W = EXCESS_W + FIT_AVERAGE_SHIFT;
+
+  // The late model is preferred by one LSB per symbol. Past a quarter UI late the first
+  // pre-cursor, which no decision-feedback pass can take out, leaves every model fitting about
+  // equally badly, and the late model's decisions still pull the lane back where the target's
+  // hardly do.
+  localparam int LATE_BIAS = (1 << FIT_AVERAGE_SHIFT) * CHAIN * K;
 
   typedef logic signed [EXCESS_W-1:0] excess_t;
   typedef logic signed [AVERAGE_W-1:0] average_t;
@@ -725,8 +731,9 @@ module ajr_slicer #(
         excess_average <= excess_next;
         if (excess_next[MODEL_EARLY] < 0 && excess_next[MODEL_EARLY] <= excess_next[MODEL_LATE]) begin
           model_sel <= model_t'(MODEL_EARLY);
-        end else if (excess_next[MODEL_LATE] < 0 &&
-                     excess_next[MODEL_LATE] < excess_next[MODEL_EARLY]) begin
+        end else if (excess_next[MODEL_LATE] < $signed(
+                AVERAGE_W'(LATE_BIAS)
+            ) && excess_next[MODEL_LATE] < excess_next[MODEL_EARLY]) begin
           model_sel <= model_t'(MODEL_LATE);
         end else begin
           model_sel <= model_t'(MODEL_NOMINAL);

@@ -149,8 +149,8 @@ module tb_slicer #(
   endfunction
 
   // Model choice: each model's fit of a beat less the target's, averaged by a quarter per beat,
-  // and a beat decided with the choice left by the beats that entered three cycles or more
-  // before it
+  // the late model preferred by one LSB per symbol (16·K in the average's units), and a beat
+  // decided with the choice left by the beats that entered three cycles or more before it
   int model_choice = 0;
   int excess_average[NUM_MODELS];
   longint unsigned fit_cycle[$];
@@ -168,7 +168,7 @@ module tb_slicer #(
         excess_average[m] = next[m];
       end
       if (next[1] < 0 && next[1] <= next[2]) model_choice = 1;
-      else if (next[2] < 0 && next[2] < next[1]) model_choice = 2;
+      else if (next[2] < 16 * K && next[2] < next[1]) model_choice = 2;
       else model_choice = 0;
     end
   endtask
