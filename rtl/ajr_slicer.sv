@@ -663,7 +663,8 @@ module ajr_slicer #(
 
   // Model choice. The fits of a beat are summed in the cycle after its decisions, and each
   // model's excess over the target's fit is averaged over about 2^FIT_AVERAGE_SHIFT beats. The
-  // lower of the two averages decides from the next beat on, if it is below its model's bias.
+  // lower of the two averages decides from the next beat on, if it is below its model's bias
+  // and the model also fitted the last beat better than the target less its bias.
   // The average keeps a model from being chosen on the noise of one beat, and the sampling
   // phase moves by at most four codes a beat, so the three beats of delay cost little.
   localparam int unsigned FIT_AVERAGE_SHIFT = 2;
@@ -678,6 +679,9 @@ module ajr_slicer #(
 
   typedef logic signed [EXCESS_W-1:0] excess_t;
   typedef logic signed [AVERAGE_W-1:0] average_t;
+
+  localparam average_t LATE_LIMIT = AVERAGE_W'(LATE_BIAS);
+  localparam excess_t LATE_BEAT_LIMIT = EXCESS_W'(LATE_BIAS >> FIT_AVERAGE_SHIFT);
 
   fit_t [NUM_MODELS-1:0][K-1:0] fit;
   fit_t [NUM_MODELS-1:0] fit_total;
@@ -705,13 +709,24 @@ module ajr_slicer #(
     fit_total <= fit_sum;
   end
 
-  for (genvar m = 1; m < NUM_MODELS; m++) begin : g_excess
-    excess_t excess;
+  excess_t [NUM_MODELS-1:1] excess;
 
-    assign excess = EXCESS_W'(fit_total[m]) - EXCESS_W'(fit_total[MODEL_NOMINAL]);
+  for (genvar m = 1; m < NUM_MODELS; m++) begin : g_excess
+    assign excess[m] = EXCESS_W'(fit_total[m]) - EXCESS_W'(fit_total[MODEL_NOMINAL]);
     assign excess_next[m] = excess_average[m] +
-        ((AVERAGE_W'(excess) <<< FIT_AVERAGE_SHIFT) - excess_average[m] >>> FIT_AVERAGE_SHIFT);
+        ((AVERAGE_W'(excess[m]) <<< FIT_AVERAGE_SHIFT) - excess_average[m] >>> FIT_AVERAGE_SHIFT);
   end
+
+  // A model must also fit the last beat better than the target, so that the target decides
+  // again as soon as the lane is back at the eye centre. A model kept on by its average after
+  // the lane had crossed the centre pulled it on past, by up to a quarter UI at P = 160.
+  logic early_wins;
+  logic late_wins;
+
+  assign early_wins = excess_next[MODEL_EARLY] < 0 && excess[MODEL_EARLY] < 0 &&
+      excess_next[MODEL_EARLY] <= excess_next[MODEL_LATE];
+  assign late_wins = excess_next[MODEL_LATE] < LATE_LIMIT && excess[MODEL_LATE] < LATE_BEAT_LIMIT &&
+      excess_next[MODEL_LATE] < excess_next[MODEL_EARLY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -729,11 +744,9 @@ module ajr_slicer #(
       total_valid <= fit_valid;
       if (total_valid) begin
         excess_average <= excess_next;
-        if (excess_next[MODEL_EARLY] < 0 && excess_next[MODEL_EARLY] <= excess_next[MODEL_LATE]) begin
+        if (early_wins) begin
           model_sel <= model_t'(MODEL_EARLY);
-        end else if (excess_next[MODEL_LATE] < $signed(
-                AVERAGE_W'(LATE_BIAS)
-            ) && excess_next[MODEL_LATE] < excess_next[MODEL_EARLY]) begin
+        end else if (late_wins) begin
           model_sel <= model_t'(MODEL_LATE);
         end else begin
           model_sel <= model_t'(MODEL_NOMINAL);

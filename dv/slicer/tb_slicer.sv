@@ -149,7 +149,8 @@ module tb_slicer #(
   endfunction
 
   // Model choice: each model's fit of a beat less the target's, averaged by a quarter per beat,
-  // the late model preferred by one LSB per symbol (16·K in the average's units), and a beat
+  // the late model preferred by one LSB per symbol (16·K in the average's units), a model taken
+  // only while it also fits the last beat better than the target less that bias, and a beat
   // decided with the choice left by the beats that entered three cycles or more before it
   int model_choice = 0;
   int excess_average[NUM_MODELS];
@@ -167,8 +168,8 @@ module tb_slicer #(
         next[m] = excess_average[m] + ((4 * excess[m] - excess_average[m]) >>> 2);
         excess_average[m] = next[m];
       end
-      if (next[1] < 0 && next[1] <= next[2]) model_choice = 1;
-      else if (next[2] < 16 * K && next[2] < next[1]) model_choice = 2;
+      if (next[1] < 0 && excess[1] < 0 && next[1] <= next[2]) model_choice = 1;
+      else if (next[2] < 16 * K && excess[2] < 4 * K && next[2] < next[1]) model_choice = 2;
       else model_choice = 0;
     end
   endtask
