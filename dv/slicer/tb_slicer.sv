@@ -169,7 +169,7 @@ module tb_slicer #(
         excess_average[m] = next[m];
       end
       if (next[1] < 0 && excess[1] < 0 && next[1] <= next[2]) model_choice = 1;
-      else if (next[2] < 16 * K && excess[2] < 4 * K && next[2] < next[1]) model_choice = 2;
+      else if (next[2] < int'(16 * K) && excess[2] < int'(4 * K) && next[2] < next[1]) model_choice = 2;
       else model_choice = 0;
     end
   endtask
