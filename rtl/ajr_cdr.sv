@@ -599,8 +599,8 @@ module ajr_cdr #(
 
   // Registered detector for the integrator and the lock filter, with the gain error taken out.
   // The integral term is shifted here, from the setting as it enters, because the integrator's
-  // own stage has no room for the shifter. It is the same term as a shift of the registered
-  // detector by the registered setting.
+  // own stage has no room for the shifter. It is the same term as a shift of the registered and
+  // limited detector by the registered setting.
   logic signed [PD_W:0] pd_hold;
   logic signed [PD_W:0] pd_hold_next;
   logic signed [KI_W-1:0] ki_term;
@@ -609,6 +609,23 @@ module ajr_cdr #(
 
   // The rows hold the detector sum exactly, so the correction is taken off them in one sum
   assign pd_hold_next = (PD_W + 1)'(pd_save + pd_carry - CS_W'(comp));
+
+  // The integrator takes at most 256 per 16 positions of the detector per beat. Far from the eye
+  // centre the pulse models keep the detector pulling at up to 400, and a quarter-UI step then
+  // gave the integrator enough frequency to carry the lane a quarter UI past the centre. Near
+  // the lock point the mean stays well inside the limit.
+  localparam logic signed [PD_W:0] INTEG_INPUT_LIMIT = (PD_W + 1)'(16 * K);
+  logic signed [PD_W:0] pd_integ;
+
+  always_comb begin
+    if (pd_hold_next > INTEG_INPUT_LIMIT) begin
+      pd_integ = INTEG_INPUT_LIMIT;
+    end else if (pd_hold_next < -INTEG_INPUT_LIMIT) begin
+      pd_integ = -INTEG_INPUT_LIMIT;
+    end else begin
+      pd_integ = pd_hold_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -619,7 +636,7 @@ module ajr_cdr #(
     end else begin
       pd_hold_valid <= pd_valid && tracking && track_now;
       pd_hold <= pd_hold_next;
-      ki_term <= (KI_W'(pd_hold_next) <<< KI_LEFT) >>> ki_shift;
+      ki_term <= (KI_W'(pd_integ) <<< KI_LEFT) >>> ki_shift;
       big_hold <= big_count;
     end
   end

@@ -252,7 +252,7 @@ module tb_cdr
     loss = m_tracking && track_now && m_pd_prev_valid && m_lock && above && m_unlock_dwell == 15;
 
     integ_next = m_integ;
-    if (m_pd_prev_valid && !m_search) integ_next += scale(m_pd_prev, KI_LEFT, m_ki);
+    if (m_pd_prev_valid && !m_search) integ_next += scale(clamp(m_pd_prev, 16 * K), KI_LEFT, m_ki);
     if (m_tracking) integ_next -= longint'(transfer);
     integ_next = saturate_integ(integ_next);
     if (m_tracking && track_now && ((m_search && !leave_search) || loss)) integ_next = 0;
