@@ -267,6 +267,54 @@ of 4:1 multiplexers and a 7-bit sum of four costs. The four sums are
 compared pairwise, all six compares at once, and the winning pass selects
 the decisions and errors.
 
+The target's levels fit the signal only near the eye centre. Sampled a
+quarter UI early, the equalized pulse of the timing-loop testbench's
+reference channel has about 0.78 on the main cursor and 0.79 on the first
+post-cursor, and a quarter UI late about 1.0 and 0.43, with 0.25 on the
+first pre-cursor. With the target's levels about 30% of the tentative
+decisions are then wrong at -0.25 UI, and the errors of the wrong ones turn
+the timing detector's pull around (chapter "Lane adaptation and clock
+recovery", section "Detector S-curve"). So the stage runs the four passes
+once for each of three pulse models, each with its own expected levels and
+thresholds, formed in the scale stage from the bank's expected levels E and
+levels L:
+
+========= ==================================== ===========================
+Model     Expected level for a after b         Pulse it stands for
+========= ==================================== ===========================
+target    E[4a + b]                            1 + αD
+early     E[4a + b] - ((3·(L[a] - L[b]) + 8)   3/16 of the main cursor
+          >> 4)                                moved onto the post-cursor
+late      E[4a + b] - ((3·L[b] + 8) >> 4)      3/16 taken off the
+                                               post-cursor
+========= ==================================== ===========================
+
+Each shifted level saturates to 9 bits like E. The fit F of a model in a beat
+is the sum over the K positions of its winning pass's sum. In the cycle after
+the decisions the fits are summed, and in the next cycle each of the two other
+models updates the average A of its excess over the target's fit, A ← A +
+((4·(F - F_target) - A) >>> 2), so A is four times the mean excess. With a
+bias B per beat, a model decides from then on when A < 4·B, F - F_target < B
+in the beat just summed, and its A is the lower of the two (the early one on a
+tie). Otherwise the target decides. B is zero for the early model and one LSB
+per symbol (4·K) for the late one, because past a quarter UI late the first
+pre-cursor, which no decision-feedback pass can take out, leaves every model
+fitting about equally badly, and the late model's decisions still pull the
+lane back.
+
+The average keeps a model from being chosen on the noise of one beat, and the
+condition on the last beat returns the choice to the target as soon as the
+lane is back at the eye centre. Without that condition a model kept on by its
+average after the lane had crossed the centre pulled the lane on past it, by
+up to 0.23 UI at P = 160. A beat that enters in cycle t is decided with the
+choice left by the beats that entered in cycle t - 3 or before. The sampling
+phase moves by at most four codes per beat, so the delay costs little.
+``rst_n`` and ``soft_reset`` return the choice to the target and clear the
+averages. Near the eye centre the target fits best, and in
+``timing_scurve_p32`` at 19.45 dB no other model was chosen from 5 codes early
+to 2 codes late of the lock point. The errors are always taken against the
+target's levels, so the fields below mean the same whichever model decided.
+
 ============ =============================================================
 Field        Content
 ============ =============================================================
@@ -353,8 +401,10 @@ slicer_p32_t8,      Every field of every position against the model, with
 p64_t16, p160_t8,   the same bank changes as the FFE and disordered levels,
 p160_t12            gains of 0 to 1,023 and offsets of -128 to 127 that
                     change between beats, so the history products take
-                    another gain than the new ones, and exact decisions
-                    with zero error on a noiseless 1+0.6D signal
+                    another gain than the new ones, the model choice of
+                    every beat (each model must be chosen), and exact
+                    decisions with zero error on a noiseless 1+0.6D signal
+                    wherever the target decides
 slicer_noise_p160   The same checks on 10,000 beats, with noise of 4.2 LSB
 _t12                on the 1+0.6D part, and the share of wrong decisions
                     reported
@@ -388,7 +438,10 @@ ajr_eye_hist   9,701    1,465     +1,590            +1,756
 ============== ======== ========= ================= =====================
 
 The timing branch's row is for K = 32 and the decision stage, before the
-branch came to start from the ADC word. The other rows, and the timing
+branch came to start from the ADC word. Every synthesis figure of the
+timing branch in this chapter predates its pulse models, which run the
+decision stage's passes three times and add a 3:1 select before ``pd``, and
+the branch with the models has not been synthesized. The other rows, and the timing
 branch's earlier figures at K = 16 (123,561 cells, -223 ps before repair),
 come from runs before that change.
 
