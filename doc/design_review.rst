@@ -10,7 +10,8 @@ at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
 to T8. C1 is a change of clock recovery made after its S-curve and its late
-inputs had been measured. Each row
+inputs had been measured, and D1 to D3 widen the detector's stable range
+and let the loop ride the quarter-UI phase step of case V18. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -762,3 +763,53 @@ so.
        on the lost valid, lowers the good state in the following beat.
      - ``health``, ``health_k8``, ``top_loss_of_signal``, ``top_repair``,
        the ci tests of the 2 + 1 build, ``make synth``
+   * - D1
+     - A locked lane whose partner steps by +0.25 UI and back
+       (``timing_step_quarter_*``). With the target's levels about 30% of
+       the tentative decisions are wrong 0.25 UI early, where the
+       equalized pulse is about 0.78 on the main cursor and 0.79 on the
+       post-cursor, and the detector's mean reverses 0.21 to 0.22 UI early
+       and is weak past 0.25 UI late. The lane then sits off the eye centre
+       until the large-error average takes its lock down, at 3 to 6 of 8
+       steps.
+     - Medium
+     - The timing branch decides every chain with three pulse models,
+       the target and the target with 3/16 of a level moved between the
+       main cursor and the post-cursor either way, and takes each beat's
+       decisions from the model whose averaged fit is best, with the late
+       model preferred by one LSB per symbol and a model kept only while
+       it also fits the last beat better than the target. The errors stay
+       against the target's levels. The choice lags the decisions by three
+       beats, the round trip stays at 5 beats, and the decision stage now
+       holds three sets of passes, which have not been synthesized.
+     - ``slicer_*`` (the choice of every beat against the testbench's
+       model, every model chosen), ``timing_scurve_*``,
+       ``timing_step_quarter_*``, the ``timing_*`` ci tests and the long
+       suite. Synthesis and the shipped build: open
+   * - D2
+     - With the decisions right far from the eye centre, G measures the
+       fall of the main cursor rather than the gain, and the gain-error
+       correction added several times its normal size to the pull of a
+       quarter-UI excursion. The integrator then took up so much frequency
+       that the lane overshot the step back and slipped one UI (3 of 8
+       steps in ``timing_step_quarter_p32``).
+     - Medium
+     - The correction is held within 64 per 16 positions, about twice its
+       value at the lock point. An AGC gain more than about 4% low is then
+       corrected only in part (one code of phase for 8%).
+     - ``cdr_*`` against their model with the limit,
+       ``timing_step_quarter_*``, ``timing_gain_sweep``
+   * - D3
+     - With D1 and D2 the detector pulls at up to 400 per 16 positions a
+       quarter UI off the eye centre, and the integrator took up enough
+       frequency on a +0.25 UI step at P = 160 to carry the lane about a
+       quarter UI past the centre, where the large-error average took the
+       lock down (5 of 8 steps in ``timing_step_quarter_p160``, no slip).
+     - Medium
+     - The integrator takes the corrected detector limited to 256 per 16
+       positions. The proportional path and the lock detector take it
+       unlimited. The limit sits in the registered stage that also shifts
+       the integral term, which has not been synthesized with it.
+     - ``cdr_*`` against their model with the limit (the model without it
+       fails), ``timing_step_quarter_*``, ``timing_gain_sweep``, the long
+       suite
