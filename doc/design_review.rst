@@ -534,13 +534,16 @@ so.
        decisions or errors in the timing branch, where the detector's
        pre-cursor half carries a mean of -32 to -40 per 16 positions at the
        lock point. Moving the lock point to the range's centre would sample
-       0.28 UI late and was not tried.
+       0.28 UI late and was not tried. The reversal came from wrong
+       tentative decisions, and D1 to D3 fix it: the early edge is now
+       -0.34 to -0.48 UI and the late side pulls to +0.48 UI.
      - ``cdr_*`` (lock loss with and without F, fails on the old RTL),
-       ``timing_scurve_*``, ``timing_step_quarter_*`` (known issues, every
-       slip one UI). ``top_phase_step_quarter`` (seed 52) still fails on the
-       step back, but the lane now moves -48 codes instead of -240, one UI
-       from the expected +16, and is clean 10,251 beats after the step
-       against the bound of 8,341. ``_l4`` was not run on this RTL: open
+       ``timing_scurve_*``, all six ``timing_step_quarter_*`` (no lock
+       loss and no slip in 8 steps each). ``top_phase_step_quarter`` and
+       ``_low_snr`` (seed 52, 2 + 1 build) pass with no CDR lock drop,
+       though each step still takes the lane's marker lock down for 4,650
+       to 8,235 erased beats. The ``_l4`` variants and the shipped build
+       were not run on this RTL: open
    * - T1
      - The frequency-sharing unit missed the clock before repair (-112 ps
        at ``freq``). The lanes' health reaches the transfer gate late in
