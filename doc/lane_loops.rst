@@ -181,7 +181,11 @@ The Mueller-Muller detector sums over the K positions of a beat
 
 where d and d' are the decision and the previous decision, err and err' their
 errors, and v maps the levels to -3, -1, +1 and +3. PD is positive when the
-lane samples early, and a higher code samples later.
+lane samples early, and a higher code samples later. The decisions come from
+whichever of the timing branch's three pulse models fits the signal best
+(the target, or the target as it is seen a quarter UI early or late), and
+the errors are always taken against the target's levels (chapter "Lane front
+end, equalizer, timing branch and eye histogram", section "Timing branch").
 
 With the 1+αD target this detector also responds to the signal amplitude. A
 signal g times the slicer levels L gives it a mean of (g - 1)·α·L·E[a²] per
@@ -189,7 +193,7 @@ position whatever the phase, so every movement of the AGC gain pulls the
 phase. The gain term G = Σ v(d_k)·err_k has the mean (g - 1)·L·E[a²] and
 almost no dependence on the phase, so we subtract
 
-  C(n) = (154·G(n - 1)) >> 8
+  C(n) = clamp((154·G(n - 1)) >> 8, ±4·K)
 
 from the detector, where 154/256 is the default α. The correction runs one
 beat behind the detector, because the gain error moves over tens of beats,
@@ -198,6 +202,20 @@ F + Ip and the integral path through the registered detector. For example, a
 gain 8% low at P = 32 gives PD a mean of about -30 per beat, which without the
 correction moved the phase by 0.1 UI and, with the decision errors that
 followed, slipped a lane (case V6 of the verification chapter).
+
+The limit is 64 per 16 positions, about twice the correction of the default
+channel at the lock point (-24 to -30). Far early of the eye centre the
+early model keeps the decisions right, and G then measures the fall of the
+main cursor (from about 0.95 to 0.78 of a level at -0.25 UI), several times
+the limit. Without the limit C added that to the pull of a quarter-UI
+excursion, and the integrator took up so much frequency that the lane
+overshot the step back and slipped. In hand runs of
+``timing_step_quarter_p32`` at 19.45 dB, 4 of 8 steps lost lock and 3
+slipped without the limit, and a limit of 128 per 16 positions still let one
+step slip. A gain error of the AGC that needs more than the limit is
+corrected only in part. The 8% low gain of the example above adds about -60
+per 16 positions to the lock point's -30, so about 26 are left, which moves
+the lock point by about one code.
 
 The correction is held at zero until the integrator is released (see
 Acquisition below), so C and Cp are zero while the lane searches. Far from
@@ -224,10 +242,19 @@ input stage) and this stage.
 
 The integrator runs one beat behind the detector, off the critical path:
 
-  Ip(n+1) = sat24(Ip(n) + (16/K)·(PD(n-1) - C(n-1))·2^(14-KI) - transfer(n))
+  Ip(n+1) = sat24(Ip(n) + (16/K)·clamp(PD(n-1) - C(n-1), ±16·K)·2^(14-KI) - transfer(n))
 
-The detector term counts only once the integrator is released (below), and
-``transfer`` is subtracted in every beat the lane tracks. F and Ip are both
+The limit is 256 per 16 positions. Near the lock point the mean detector
+stays well inside it, but single beats can reach it, most often at K = 8,
+where the detector sums the fewest positions. Far
+from the eye centre the pulse models keep the detector pulling at up to 400
+per 16 positions, and without the limit a quarter-UI step gave the
+integrator enough frequency to carry the lane about a quarter UI past the
+centre, where the large-error average took its lock down (5 of 8 steps in
+``timing_step_quarter_p160``). The lock detector averages the corrected
+detector without the limit. The detector term counts only once the
+integrator is released (below), and ``transfer`` is subtracted in every beat
+the lane tracks. F and Ip are both
 registers that the transfer moves at the same edge, so their sum, and the
 lane's total frequency, does not change.
 
@@ -296,8 +323,9 @@ Trials one code apart captured in every cold-lock run of the testbench. A
 lane that starts while F is valid only acquires phase, which is the seeded
 start. F + Ip follows a trial change one beat later.
 
-The lock-loss rule exists because the detector's stable range is narrow on
-the early side (see the S-curve below). A lane pushed past it sees a mean
+The lock-loss rule came in when the detector's stable range ended 0.22 UI
+early of the lock point (see the S-curve below, which now reaches -0.34 UI
+or further). A lane pushed past the range sees a mean
 detector of the wrong sign, and an integrator that kept running on it until
 the end of its trial walked the lane by up to 24 UI, where the recentring
 guard stopped it (case V18 of the review). With the frequency held, the
@@ -305,11 +333,13 @@ proportional path alone moves the lane to the nearest stable point, which is
 less than one UI away. Only the drift of the integrator between the step and
 the lock loss (about 20 beats) is lost, and with F valid not even that.
 
-At 0 ppm only the first trial is right, and near -0.35 UI the detector
-pulls weakly. A seeded lane that starts there took up to 1,981 beats to lock
-in hand runs at 26 to 35 dB without jitter, and a cold lane whose first
-trial ends before it has pulled in waits 7,168 beats for that trial to come
-round again (7,743 beats in ``timing_zero_ppm_cold``).
+At 0 ppm only the first trial is right, and near -0.35 UI, the early edge
+of the S-curve, the detector pulls weakly. A seeded lane that starts there
+took up to 1,981 beats to lock in hand runs at 26 to 35 dB without jitter
+(1,918 in ``timing_zero_ppm_seeded``), and a cold lane whose first trial
+ends before it has pulled in waits 7,168 beats for that trial to come round
+again. Before the pulse models that happened in ``timing_zero_ppm_cold``
+(7,743 beats), and with them its four runs locked within 802 beats.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -514,33 +544,36 @@ Figures
 ================================ =================================== ============ ==================
 Measurement                      Condition                           Target       Measured
 ================================ =================================== ============ ==================
-RMS phase error and slips        ±200 ppm, 0.2 UIpp at 2 MHz,        < 0.02 UI,   0.0180 to 0.0183
+RMS phase error and slips        ±200 ppm, 0.2 UIpp at 2 MHz,        < 0.02 UI,   0.0181 to 0.0184
 (make test-long,                 19.45 dB, 4 runs of 10^7 symbols    no slip      UI, no slip
 timing_jitter_low_snr)
-RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0158 to 0.0163
+RMS phase error and slips        as above at 25 dB                   < 0.02 UI,   0.0158 to 0.0165
 (make test-long,                                                     no slip      UI, no slip
 timing_jitter_long)
-RMS phase error and slips        25 dB, 2 runs of 3.2·10^6 symbols   < 0.02 UI,   0.0159 to 0.0160
+RMS phase error and slips        25 dB, 2 runs of 3.2·10^6 symbols   < 0.02 UI,   0.0159 to 0.0161
 (make test, timing_jitter)                                           no slip      UI, no slip
-Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,645 to 4,926
+Cold lock (make test-long,       ±200 ppm, jitter, 19.45 dB, 8 runs  30,000 beats 3,654 to 4,802
 timing_cold_lock_long)                                                            beats
-Cold lock (make test,            as above, 2 runs                    30,000 beats 3,776 to 4,698
+Cold lock (make test,            as above, 2 runs                    30,000 beats 3,651 to 4,795
 timing_cold_lock)                                                                 beats
-Seeded lock (make test,          F exact, start phases 0 to 7/8 UI,  3,000 beats  468 to 654 beats
+Seeded lock (make test,          F exact, start phases 0 to 7/8 UI,  3,000 beats  468 to 496 beats
 timing_seeded_lock)              19.45 dB
-Seeded lock at 0 ppm (make test, F exact, start phases -0.5 to -0.15  3,000 beats  451 to 1,179 beats
+Seeded lock at 0 ppm (make test, F exact, start phases -0.5 to -0.15  3,000 beats  451 to 1,918 beats
 timing_zero_ppm_seeded)          UI, no jitter, 26 dB, 8 runs
-Cold lock at 0 ppm (make test,   start phases -0.45 to -0.3 UI, no   30,000 beats 783 to 7,743 beats
+Cold lock at 0 ppm (make test,   start phases -0.45 to -0.3 UI, no   30,000 beats 613 to 802 beats
 timing_zero_ppm_cold)            jitter, 26 dB, 4 runs
 Round trip (make test,           phase step of ±4 codes after lock,  5 beats      5 beats
 timing_round_trip)               25 dB
 ================================ =================================== ============ ==================
 
-The long runs of the table (``timing_jitter_low_snr``, ``timing_jitter_long``
-and ``timing_cold_lock_long``) and the ci runs were repeated with the
-lock-loss rule and the restructured integrator, and the table gives those
-runs. They match the README's figures of the loop before its restructuring
-for timing.
+The table gives the runs on the design with the timing branch's pulse
+models and the two limits of clock recovery (the long runs of
+``timing_jitter_low_snr``, ``timing_jitter_long`` and
+``timing_cold_lock_long`` and the ci runs). Against the runs before those
+changes the RMS phase errors moved by at most 0.0002 UI, the 0 ppm cold
+lock no longer waits for a second trial (783 to 7,743 beats before), and one
+0 ppm seeded start took 1,918 beats (1,179 at most before), still within
+the 3,000-beat target.
 
 The same gain settings at K = 16 (a hand build of the testbench with K set
 to 16 in the package, 2 runs of 3.2·10^6 symbols at 19.45 dB with seed 21)
@@ -584,35 +617,63 @@ P (K)    SNR (dB) Lock point    Detector     Early edge   Late side    Peak mean
                   (UI from the  zero (codes  (UI)                      early and late
                   main cursor)  from lock)
 ======== ======== ============= ============ ============ ============ ==============
-160 (32) 19.45    +0.002        -0.95        -0.216       no reversal  +121, -201
-160 (32) 26       +0.002        -0.92        -0.219       no reversal  +165, -253
-64 (16)  19.45    +0.001        -0.94        -0.217       no reversal  +134, -203
-64 (16)  26       +0.001        -0.93        -0.216       no reversal  +186, -254
-32 (8)   19.45    +0.002        -0.94        -0.214       no reversal  +128, -188
-32 (8)   26       +0.001        -0.94        -0.220       no reversal  +165, -243
+160 (32) 19.45    +0.002        -0.90        -0.343       no reversal  +307, -370
+160 (32) 26       +0.001        -0.91        -0.343       no reversal  +344, -394
+64 (16)  19.45    +0.000        -0.88        -0.373       no reversal  +304, -359
+64 (16)  26       +0.001        -0.93        -0.479       no reversal  +345, -384
+32 (8)   19.45    -0.001        -0.79        -0.344       no reversal  +285, -341
+32 (8)   26       +0.001        -0.87        -0.370       no reversal  +328, -373
 ======== ======== ============= ============ ============ ============ ==============
 
 The lane samples within 0.002 UI of the main cursor's peak. The detector
-itself crosses zero about one code early of the lock point, because the
-loop balances it against the gain-error correction, whose mean is -24 to
--30 per 16 positions here. The early edge is the interpolated first
-reversal below the lock point. On the late side the mean stays negative up
-to the end of the half UI measured (+0.48 UI) and on through the wrap to the
-early edge. The only exception is at 26 dB, where one to three offsets
-between -0.42 and -0.37 UI show a mean of +1 to +6, too weak to hold a lane.
-So the curve has one stable and one unstable point, and a lane anywhere
-between them is pulled to the lock point. The stable range is therefore
-about -0.22 to +0.78 UI around the lock point, and its centre lies 0.28 UI
-late. The curve is the same at every K to within 0.006 UI, so the
-number of positions is not what limits it.
+itself crosses zero about one code early of the lock point, because the loop
+balances it against the gain-error correction, whose mean is -24 to -28 per
+16 positions here. The early edge is the interpolated first reversal below
+the lock point, and on the late side the mean stays negative up to the end
+of the half UI measured (+0.48 UI). The pull is at least 100 per 16
+positions (about 0.4 codes per beat at the default KP) from 6 to 19 codes
+early at every P and SNR, and at least 94 from 6 codes late to the end of the
+late side. So the stable range runs from -0.34 to -0.48 UI to past +0.48 UI
+around the lock point. A lane early of the early edge is pushed out through
+the half UI and then pulled in on the next symbol, one UI away.
 
-The testbench also gives the two halves of the sum. The post-cursor half
-Σ err·v(d') alone reverses 17 to 20 codes early and 19 to 21 codes late of
-the lock point at 19.45 dB. The pre-cursor half -Σ err'·v(d) has a mean of
--32 to -40 per 16 positions at the lock point and of -45 to -58 at 16 codes
-early, with little slope, so on the early side it acts mostly as an offset
-that pulls the whole curve's edge in. Where that offset comes from in the
-timing branch's decisions and errors has not been analysed.
+Why the earlier curve reversed
+''''''''''''''''''''''''''''''
+
+With the target's levels alone the curve reversed 0.21 to 0.22 UI early of
+the lock point at every K and SNR (case V18 of the design review), and past
++0.25 UI late it kept only a weak negative mean of -15 to -65 per 16
+positions. Traces of two quarter-UI steps that lost lock, in a copy of the
+testbench at P = 32, showed that the weak pull was the whole problem. The
+lane sat 0.2 to 0.37 UI off for about 55 beats with a detector mean near
+zero, until the large-error average passed its limit and the lock
+dropped.
+
+The cause is the tentative decisions. The equalized pulse of the reference
+channel at -0.25 UI is about 0.78 on the main cursor and 0.79 on the first
+post-cursor. A floating-point model of the timing branch, outside the
+repository, made about 31% of the decisions wrong there with the target's
+levels, against 1.2% at the lock point, and a full Viterbi search on the
+target's trellis still made 28% wrong. With the partner's own symbols in
+place of the decisions the same detector and errors gave a pull that rose
+steadily to beyond -0.45 UI. No decision rule that assumes the target can
+therefore be right there, and the errors of the wrong decisions correlate
+with the previous symbol in just the way that cancels the post-cursor half.
+A change of the detector's form or positions alone would not have helped,
+since every K gave the same curve and the run with the partner's symbols
+used the same form.
+
+So the timing branch now decides with three pulse models, the target and the
+target as it is seen a quarter UI early and late, and takes each beat's
+decisions from the model that fitted the recent beats best. The errors stay
+against the target's levels, so the detector, the LMS and the health monitor
+see the same quantities as before. Only the decisions differ, and the early
+edge moved from -0.22 UI to -0.34 to -0.48 UI, with the late side now
+pulling at 94 per 16 positions or more all the way to +0.48 UI. A copy of
+the testbench that printed the choice at P = 32 and 19.45 dB showed only the
+target chosen from 5 codes early to 2 codes late, mostly the early model
+from 8 to 19 codes early, mostly the late model from 6 to 20 codes late, and
+the late model in about half the beats beyond that.
 
 Quarter-UI phase step
 ~~~~~~~~~~~~~~~~~~~~~
@@ -623,32 +684,40 @@ with the suffix ``_26db`` at 26 dB (make test), lock a lane with F exact at
 +0.25 UI, so that the lane samples 16 codes late, and 6,000 beats later
 back by -0.25 UI. CDR lock must never drop, no symbol may slip, and the lane
 must return to within 0.05 UI of its position before the steps. Each test
-makes four runs of two steps. All six fail and are listed as known issues:
+makes four runs of two steps, and all six pass:
 
-================================== ============= ============ ============
-Test                               Steps with a  Steps that   Of the
-                                   lock loss     slipped      lock losses,
-                                                 one UI       steps back
-================================== ============= ============ ============
-``timing_step_quarter_p32``        3 of 8        1            2
-``timing_step_quarter_p32_26db``   4 of 8        3            3
-``timing_step_quarter_p64``        4 of 8        3            3
-``timing_step_quarter_p64_26db``   5 of 8        4            4
-``timing_step_quarter_p160``       5 of 8        4            3
-``timing_step_quarter_p160_26db``  6 of 8        4            4
-================================== ============= ============ ============
+================================== ========== ========== ============= ==========
+Test                               Lock drops Slips      Largest error Back within
+                                   (8 steps)  (8 steps)  after a step  0.03 UI
+                                                         (UI)          (beats)
+================================== ========== ========== ============= ==========
+``timing_step_quarter_p32``        0          0          0.233 to      64 to 69
+                                                         0.313
+``timing_step_quarter_p32_26db``   0          0          0.237 to      64 to 75
+                                                         0.292
+``timing_step_quarter_p64``        0          0          0.243 to      64 to 69
+                                                         0.290
+``timing_step_quarter_p64_26db``   0          0          0.245 to      64 to 71
+                                                         0.288
+``timing_step_quarter_p160``       0          0          0.227 to      64 to 77
+                                                         0.318
+``timing_step_quarter_p160_26db``  0          0          0.230 to      64 to 73
+                                                         0.288
+================================== ========== ========== ============= ==========
 
-No step slipped by more than one UI, which is the lock-loss rule at work.
-Before that rule the first run at P = 32 walked 24 UI on the +0.25 UI step,
-until the recentring guard stopped it. The step back lands 16 codes early,
-past the early edge of the S-curve, and the overshoot that follows the first
-step reaches that edge too once the jitter adds its 0.1 UI. Hand runs of the
-P = 32 and P = 160 tests without jitter (``+sj_ui_pp=0``) still lost lock
-on the step back in 3 of 4 runs at P = 32 and in all 4 at P = 160. The
-edge would have to lie near -0.4 UI to carry a quarter-UI step with this
-jitter. Moving the lock point that far towards the centre of the range
-would sample about 0.2 UI off the main cursor, so it was not tried, and the
-remedy is left to the timing branch's decisions (README, known issues).
+The last column is the first beat at which the error averaged over 64 beats
+is below 0.03 UI, so 64 is the earliest it can read. The largest code move
+in a beat was 4 codes. The jitter adds up to 0.07 UI to the step, so the
+lane goes out to about 0.32 UI, inside the stable range on either side.
+
+Before the pulse models and the two limits of clock recovery, 3 to 6 of the
+8 steps lost lock in every test, and 1 to 4 of them slipped one UI. The
+lock-loss rule kept every slip to one UI, and before that rule the first
+run at P = 32 walked 24 UI. With the pulse models alone, the correction's
+pull and then the integrator carried the lane past the eye centre (the
+limits above). With the models and the limit on the correction but not
+yet the one on the integrator, ``timing_step_quarter_p160`` lost lock at 1
+of 8 steps, with no slip, and the other five tests passed.
 
 Loop-gain sweep
 ~~~~~~~~~~~~~~~
@@ -663,12 +732,12 @@ factors of two, so that is the resolution of the sweep.
 KP      KI      Proportional Integral     Stable               Worst RMS phase
                 gain         gain                              error (UI)
 ======= ======= ============ ============ ==================== =================
-4       10      1 (reset)    1 (reset)    yes                  0.0185
-3       10      2            1            yes                  0.0216
+4       10      1 (reset)    1 (reset)    yes                  0.0184
+3       10      2            1            yes                  0.0220
 2       10      4            1            no lock
-4       9       1            2            no                   0.2598
-3       9       2            2            yes                  0.0241
-5       10      0.5          1            yes                  0.0346
+4       9       1            2            no                   0.1961
+3       9       2            2            yes                  0.0245
+5       10      0.5          1            yes                  0.0378
 4       11      1            0.5          yes                  0.0251
 ======= ======= ============ ============ ==================== =================
 
@@ -677,8 +746,10 @@ two of margin the test requires, and with either gain halved. Doubling the
 integral gain alone is unstable, because it takes away the damping that the
 proportional path gives, so software must keep KI at least KP + 6 (the rule
 of ``CDR_CFG`` in the interface specification). The figures are from one run
-of ``timing_gain_sweep`` with the lock-loss rule. Only the unstable setting
-4, 9 differs from the run before that rule (0.3078 UI).
+of ``timing_gain_sweep`` on the design with the pulse models and the two
+limits of clock recovery. Against the run before them, every stable setting
+moved by 0.0004 UI or less except half the proportional gain (0.0346 UI
+before), and the unstable setting 4, 9 gave 0.2598 UI before.
 
 Adaptation and phase together
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -697,14 +768,15 @@ jitter above, at 19.45 dB, the lane must keep these bounds:
 * every other tap within ±8 LSB of its value at the start of TRACK.
 
 ``timing_lms_long`` (make test-long, 2 runs) measured block averages
-between -0.0290 and 0 UI of the first one, no slip, no lock loss, the held
+between -0.0257 and 0 UI of the first one, no slip, no lock loss, the held
 tap unmoved and at most 3 LSB of movement of any other tap. The first
 post-cursor tap has moved from the loaded -5 to -10 by the start of TRACK, where sign-sign LMS settles away from the
-least-squares taps. The RMS phase error over these runs is 0.0197 and
-0.0199 UI, against 0.0180 to 0.0183 UI with the bank held, so it meets the
+least-squares taps. The RMS phase error over these runs is 0.0198 and
+0.0199 UI, against 0.0181 to 0.0184 UI with the bank held, so it meets the
 jitter target with little to spare. The block averages of the phase vary
-by 0.0058 to 0.0061 UI RMS, which gives a little over half of the added
-variance. Where the rest comes from (a different detector gain or noise
+by 0.0054 to 0.0058 UI RMS, which gives about half of the added variance.
+These are the runs on the design with the pulse models and the two limits
+of clock recovery, and the runs before them gave 0.0197 and 0.0199 UI. Where the rest comes from (a different detector gain or noise
 with the adapted taps, for example) has not been analysed. Because the gradients are summed over
 the K positions, K = 32 doubles the LMS step per beat. A hand run of the
 same test at ``+lms_shift=12``, which restores the step per beat of K = 16,
