@@ -651,12 +651,28 @@ module ajr_slicer #(
       end
     end
 
+    // The choice has a fourth code that never occurs, and it selects the target
+    model_t pick;
+
     always_comb begin
-      decided[i].level = model_level[model_sel];
-      decided[i].level_prev = model_level_prev[model_sel];
-      decided[i].err = model_err[model_sel];
-      decided[i].err_prev = model_err_prev[model_sel];
-      decided[i].value = values[i][0];
+      case (model_sel)
+        model_t'(MODEL_EARLY): pick = model_t'(MODEL_EARLY);
+        model_t'(MODEL_LATE): pick = model_t'(MODEL_LATE);
+        default: pick = model_t'(MODEL_NOMINAL);
+      endcase
+    end
+
+    always_comb begin
+      decided[i] = '0;
+      for (int m = 0; m < NUM_MODELS; m++) begin
+        if (32'(pick) == m) begin
+          decided[i].level = model_level[m];
+          decided[i].level_prev = model_level_prev[m];
+          decided[i].err = model_err[m];
+          decided[i].err_prev = model_err_prev[m];
+        end
+      end
+      decided[i].value  = values[i][0];
       decided[i].x_sign = signs[i];
     end
   end
