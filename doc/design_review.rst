@@ -784,11 +784,13 @@ so.
        it also fits the last beat better than the target. The errors stay
        against the target's levels. The choice lags the decisions by three
        beats, the round trip stays at 5 beats, and the decision stage now
-       holds three sets of passes, which have not been synthesized.
+       holds three sets of passes. At P = 16 it still meets the clock
+       before repair (+23 ps at ``pd``, +204 ps before the models).
      - ``slicer_*`` (the choice of every beat against the testbench's
        model, every model chosen), ``timing_scurve_*``,
        ``timing_step_quarter_*``, the ``timing_*`` ci tests and the long
-       suite. Synthesis and the shipped build: open
+       suite, synthesis of ``ajr_slicer_p16``. Synthesis at P = 160 and
+       the shipped build: open
    * - D2
      - With the decisions right far from the eye centre, G measures the
        fall of the main cursor rather than the gain, and the gain-error

@@ -440,8 +440,14 @@ ajr_eye_hist   9,701    1,465     +1,590            +1,756
 The timing branch's row is for K = 32 and the decision stage, before the
 branch came to start from the ADC word. Every synthesis figure of the
 timing branch in this chapter predates its pulse models, which run the
-decision stage's passes three times and add a 3:1 select before ``pd``, and
-the branch with the models has not been synthesized. The other rows, and the timing
+decision stage's passes three times and add a 3:1 select before ``pd``. With
+the models the ``ajr_slicer_p16`` wrapper (synthesized alone with
+``tools/synth_groups.tcl`` and the inputs of ``make pnr-unit``, two threads)
+has 105,283 cells and 4,039 registers, and the decision stage ends at
+``pd`` with +23 ps before repair (+15 ps by the layout estimate), against
++204 ps without the models. The branch at P = 160 and the shipped build
+were not synthesized with the models, and at K = 32 the decision stage had
+only +84 ps before them. The other rows, and the timing
 branch's earlier figures at K = 16 (123,561 cells, -223 ps before repair),
 come from runs before that change.
 
