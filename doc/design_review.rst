@@ -10,8 +10,10 @@ at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
 to T11. C1 is a change of clock recovery made after its S-curve and its late
-inputs had been measured. H6 comes from the phase-step run at the operating
-SNR and T11 from the layout estimate of the merged design. Each row
+inputs had been measured, and D1 to D3 widen the detector's stable range
+and let the loop ride the quarter-UI phase step of case V18. H6 comes from
+the phase-step run at the operating SNR and T11 from the layout estimate of
+the merged design. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -534,13 +536,16 @@ so.
        decisions or errors in the timing branch, where the detector's
        pre-cursor half carries a mean of -32 to -40 per 16 positions at the
        lock point. Moving the lock point to the range's centre would sample
-       0.28 UI late and was not tried.
+       0.28 UI late and was not tried. The reversal came from wrong
+       tentative decisions, and D1 to D3 fix it: the early edge is now
+       -0.34 to -0.48 UI and the late side pulls to +0.48 UI.
      - ``cdr_*`` (lock loss with and without F, fails on the old RTL),
-       ``timing_scurve_*``, ``timing_step_quarter_*`` (known issues, every
-       slip one UI). ``top_phase_step_quarter`` (seed 52) still fails on the
-       step back, but the lane now moves -48 codes instead of -240, one UI
-       from the expected +16, and is clean 10,251 beats after the step
-       against the bound of 8,341. ``_l4`` was not run on this RTL: open
+       ``timing_scurve_*``, all six ``timing_step_quarter_*`` (no lock
+       loss and no slip in 8 steps each). ``top_phase_step_quarter`` and
+       ``_low_snr`` (seed 52, 2 + 1 build) pass with no CDR lock drop,
+       though each step still takes the lane's marker lock down for 4,650
+       to 8,235 erased beats. The ``_l4`` variants and the shipped build
+       were not run on this RTL: open
    * - T1
      - The frequency-sharing unit missed the clock before repair (-112 ps
        at ``freq``). The lanes' health reaches the transfer gate late in
@@ -839,3 +844,55 @@ so.
        after the monitor publishes it.
      - The ci tests of the 2 + 1 build run with it, but no test checks the
        value of ``MSE``. ``make synth`` was not run on this RTL: open
+   * - D1
+     - A locked lane whose partner steps by +0.25 UI and back
+       (``timing_step_quarter_*``). With the target's levels about 30% of
+       the tentative decisions are wrong 0.25 UI early, where the
+       equalized pulse is about 0.78 on the main cursor and 0.79 on the
+       post-cursor, and the detector's mean reverses 0.21 to 0.22 UI early
+       and is weak past 0.25 UI late. The lane then sits off the eye centre
+       until the large-error average takes its lock down, at 3 to 6 of 8
+       steps.
+     - Medium
+     - The timing branch decides every chain with three pulse models,
+       the target and the target with 3/16 of a level moved between the
+       main cursor and the post-cursor either way, and takes each beat's
+       decisions from the model whose averaged fit is best, with the late
+       model preferred by one LSB per symbol and a model kept only while
+       it also fits the last beat better than the target. The errors stay
+       against the target's levels. The choice lags the decisions by three
+       beats, the round trip stays at 5 beats, and the decision stage now
+       holds three sets of passes. At P = 16 it still meets the clock
+       before repair (+23 ps at ``pd``, +204 ps before the models).
+     - ``slicer_*`` (the choice of every beat against the testbench's
+       model, every model chosen), ``timing_scurve_*``,
+       ``timing_step_quarter_*``, the ``timing_*`` ci tests and the long
+       suite, synthesis of ``ajr_slicer_p16``. Synthesis at P = 160 and
+       the shipped build: open
+   * - D2
+     - With the decisions right far from the eye centre, G measures the
+       fall of the main cursor rather than the gain, and the gain-error
+       correction added several times its normal size to the pull of a
+       quarter-UI excursion. The integrator then took up so much frequency
+       that the lane overshot the step back and slipped one UI (3 of 8
+       steps in ``timing_step_quarter_p32``).
+     - Medium
+     - The correction is held within 64 per 16 positions, about twice its
+       value at the lock point. An AGC gain more than about 4% low is then
+       corrected only in part (one code of phase for 8%).
+     - ``cdr_*`` against their model with the limit,
+       ``timing_step_quarter_*``, ``timing_gain_sweep``
+   * - D3
+     - With D1 and D2 the detector pulls at up to 400 per 16 positions a
+       quarter UI off the eye centre, and the integrator took up enough
+       frequency on a +0.25 UI step at P = 160 to carry the lane about a
+       quarter UI past the centre, where the large-error average took the
+       lock down (5 of 8 steps in ``timing_step_quarter_p160``, no slip).
+     - Medium
+     - The integrator takes the corrected detector limited to 256 per 16
+       positions. The proportional path and the lock detector take it
+       unlimited. The limit sits in the registered stage that also shifts
+       the integral term, which has not been synthesized with it.
+     - ``cdr_*`` against their model with the limit (the model without it
+       fails), ``timing_step_quarter_*``, ``timing_gain_sweep``, the long
+       suite
