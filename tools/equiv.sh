@@ -1,22 +1,24 @@
 #!/usr/bin/env bash
-# Equivalence of one netlist with its RTL, with eqcheck:
-#   tools/equiv.sh TOP FILE-LIST NETLIST STAGES-DIR OUT-DIR LIBERTY...
-# Writes the reference with gatesyn ref, the job file and the verdict to OUT-DIR.
-# eqcheck refuses inputs in its working folder and paths through symbolic
-# links, so the inputs are copied one folder below a real OUT-DIR. Exit 0 only
-# on a proved equivalence; every other exit of eqcheck (2 is no answer) fails.
+# Equivalence of a routed netlist with its RTL, with eqcheck, in two jobs:
+#   tools/equiv.sh TOP FILE-LIST SYNTH-NETLIST ROUTED-NETLIST STAGES-DIR OUT-DIR LIBERTY...
+# The RTL is proved against the synthesized netlist with registers free and the synthesis
+# stages as hints, and the synthesized netlist against the routed one register by register. A
+# single job from the RTL to the routed timing branch at P = 160 found no answer in 20 minutes.
+# eqcheck refuses inputs in its working folder and paths through symbolic links, so the inputs
+# are copied one folder below a real folder. Exit 0 only if both jobs prove equivalence.
 set -euo pipefail
 
 top=$1
 list=$2
-netlist=$3
-stages=$4
-out=$5
-shift 5
+synth_netlist=$3
+routed_netlist=$4
+stages=$5
+out=$6
+shift 6
 libs=("$@")
 
 rm -rf "$out"
-mkdir -p "$out/in"
+mkdir -p "$out/synthesis/in" "$out/layout/in"
 out=$(realpath "$out")
 
 # Sources of the list, nested lists included, without the macro models
@@ -37,40 +39,57 @@ read_list() {
 read_list "$list"
 
 lib_args=()
+lib_list=""
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
+  lib_list+="${lib_list:+, }'$lib'"
 done
-gatesyn ref --top "$top" "${lib_args[@]}" -o "$out/in/ref.v" --findings "$out/findings.txt" \
-  "${sources[@]}" >"$out/ref.log" 2>&1
+gatesyn ref --top "$top" "${lib_args[@]}" -o "$out/synthesis/in/ref.v" \
+  --findings "$out/synthesis/findings.txt" "${sources[@]}" >"$out/synthesis/ref.log" 2>&1
 
-cp "$netlist" "$out/in/net.v"
-cp -r "$stages" "$out/in/st"
+cp "$synth_netlist" "$out/synthesis/in/net.v"
+cp -r "$stages" "$out/synthesis/in/st"
+cp "$synth_netlist" "$out/layout/in/synth.v"
+cp "$routed_netlist" "$out/layout/in/net.v"
+cp "$out/synthesis/in/ref.v.boxes" "$out/layout/in/boxes"
 
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
-  printf "liberty_files: ["
-  sep=""
-  for lib in "${libs[@]}"; do
-    printf "%s'%s'" "$sep" "$lib"
-    sep=", "
-  done
-  echo "]"
-  echo "mode: replace"
-  echo "golden_x: free"
-  echo "coarse_cells: true"
-  echo "clock: ['clk']"
-  echo "hints: ['in/st']"
-  echo "report_json: 'report.json'"
-  echo "budget_wall_s: ${EQUIV_WALL_S:-1200}"
-} >"$out/job.yaml"
+cat >"$out/synthesis/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/st']
+report_json: 'report.json'
+budget_wall_s: ${EQUIV_WALL_S:-1200}
+EOF
 
-cd "$out"
-status=0
-eqcheck --config job.yaml >eqcheck.log 2>&1 || status=$?
-verdict=$(grep -o 'Verdict: [A-Z ]*' eqcheck.log | tail -1 || true)
-echo "equivalence $top exit $status ${verdict:-no verdict}" | tee verdict.txt
-exit "$status"
+cat >"$out/layout/job.yaml" <<EOF
+input_paths:
+  - ['in/synth.v', 'in/boxes']
+  - ['in/net.v', 'in/boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_list]
+mode: strict
+clock: ['clk']
+report_json: 'report.json'
+budget_wall_s: ${EQUIV_WALL_S:-1200}
+EOF
+
+# Both jobs run, so a failed first job still leaves the second one's answer
+result=0
+: >"$out/verdict.txt"
+for part in synthesis layout; do
+  status=0
+  (cd "$out/$part" && eqcheck --config job.yaml >eqcheck.log 2>&1) || status=$?
+  verdict=$(grep -o 'Verdict: [A-Z-]*' "$out/$part/eqcheck.log" | tail -1 || true)
+  echo "equivalence $top $part exit $status ${verdict:-no verdict}" | tee -a "$out/verdict.txt"
+  ((status == 0)) || result=1
+done
+exit "$result"
