@@ -262,7 +262,7 @@ pnr-unit: $(BUILD)/pnr/design.f
 	  PNR_MACROS=$(if $(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),1,0) \
 	  WORK_HOME=$(PNR_DIR)/$(PNR_UNIT)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
-	$(EQUIV) $(PNR_UNIT) $(BUILD)/pnr/design.f \
+	$(EQUIV) $(PNR_UNIT) $(BUILD)/pnr/design.f $(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
 	  $(PNR_DIR)/$(PNR_UNIT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v \
 	  $(PNR_DIR)/$(PNR_UNIT)/stages $(PNR_DIR)/$(PNR_UNIT)/equiv $(SLOW_LIBS) $(MACRO_LIBS)
 

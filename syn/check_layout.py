@@ -14,6 +14,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+EQUIVALENCE_PARTS = ("synthesis", "layout")
 
 # Every unit that is laid out, with the size it is laid out at
 UNITS = {
@@ -183,17 +184,28 @@ def check_unit(folder, unit):
     counts = check_port_delays(base, unit, problems)
     row["ports"] = "missing" if counts is None else f"{counts[0] - counts[1]}/{counts[0]}"
 
-    # Equivalence of the routed netlist
+    # Equivalence of the routed netlist, as the RTL against the synthesized netlist and that
+    # against the routed one. Both parts must be there and pass.
     lines = read_lines(f"{folder}/{unit}/equiv/verdict.txt", problems)
-    row["equiv"] = "missing"
+    exits = {}
     for line in lines or []:
-        match = re.fullmatch(r"equivalence (\S+) exit (\d+) (.*)", line)
-        if not match or match.group(1) != unit:
+        match = re.fullmatch(r"equivalence (\S+) (\S+) exit (\d+) (.*)", line)
+        if not match or match.group(1) != unit or match.group(2) not in EQUIVALENCE_PARTS:
             problems.append(f"unparsed line in verdict.txt: {line}")
             continue
-        row["equiv"] = "proved" if match.group(2) == "0" else f"exit {match.group(2)}"
-        if match.group(2) != "0":
-            problems.append(f"equivalence not proved (exit {match.group(2)})")
+        exits[match.group(2)] = match.group(3)
+    for part in EQUIVALENCE_PARTS:
+        if part not in exits:
+            problems.append(f"no verdict of the {part} part of the equivalence")
+        elif exits[part] != "0":
+            problems.append(f"equivalence of the {part} part not proved (exit {exits[part]})")
+    if lines is None:
+        row["equiv"] = "missing"
+    elif all(exits.get(part) == "0" for part in EQUIVALENCE_PARTS):
+        row["equiv"] = "proved"
+    else:
+        row["equiv"] = " ".join(f"{part} {'exit ' + exits[part] if part in exits else 'missing'}"
+                                for part in EQUIVALENCE_PARTS)
     return row, problems
 
 
