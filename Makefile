@@ -230,6 +230,13 @@ PNR_DIR = $(abspath $(BUILD))/pnr
 # Threads of each unit's synthesis and layout. Units run one at a time.
 PNR_CORES ?= 4
 
+# Wall budget in seconds of each of the two equivalence jobs of a unit. The
+# timing branch's RTL took 50 minutes to prove against its synthesized netlist
+# at P = 160, so it and the whole detector get two hours.
+PNR_EQUIV_WALL ?= 1200
+PNR_EQUIV_WALL_ajr_slicer ?= 7200
+PNR_EQUIV_WALL_ajr_mlse ?= 7200
+
 pnr: $(BUILD)/pnr/design.f
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@status=0; \
@@ -262,7 +269,8 @@ pnr-unit: $(BUILD)/pnr/design.f
 	  PNR_MACROS=$(if $(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),1,0) \
 	  WORK_HOME=$(PNR_DIR)/$(PNR_UNIT)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
-	$(EQUIV) $(PNR_UNIT) $(BUILD)/pnr/design.f $(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
+	EQUIV_WALL_S=$(or $(PNR_EQUIV_WALL_$(PNR_UNIT)),$(PNR_EQUIV_WALL)) \
+	  $(EQUIV) $(PNR_UNIT) $(BUILD)/pnr/design.f $(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
 	  $(PNR_DIR)/$(PNR_UNIT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v \
 	  $(PNR_DIR)/$(PNR_UNIT)/stages $(PNR_DIR)/$(PNR_UNIT)/equiv $(SLOW_LIBS) $(MACRO_LIBS)
 
