@@ -256,6 +256,20 @@ module ajr_lane #(
       .out_data(det_data)
   );
 
+  // Registered signal detect
+  // Clock recovery, the health monitor and the lane's health take the ADC's valid from a
+  // register. The valid arrives with the full input delay, the health reaches frequency sharing
+  // in the same beat, and in clock recovery the valid starts the loop's sums.
+  logic signal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signal_q <= 1'b0;
+    end else begin
+      signal_q <= adc_valid;
+    end
+  end
+
   // Clock recovery
   ajr_cdr #(
       .CFG(CFG)
@@ -264,7 +278,7 @@ module ajr_lane #(
       .rst_n(rst_n),
       .soft_reset(soft_reset),
       .cdr_run(cdr_run),
-      .signal_detect(adc_valid),
+      .signal_detect(signal_q),
       .kp_shift(setting.cdr_kp_shift),
       .ki_shift(setting.cdr_ki_shift),
       .lock_thresh(setting.cdr_lock_thresh),
@@ -282,18 +296,6 @@ module ajr_lane #(
   );
 
   // Health monitor
-  // The monitor and the lane's health take the ADC's valid from a register. The valid arrives
-  // with the full input delay, and the health reaches frequency sharing in the same beat.
-  logic signal_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      signal_q <= 1'b0;
-    end else begin
-      signal_q <= adc_valid;
-    end
-  end
-
   logic marker_lock_next;
   logic good_marker;
   logic crc_error;
@@ -467,6 +469,13 @@ module ajr_lane #(
     @(posedge clk) disable iff (!rst_n) (phase_alarm || !quality_ok) |-> !good_now;
   endproperty
   assert property (p_alarm_lowers_good);
+
+  // Clock recovery takes signal detect from a register, so it stops tracking two cycles after
+  // the ADC's valid falls
+  property p_signal_loss_stops_tracking;
+    @(posedge clk) disable iff (!rst_n) !adc_valid |-> ##2 !tracking;
+  endproperty
+  assert property (p_signal_loss_stops_tracking);
 
   // Good marker and bad marker never in one beat
   property p_marker_verdict_exclusive;
