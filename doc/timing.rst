@@ -540,46 +540,55 @@ Every unit is laid out at its shipped size, with two exceptions:
 
 The shipped build (15,455,662 cells in the synthesis run on 5b7ef6a), one
 lane (1.4 million) and the one-lane top at P = 32 (674,307) have no layout.
-The large units went as follows. The flow's time and peak memory are summed
-from its own stage logs and leave out synthesis and the equivalence proof.
+The large units went as follows, each in its own run of ``make pnr-unit``
+on four threads, on the RTL of the commit given. The flow's time and peak
+memory are summed from its own stage logs and leave out synthesis and the
+equivalence proof.
 
-============== ========= ======== ========== ======= ====== =================
-Unit           Cells in  Cells    Last stage Flow    Peak   Result
-               synthesis after               (min)   (GB)
-                         layout
-============== ========= ======== ========== ======= ====== =================
-ajr_mlse_block 103,377   116,343  final      4.2     1.6    passes
-ajr_slicer     341,704   398,656  final      46.3    5.4    timing met, no
-                                                            equivalence
-                                                            answer
-ajr_ffe        267,051   428,695  final      33.5    5.3    passes
-ajr_mlse       987,490                                      not tried
-============== ========= ======== ========== ======= ====== =================
+============== ======= ========= ======== ============ ====== ====== ==================
+Unit           RTL     Cells in  Cells    Last stage   Flow   Peak   Result
+                       synthesis after                 (min)  (GB)
+                                 layout
+============== ======= ========= ======== ============ ====== ====== ==================
+ajr_mlse_block e975c27 103,377   116,343  final        4.5    1.5    passes
+ajr_ffe        d5a3afa 267,051   428,695  final        23.9   5.2    passes
+ajr_slicer     0bff786 341,704   398,656  final        46.3   5.4    timing met, no
+                                                                     equivalence answer
+ajr_mlse       d5a3afa 987,490            3_5_place_dp 24.1   6.3    stopped in the
+                                                                     clock tree stage
+============== ======= ========= ======== ============ ====== ====== ==================
 
-The timing branch and the FFE ran while the machine was shared with other
-jobs, so their times are long. The detector block ran with less beside it.
-Memory grew in step with the cells, at 13 to 14 MB per thousand cells after
-layout.
+The machine was shared with other jobs during each of these runs, so the
+times are long. Memory grew in step with the cells, at 12 to 14 MB per
+thousand cells after layout.
 
-The FFE's first run was stopped in the router, 37 minutes after its
-synthesis started, by the system's out-of-memory handling, while the flow
-held 4.0 GB and other jobs the rest of the machine's memory. Its placement,
-clock tree and global route had finished, with 46,437 hold buffers added in
-the global route's repair. The router was then run again from the saved
-global route with the same settings, and the layout finished. The table
-gives the stages of the first run up to the global route and the second
-run from the router on. Its routed netlist was then proved equal to its
-RTL (about six minutes). The layout at P = 32 stays in the table below.
+The FFE was laid out again in one run, from synthesis to the end of its
+proof, with no restart. It took 30.5 minutes in all, at a peak of 5.5 GB,
+of which the two parts of its proof took 161 s and 10 s. Synthesis gave the
+same 267,051 cells as before, and the layout gave the same cell count and
+the same slacks at both corners as the earlier layout on 0bff786. That
+earlier run had been stopped in the router by the system's out-of-memory
+handling, while other jobs held most of the machine's memory, and was
+finished by running the router again from its saved global route.
 
-The timing branch meets setup and hold at both corners, with every net
-routed and no DRC violation, but its equivalence proof ran out of its 20
-minutes without an answer (exit 2), so ``make pnr`` fails on it. The proof
-has not been run with a longer budget.
+The timing branch of d5a3afa (626,613 cells in synthesis, many more than
+the 341,704 of 0bff786, since it now starts from the ADC samples) has not
+been laid out. Only the first part of its equivalence proof has run on it
+(see below).
 
-The whole detector was not tried. At 14 MB per thousand cells, its
-987,490 cells in synthesis (about 1.1 million after layout) would need
-about 16 GB, more than one job could take beside the others on the 24 GB
-machine that ran these layouts.
+The whole detector was tried once. Synthesis gave 987,490 cells in about
+five minutes at about 6.5 GB. Placement finished 24 minutes into the flow
+(global placement alone took 12.4 minutes and 6.3 GB), and the clock tree
+stage then ran for 22 minutes, at about 7 GB and with its timing repair
+still under way, when the run was stopped, 52 minutes after it started.
+It was stopped for time, not for memory. The routing stages had
+not begun, the machine then had 4 to 6 GB free beside the other jobs, and
+at the pace of its placement the rest of the flow would have taken more
+than another hour. No second attempt was made, so the router's peak memory
+for the whole detector is not known. At 14 MB per thousand cells it would
+be near 16 GB. The detector therefore stays laid out as one sliding block,
+whose boundary inside the detector the design chapter's rule for signals
+between units covers, as the list above explains.
 
 The deskew lane carries the SRAM macros of the deskew buffer (eleven
 fakeram7 128 x 64 macros at P = 160), which the flow places with a halo of
@@ -594,78 +603,140 @@ repair stops once it has added 20% more instances, so these two units and
 the eye histogram get a second hold repair with the whole budget after the
 clock tree (``syn/layout_hold.tcl``).
 
+Equivalence
+~~~~~~~~~~~
+
+Each routed netlist is proved equal to the RTL of its unit in two parts.
+The first proves the RTL against the synthesized netlist, with registers
+free (mode replace) and the stages of the unit's synthesis as hints, so a
+register that synthesis merges, removes or ties to a constant still
+passes. The second proves the synthesized netlist against the routed one
+register by register (mode strict). Layout adds buffers, resizes cells and
+builds the clock and reset trees, but it keeps every register, so this part
+only compares the logic between paired registers. Once it passes, every
+register of the routed netlist acts as its twin in the synthesized one, and
+the two parts together make the same claim as one proof in mode replace
+from the RTL to the routed netlist. Both parts run on every unit, and the
+layout check fails unless both pass. Each part may take 1,200 s, and those
+of the timing branch and the whole detector 7,200 s (``PNR_EQUIV_WALL`` in
+the Makefile). A proof that ends without an answer fails.
+
+Until this change each unit was proved in one job from its RTL to its
+routed netlist. The timing branch laid out on 0bff786 had no answer from
+that job in its 20 minutes (exit 2), so ``make pnr`` failed on it. We
+measured the parts on the timing branch of d5a3afa, whose routed netlist
+at P = 160 does not exist yet:
+
+=============================== ========= ========== =========== ============
+Job                             Cells in  Wall (s)   Peak (GB)   Verdict
+                                synthesis
+=============================== ========= ========== =========== ============
+P = 16, one job to the routed   70,657    190        2.4         proved
+netlist
+P = 16, first part              70,657    257        2.5         proved
+P = 16, second part             70,657    29         0.6         proved
+P = 160, first part             626,613   2,989      4.6         proved
+P = 160, first part with three  626,613   862        5.7         no answer
+inner stages named as hints
+=============================== ========= ========== =========== ============
+
+The P = 16 build is ``ajr_slicer_p16``. Its single job ran in ``make
+pnr-unit``, and the other rows were run outside make with the job files
+that ``tools/equiv.sh`` writes. The P = 160 rows had three threads, a memory
+budget of 6 GB and a wall budget of 3,000 s (3,600 s for the last), and
+ran beside other jobs.
+
+At P = 160 the first part alone took 2,989 s, so a single job with 1,200 s
+could not have answered, whatever the layout added. The budget was the
+main cause. The hints are the second. At P = 16 synthesis writes a hints
+file that names the register ladder and three inner stages (cells, adders
+and mapped), but at P = 160 it names the ladder alone, and the proof
+reported that its time or memory ran short while it read even that. A
+hints file written to name the three stages as well made the proof worse: it
+dropped the ladder and ran out of its 6 GB after 862 s. The proof that
+passed had the synthesis's own hints and 11 s of its budget left, which is
+why the timing branch now has two hours. The second part costs little in
+every unit so far, with clock recovery's two parts taking 60 s and 5 s in
+its run of ``make pnr-unit`` on d5a3afa.
+
+The second part was checked once against a planted fault, on a copy
+of the routed netlist of ``ajr_slicer_p16`` with one AND gate swapped for
+an OR gate: the job found the difference at the carry-save registers behind
+it and failed (exit 1).
+
+Results
+~~~~~~~
+
 The check ``syn/check_layout.py`` holds the list of units and the size each
 is laid out at. For each unit it reads the per-corner slack and routing
 report that the flow's final hook writes, the router's DRC count and report,
-the port delays of the final constraints (``6_final.sdc``) and the
-equivalence verdict. It fails on a missing report or section, an unparsed
-line, a negative setup or hold slack, an unrouted net, a DRC violation, a
-port without both a minimum and a maximum delay, or an equivalence that
-was not proved. It also prints the flow's wall time, its peak memory and
-the last stage that finished, summed and taken from the stage logs.
+the port delays of the final constraints (``6_final.sdc``) and the verdicts
+of both parts of the equivalence proof. It fails on a missing report or
+section, an unparsed line, a negative setup or hold slack, an unrouted net,
+a DRC violation, a port without both a minimum and a maximum delay, or a
+part of the proof that did not pass. It also prints the flow's wall time,
+its peak memory and the last stage that finished, summed and taken from the
+stage logs.
 
-The figures below were measured by ``make pnr`` (slack in ps, after
-extraction, with recovery and removal from ``rst_n`` counted with setup and
-hold). Every port of every unit has both
-its minimum and its maximum delay.
+The figures below were measured by ``make pnr`` or ``make pnr-unit`` with
+``PNR_UNIT`` set to the unit, on the RTL of the commit given (slack in ps,
+after extraction, with recovery and removal from ``rst_n`` counted with
+setup and hold). Every port of every unit has both its minimum and its
+maximum delay. The proof column gives the result of the two-part proof,
+or for the timing branch of 0bff786 that of the earlier single job.
 
-================= =================== ======= ====== ======== ======= ======== ======= ======== === ===========
-Unit              Size                Cells   Macros WC setup WC hold BC setup BC hold Unrouted DRC Equivalence
-================= =================== ======= ====== ======== ======= ======== ======= ======== === ===========
-ajr_lane_mgr      shipped             3,992   0      +194.4   +10.1   +620.8   +7.4    0        0   proved
-ajr_freq_share    shipped             1,610   0      +635.5   +68.8   +831.7   +10.6   0        0   proved
-ajr_health        shipped             5,604   0      +407.9   +25.4   +1,259.2 +39.2   0        0   proved
-ajr_marker        shipped             14,043  0      +671.3   +20.3   +847.1   +7.8    0        0   proved
-ajr_cdr           shipped             11,337  0      +109.7   +13.2   +1,101.9 +37.9   0        0   proved
-ajr_xbar          shipped             42,163  0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   proved
-ajr_csr           shipped             30,400  0      +1,240.7 +86.6   +1,669.3 +45.1   0        0   proved
-ajr_adapt         shipped             11,613  0      +943.3   +25.2   +1,519.1 +19.2   0        0   proved
-ajr_frontend      shipped             41,175  0      +898.0   +71.5   +1,491.4 +33.0   0        0   proved
-ajr_deskew_lane   shipped             7,604   11     +851.9   +20.9   +933.6   +25.4   0        0   proved
-ajr_eye_hist      shipped             32,143  0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   proved
-ajr_mlse_block    shipped             116,343 0      +714.2   +47.6   +1,412.9 +14.9   0        0   proved
-ajr_ffe_p32       P = 32, 8 taps      40,731  0      +722.8   +54.0   +1,408.0 +48.1   0        0   proved
-ajr_ffe           shipped             428,695 0      +338.4   +48.8   +1,236.5 +31.2   0        0   proved
-ajr_slicer        shipped             398,656 0      +114.9   +51.3   +1,104.2 +22.0   0        0   no answer
-ajr_deskew_p32_l2 2 + 1 lanes, P = 32 7,171   9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   proved
-================= =================== ======= ====== ======== ======= ======== ======= ======== === ===========
+================= =================== ======= ======= ====== ======== ======= ======== ======= ======== === =========
+Unit              Size                RTL     Cells   Macros WC setup WC hold BC setup BC hold Unrouted DRC Proof
+================= =================== ======= ======= ====== ======== ======= ======== ======= ======== === =========
+ajr_lane_mgr      shipped             d5a3afa 3,992   0      +194.4   +10.1   +620.8   +7.4    0        0   two parts
+ajr_freq_share    shipped             d5a3afa 1,520   0      +664.4   +36.0   +1,354.6 +6.8    0        0   two parts
+ajr_health        shipped             e975c27 8,740   0      +432.9   +35.8   +1,276.5 +39.8   0        0   two parts
+ajr_marker        shipped             d5a3afa 14,043  0      +671.3   +20.3   +847.1   +7.8    0        0   two parts
+ajr_cdr           shipped             16d6375 11,698  0      +78.4    +16.0   +1,089.4 +38.9   0        0   two parts
+ajr_xbar          shipped             d5a3afa 42,163  0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   two parts
+ajr_csr           shipped             e975c27 29,852  0      +1,267.5 +67.7   +1,663.5 +45.0   0        0   two parts
+ajr_adapt         shipped             d5a3afa 11,613  0      +943.3   +25.2   +1,519.1 +19.2   0        0   two parts
+ajr_frontend      shipped             d5a3afa 41,602  0      +867.4   +76.7   +1,472.5 +35.6   0        0   two parts
+ajr_deskew_lane   shipped             d5a3afa 7,604   11     +851.9   +20.9   +933.6   +25.4   0        0   two parts
+ajr_eye_hist      shipped             d5a3afa 32,143  0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   two parts
+ajr_mlse_block    shipped             e975c27 116,343 0      +714.2   +47.6   +1,412.9 +14.9   0        0   two parts
+ajr_ffe_p32       P = 32, 8 taps      e975c27 40,731  0      +722.8   +54.0   +1,408.0 +48.1   0        0   two parts
+ajr_ffe           shipped             d5a3afa 428,695 0      +338.4   +48.8   +1,236.5 +31.2   0        0   two parts
+ajr_slicer        shipped             0bff786 398,656 0      +114.9   +51.3   +1,104.2 +22.0   0        0   no answer
+ajr_deskew_p32_l2 2 + 1 lanes, P = 32 e975c27 7,171   9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   two parts
+================= =================== ======= ======= ====== ======== ======= ======== ======= ======== === =========
 
 Cells are counted after layout, with tap cells and the buffers of the
 layout but without fill. The crossbar grows from 16,133 cells in synthesis
-to 42,163 with its 14,918 hold buffers. Each routed netlist is proved equal
-to the RTL of its unit with registers free (mode replace), so a register
-that layout copies or merges still passes. A net counts as routed when it carries a wire.
+to 42,163 with its 14,918 hold buffers. A net counts as routed when it
+carries a wire.
 
-The detector block, the FFE and the timing branch were laid out at their
-shipped size on the RTL of commit 0bff786, each in its own run of ``make
-pnr`` with ``PNR_UNITS`` set to it and four threads. Their RTL has not
-changed since. The timing branch replaces its layout at P = 16 (39,254
-cells), which passed with +339.7 ps of setup slack at the slow corner.
+Every row but the timing branch's was measured on the design as it stands.
+Frequency sharing, the front end, the deskew lane, the detector block and
+the FFE each ran in its own ``make pnr-unit``, and the lane manager, the
+marker unit, the adaptation unit, the crossbar, the eye histogram, the
+two-lane deskew buffer and the reduced FFE in one ``make pnr``, on two
+threads (four for the FFE). Those whose RTL had not changed since their
+last layout gave the same cell counts and slacks as before, to the tenth
+of a picosecond. The health monitor and the register block were laid out
+again in one ``make pnr`` on e975c27, after the health monitor's
+error-energy check and its register were merged, and clock recovery in
+``make pnr-unit`` on 16d6375, after its registered signal detect and split
+sums of F were merged. The timing branch's row is of 0bff786, laid out in
+its own run of ``make pnr`` on four threads. Its RTL has changed since, so
+that row does not describe the design as it stands.
 
-The register block, frequency sharing, the deskew lane and the two-lane
-deskew buffer were laid out again on the design as it stands, after the
-register block's decode, the deskew buffer's joining distance and the
-common phase before F is valid were changed, in one run of ``make pnr``
-with ``PNR_UNITS`` set to those four. The lane manager, the health
-monitor, the marker unit, clock recovery and the timing branch were laid
-out on commit 5b7ef6a (whose RTL of the first three equals that of commit
-eb777a6, where they ran), and their RTL has not changed since. The other
-five rows were measured on the RTL of commit d4eb7c5, and their RTL has not
-changed since, apart from the crossbar's new assertions, which synthesis
-does not read. Before that, the
-table was gathered in one ``make pnr`` over the first thirteen units,
-a second run over the four units that had failed in it, after their
+Earlier, the table was gathered in one ``make pnr`` over the first thirteen
+units, a second run over the four units that had failed in it, after their
 settings were changed (the settings of the other nine did not change), and
-a third run over the two-lane deskew buffer, which was added last. In
-the first run the adaptation unit's 2,424 pins did not fit on the edge of
-its core at 45% utilization, and with the flow's hold repair alone the
-crossbar missed hold by 72.7 ps at the slow corner and 15.6 ps at the fast
-one, and the deskew lane by 17.0 ps at the slow corner (on the write data
-of a macro). The eye histogram's first try stopped on a wrong option of
-the second hold repair. The check was then run over every unit with the
-target's own command. On three threads, a unit took one to six minutes to
-lay out after synthesis, and its equivalence proof 20 seconds to three
-minutes, except clock recovery, which took 15 minutes.
+a third run over the two-lane deskew buffer, which was added last. In the
+first run the adaptation unit's 2,424 pins did not fit on the edge of its
+core at 45% utilization, and with the flow's hold repair alone the crossbar
+missed hold by 72.7 ps at the slow corner and 15.6 ps at the fast one, and
+the deskew lane by 17.0 ps at the slow corner (on the write data of a
+macro). The eye histogram's first try stopped on a wrong option of the
+second hold repair. On two to four threads, a unit other than the large
+ones took one to six minutes to lay out after synthesis.
 
 Gate-level simulation
 ---------------------
@@ -758,10 +829,15 @@ Known limits
 * No whole block is laid out, not even the smallest top (one lane at
   P = 32, 674,307 cells), so no layout covers a path between units. The
   detector is laid out as one of its ten sliding blocks, so its window and
-  output registers have no layout, and the whole detector was not tried.
-  The whole deskew buffer is laid out at the size of the two-lane build.
-* The timing branch's routed netlist at its shipped size has no
-  equivalence answer.
+  output registers have no layout. The whole detector was tried once and
+  stopped in its clock tree stage, so its routing and its peak
+  memory are not known. The whole deskew buffer is laid out at the size
+  of the two-lane build.
+* The timing branch as it stands has no layout. Its RTL was proved against
+  its synthesized netlist at P = 160 only outside make, in 2,989 s of a 3,000 s
+  budget, and the second part of its proof has not run. The layout at
+  P = 160 in the table is of 0bff786 and has no equivalence answer, so
+  ``make pnr`` has not yet passed on the timing branch.
 * The top-level netlist runs from x in four states only through reset,
   random ADC words and register reads. The bench's test on it runs in two
   states.
