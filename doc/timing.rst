@@ -644,7 +644,9 @@ The P = 16 build is ``ajr_slicer_p16``. Its single job ran in ``make
 pnr-unit``, and the other rows were run outside make with the job files
 that ``tools/equiv.sh`` writes. The P = 160 rows had three threads, a memory
 budget of 6 GB and a wall budget of 3,000 s (3,600 s for the last), and
-ran beside other jobs.
+ran beside other jobs. Wall times move a good deal with the load: a later
+``make pnr-unit`` of ``ajr_slicer_p16`` on the same RTL, with less beside
+it, took 58 s for the first part and 4 s for the second.
 
 At P = 160 the first part alone took 2,989 s, so a single job with 1,200 s
 could not have answered, whatever the layout added. The budget was the
@@ -702,6 +704,7 @@ ajr_eye_hist      shipped             d5a3afa 32,143  0      +1,427.8 +53.6   +1
 ajr_mlse_block    shipped             e975c27 116,343 0      +714.2   +47.6   +1,412.9 +14.9   0        0   two parts
 ajr_ffe_p32       P = 32, 8 taps      e975c27 40,731  0      +722.8   +54.0   +1,408.0 +48.1   0        0   two parts
 ajr_ffe           shipped             d5a3afa 428,695 0      +338.4   +48.8   +1,236.5 +31.2   0        0   two parts
+ajr_slicer_p16    P = 16, 8 taps      16d6375 79,515  0      +794.6   +55.9   +1,440.9 +23.3   0        0   two parts
 ajr_slicer        shipped             0bff786 398,656 0      +114.9   +51.3   +1,104.2 +22.0   0        0   no answer
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 e975c27 7,171   9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   two parts
 ================= =================== ======= ======= ====== ======== ======= ======== ======= ======== === =========
@@ -711,7 +714,8 @@ layout but without fill. The crossbar grows from 16,133 cells in synthesis
 to 42,163 with its 14,918 hold buffers. A net counts as routed when it
 carries a wire.
 
-Every row but the timing branch's was measured on the design as it stands.
+Every row but that of the shipped timing branch was measured on the design
+as it stands.
 Frequency sharing, the front end, the deskew lane, the detector block and
 the FFE each ran in its own ``make pnr-unit``, and the lane manager, the
 marker unit, the adaptation unit, the crossbar, the eye histogram, the
@@ -722,8 +726,9 @@ of a picosecond. The health monitor and the register block were laid out
 again in one ``make pnr`` on e975c27, after the health monitor's
 error-energy check and its register were merged, and clock recovery in
 ``make pnr-unit`` on 16d6375, after its registered signal detect and split
-sums of F were merged. The timing branch's row is of 0bff786, laid out in
-its own run of ``make pnr`` on four threads. Its RTL has changed since, so
+sums of F were merged. The timing branch at P = 16 ran in ``make pnr-unit`` on
+16d6375. The timing branch's shipped row is of 0bff786, laid out in its
+own run of ``make pnr`` on four threads. Its RTL has changed since, so
 that row does not describe the design as it stands.
 
 Earlier, the table was gathered in one ``make pnr`` over the first thirteen
