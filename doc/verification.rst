@@ -304,6 +304,29 @@ top_relock                      ci              A marker-locked payload lane tha
                                                 and every lane is clean again within 4 marker
                                                 periods. Health settings at their reset values,
                                                 strict scoreboard
+top_step_sweep,                 ci, long        One lane's sampling phase steps by +0.125 UI, back,
+top_step_sweep_low_snr,         (``_master``)   then -0.125 UI and back, and the same at 0.25 and
+top_step_sweep_master,                          0.375 UI, at 26 dB (strict) and 19.45 dB
+top_step_sweep_master_low_snr                   (``_low_snr``). The lane is a payload lane that is
+                                                not the master, or in ``_master`` the master after
+                                                it has been moved onto logical lane 0. Each step is
+                                                a shot, checked as described below
+top_step_marker                 ci              Quarter-UI steps and their steps back, with the first
+                                                stepped ADC word 2 words before, on and 2 words
+                                                after the word that holds the first symbol of one
+                                                of the lane's markers, 26 dB
+top_step_swap                   ci              Quarter-UI steps and their steps back, each followed
+                                                by a software bank load (the model's taps, α one
+                                                LSB from the active value) whose first word on the
+                                                new bank comes 2, 12 and 48 beats after the first
+                                                stepped word. The first ``BANK_CTRL`` read after
+                                                the commit must find the swap done and the new α
+                                                active, 26 dB
+top_step_train,                 ci              Steps faster than the loop settles: eight steps of
+top_step_train_low_snr                          alternately +0.25 and -0.25 UI, 16 beats apart,
+                                                three steps of 0.125 UI 24 beats apart each way and
+                                                back, and quarter-UI steps taken back after 64
+                                                beats, at 26 and 19.45 dB
 top_one_lane_left               ci              Every lane but one loses its signal
 top_master_fail_step            ci              A 100 ppm frequency step while the master lane loses
                                                 its signal, with the master first moved onto the
@@ -417,6 +440,54 @@ top_lock_time                   long            Cold lock within 30,000 beats at
                                                 lane has relocked on two markers, longer than any
                                                 gap between reads
 =============================== =============== =======================================================
+
+The ``top_step_*`` tests share one way of checking a shot, which is one
+step or a group of steps of the lane's sampling offset. The bench changes
+the model's offset between two ADC words, and every output word is checked
+by the scoreboard as usual. For each shot the bench also requires:
+
+* The lane's code, averaged over 512 beats before the first step and over
+  the last 512 beats of the shot, moves by -64 codes per UI of net offset,
+  within 4 codes. A shot that the lane need not ride (a 0.375 UI step or a
+  train) may instead slip by one whole UI either way, never by more,
+  because after a CDR lock loss the frequency is held and the proportional
+  path alone takes the lane to the nearest stable point (lane loops
+  chapter, "Acquisition"). Every step test runs at 0 ppm, where a locked
+  lane's code holds still between steps. With a frequency offset the code
+  moves throughout and this check fails (in a hand run at +200 ppm the
+  code moved 3,817 to 5,182 codes in each shot).
+* On a single step of at most 0.25 UI the lane keeps its CDR lock (case
+  V18 of the design review). After any lock loss it locks again within
+  3,000 beats, the seeded lock target.
+* The lane leaves no erased beat after its deadline and none in the 1,000
+  or more beats from the deadline to the end of the shot. The deadline is
+  the later of the last step plus the closed-eye latency (10 beats at
+  K = 8), two marker periods, 41 beats to the deskew buffer, the lane's
+  delay, 2 beats of read and 8 of output registers, and the last CDR lock
+  loss plus 3,000 beats and the same two marker periods and path. This is
+  the rule of "Bonded output" that a lane taken down by a check is erased
+  until it has locked on two good markers and rejoined at the group's
+  read, and that after a lock loss it waits for a good marker taken with
+  CDR lock.
+* No other lane is erased during the shot, except in ``_master`` when the
+  master lost its lock or stepped by more than 0.25 UI. The common phase
+  then follows the master, so the other lanes' phase watches may fire, and
+  they must meet the same deadline.
+* At 19.45 dB the scoreboard counts symbol errors and fails a word with
+  more than a quarter of its symbols wrong. The shot also fails when more
+  than 32 wrong symbols (a word's worth) leave unflagged on the lane within
+  256 beats plus the path of any step. The channel's own error events,
+  at about one symbol in 10^4, left up to 10 in the 512 beats before a
+  step.
+
+Each shot prints the code's movement, the CDR and marker lock falls and
+rises, the erased span against the deadline, the unflagged wrong symbols
+near the steps and in the 512 beats before, the worst word near the steps
+and elsewhere, the lane's lock-loss, bad-marker and alignment counters,
+and the alarms in ``LANE_STATUS`` 1,000 beats after the step. In
+``_master`` a step that takes the master down hands the role to another
+lane, and the bench moves it back (``PREF_MASTER`` and 200 beats of soft
+reset of the new master) before the next shot.
 
 The names of the tests on the larger builds end in the build (``_l4``,
 ``_l8``). They run the test function of the two-lane test of the same name
@@ -900,12 +971,12 @@ writes the CPU time and memory of every test's build and run to
 ``resources.txt`` in its results folder, and ends with their sum and the
 longest test.
 
-``make mutants`` sets ``FIRST_FAILURE=1`` for the test runner, so the tests
-of a mutant stop at the first test that fails a check. One failing test
-decides the outcome, and a build failure or a time-out does not stop the
-run, so every outcome is the same as with all tests run. The mutants run
-in the team's simulator on their own copies of the design, and each named
-test is first run on an unmutated copy.
+``make mutants`` runs a mutant's tests one at a time, cheapest first, and
+stops at the first test that fails a check. One failing test decides the
+outcome, and a build failure or a time-out does not stop the run, so every
+outcome is the same as with all tests run. The mutants run in the team's
+simulator on their own copies of the design, and each test that killed a
+mutant is then run on an unmutated copy, where it must pass.
 
 The job passed in a fresh clone of commit 5bb4304 on 8 cores in 2,843 s,
 with two shipped-build simulations and a synthesis on the machine for its
@@ -1125,6 +1196,78 @@ the detector's blocks are copied: in ``tb_lane_dut`` at P = 160 (211 MB of
 C++ in all) eight of the ten blocks carry 1.8 MB of functions of their own
 each, 14 MB together.
 
+Unit builds and the side steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tests that differ only in their arguments share a covered build, so a
+setting that only the testbench reads costs a build of its own when it is
+a parameter. Three such pairs now pass the setting at run time or name the
+same design, and one test moved to a smaller beat:
+
+=========================== ==================================================
+Test                        Change
+=========================== ==================================================
+``slicer_noise_p160_t12``   ``+beats=10000`` in place of the parameter
+                            ``BEATS``, so it shares the build of
+                            ``slicer_p160_t12``
+``marker_p32_last_offset``  ``+shift=31`` in place of the parameter ``SHIFT``,
+                            so it shares the build of ``marker_p32``
+``cdr_k32``                 No ``POSITIONS=32``, which is the build's own K at
+                            P = 160, so it shares the build of ``cdr_p160``
+``slicer_p80_t8``           Was ``slicer_p160_t8``. At P = 80 the timing
+                            branch has 16 positions 5 symbols apart, so eight
+                            taps keep the same 6-sample history and two
+                            pre-cursors as at P = 160. The 32 positions of
+                            P = 160 stay checked by ``slicer_p160_t12`` and its
+                            noisy run.
+=========================== ==================================================
+
+The noisy run gives the same count of wrong decisions (125 of 63,904) as
+before, and ``marker_p32_last_offset`` and ``cdr_k32`` print the same logs in
+the team's simulator. The covered builds were measured as ``make test``
+makes them (``COVERAGE=1 dv/run_tests.sh ci PATTERN``, one compile job each),
+under ``taskset -c 2-7`` on the shared machine at a load average of 25 to
+35, so they are higher than on a quiet machine. Before is commit d5a3afa,
+after is 6be8ecb:
+
+============================================ ============== ============
+Covered build                                Before         After
+============================================ ============== ============
+``slicer_p160_t12``                          747 s          not rebuilt
+``slicer_noise_p160_t12``                    747 s          shared
+``slicer_p160_t8``, now ``slicer_p80_t8``    380 s          276 s
+``marker_p32``                               88 s           62 s
+``marker_p32_last_offset``                   73 s           shared
+``cdr_p160``                                 not measured   78 s
+``cdr_k32``                                  not measured   shared
+============================================ ============== ============
+
+The build of ``slicer_p160_t12`` was not measured again on 6be8ecb, since
+its key and its design are those of d5a3afa and only the testbench reads
+the beat count from an argument. The two clock-recovery builds of d5a3afa
+gave the same C++ to the byte (11,353,270 bytes from Verilator with the
+covered build's options), so the build that ``cdr_k32`` no longer makes is
+one ``cdr_p160`` build.
+
+``make mutants`` used to run every named test on an unmutated copy first
+and then each mutant's tests in the order of the longest time-out, which
+put a shipped-size test first in most units. It now runs each mutant's
+tests one at a time, cheapest first, stops at the first kill, and runs only
+the killing tests on an unmutated copy. On d5a3afa the step took 1,217 s of
+CPU time (1,092 s of wall time, three mutants at a time), of which the
+first runs on the unmutated copy took about 260 s and the equivalence
+proofs of the four survivors about 370 s. On 6be8ecb it took
+952 s (3,163 s of wall time, one mutant at a time), of which the mutants'
+tests took about 230 s and the killing tests on the unmutated copy 54 s.
+Both runs gave 24 killed, 4 proved equivalent and 2 waived.
+
+``make lint`` took 156 s of CPU time and ``make elab`` 12 s on d5a3afa.
+Nearly all of the lint is Verilator's conversion of ``ajr_top_p32_l2``
+whole (106 s) and of the lane at the shipped size (41 s), which check
+different things (see "Lint of the shipped build"), so neither changed.
+``make formal`` (``FORMAL_JOBS=2``) took 305 s of CPU time on 6be8ecb, and
+every proof passed.
+
 Current state
 -------------
 
@@ -1179,6 +1322,144 @@ run on the merged design before the CI run: ``top_relock`` passes,
 ``top_marker_reads_l8`` pass, and ``top_phase_step_quarter`` and
 ``_low_snr`` fail as their known issues with the figures of their test
 files.
+
+Runs of the step-shot tests on the error-energy check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made after merging commit 16d6375, which adds the health
+monitor's error-energy check and clock recovery's registered signal detect
+and split sums of F. The widened stable range of the timing detector had
+not been merged. They ran through ``dv/run_tests.sh`` two or three at a
+time on the shared machine. ``top_step_sweep_master_low_snr`` was run with
+the bench of commit 9e12007, whose wait after moving the master no longer
+asks a 19.45 dB link for a clean streak, and the others with the bench of
+the runs below, so their steps land on the same beats. Every test still
+fails, and its test file gives the failure.
+
+=============================== ======== ==================================================
+Test                            CPU run  Change against the runs below
+=============================== ======== ==================================================
+top_step_sweep                  89 s     None: the same shots, the same word with 2 of 32
+                                         symbols wrong at 26 dB and the same slips
+top_step_sweep_low_snr          90 s     The error-energy check takes the lane down on
+                                         every quarter-UI step and one eighth-UI step, and
+                                         no step leaves more than 15 wrong symbols in its
+                                         window. Left: the -0.25 UI step from the
+                                         centre slips one UI, a -0.375 UI step leaves the
+                                         lane erased 12,165 beats against 11,387, and word
+                                         112,682 of logical lane 0 as before
+top_step_sweep_master           136 s    None
+top_step_sweep_master_low_snr   118 s    No step leaves more than 18 wrong symbols in its
+                                         window (worst word 5 of 32). Three quarter-UI steps
+                                         lose lock and slip one UI, and the last +0.375 UI
+                                         step slips two UI. One word of logical lane 0 with
+                                         9 of 32 wrong leaves 2,861 beats before a step
+top_step_marker                 48 s     The +0.25 UI step 2 words after a marker word now
+                                         also leaves the lane erased past its deadline
+                                         (12,383 beats against 11,384)
+top_step_swap                   44 s     None
+top_step_train                  52 s     None: the square wave still walks 7 UI
+top_step_train_low_snr          53 s     The staircases no longer leave wrong symbols near
+                                         the steps. The two shots past their deadline stay
+=============================== ======== ==================================================
+
+The existing phase-step tests ran on the same merge.
+``top_phase_step_quarter_low_snr`` passes, ``top_phase_step_quarter`` and
+``top_phase_jump_step`` fail as their known issues, and ``top_relock``,
+``top_phase_clamp`` and ``top_phase_jump`` pass.
+
+Runs of the step-shot tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made on the RTL of commit 2b74a5f, before the
+error-energy check, through ``dv/run_tests.sh ci NAME`` (the ``_master`` pair through
+the same command before they moved to the long suite, since each run took
+more than 3 minutes of CPU time), three at a time on
+the shared 8-core machine at a load average of 25 to 30. CPU time is user
+time of the run alone. Every test below fails, and each stays in with its
+failure as a known issue in its test file. A step is named by its first
+stepped ADC word, and an output word by the partner's payload beat that it
+carries.
+
+=============================== ======== ======== ==================================================
+Test                            SNR      CPU run  Result
+=============================== ======== ======== ==================================================
+top_step_sweep                  26 dB    122 s    12 shots, 151,479 beats. Output word 10,639 of
+                                                  logical lane 1 leaves with 2 of 32 symbols wrong
+                                                  and unflagged, 4 words after a +0.125 UI step,
+                                                  with no check fired. The -0.25 UI step back
+                                                  from +0.25 UI drops CDR lock and slips one UI,
+                                                  and the first +0.375 UI step slips three UI
+                                                  (-216.23 codes against -24)
+top_step_sweep_low_snr          19.45 dB 131 s    15 words with 9 to 15 of 32 symbols wrong leave
+                                                  unflagged within 36 beats of the -0.25 UI step
+                                                  back, and 101 wrong symbols after a +0.25 UI step,
+                                                  with no check fired. The -0.25 UI step from the
+                                                  centre loses lock and slips one UI. Word 112,682
+                                                  of logical lane 0, which no step touched, leaves
+                                                  with 10 of 32 wrong
+top_step_sweep_master           26 dB    200 s    Output word 35,205 of the master's logical lane
+                                                  leaves with 2 of 32 wrong, 3 words after a -0.125
+                                                  UI step, with no check fired. Both -0.25 UI steps
+                                                  lose lock and slip one UI. Ten of the twelve
+                                                  shots moved the master role to the other lane
+                                                  (quality alarm or lock loss)
+top_step_sweep_master_low_snr   19.45 dB 203 s    The master rides both -0.375 UI steps with its
+                                                  lock kept and no check fired, and words with up to
+                                                  19 and 23 of 32 symbols wrong leave unflagged (286
+                                                  and 563 wrong symbols near the steps). Three
+                                                  quarter-UI steps lose lock and slip one UI
+top_step_marker                 26 dB    75 s     The -0.25 UI step 2 words before a marker word
+                                                  loses lock, slips one UI and leaves the lane
+                                                  erased 12,392 beats against its deadline of
+                                                  11,393. The +0.25 UI step 2 words after a marker
+                                                  word loses lock without a slip. No wrong word
+top_step_swap                   26 dB    67 s     Every swap landed on its aimed word with the new
+                                                  α active. Every -0.25 UI step loses lock, slips
+                                                  one UI and leaves the lane erased 11,752 to more
+                                                  than 12,385 beats against deadlines of about
+                                                  11,390. No wrong word
+top_step_train                  26 dB    85 s     The square wave walks the lane 7 UI (-449.02
+                                                  codes) with one CDR lock loss, erased throughout.
+                                                  Every other train is followed. No wrong word
+top_step_train_low_snr          19.45 dB 72 s     The square wave and both quarter-UI steps taken
+                                                  back after 64 beats lose lock and slip one UI.
+                                                  After the square wave and the -0.25 UI one the
+                                                  lane stays erased 12,173 and 12,167 beats against
+                                                  deadlines of 11,398 and 11,380
+=============================== ======== ======== ==================================================
+
+Two patterns run through these runs. First, at 26 dB every quarter-UI
+step and some eighth-UI steps set the lane's quality alarm, and the lane is
+erased for one to two marker periods, while two eighth-UI steps set no
+alarm and left a word with 2 wrong symbols. At 19.45 dB the same steps set no alarm, and the
+lane's words stay unflagged through the transient. Second, after a CDR lock
+loss the lane's marker lock returns at the second marker after the step, as
+the marker-lock rules give, but the lane reads aligned only one marker
+period later (marker lock back 7,567 and aligned 11,754 beats after the
+step in the first swap shot that lost lock, against 91 beats between the
+two without a lock loss). That extra period is what takes the lane past
+its deadline.
+
+The outcome of a shot depends on the exact beat of the step. A hand run
+of the six ci tests on a copy whose bench made one more register read
+before the first shot, which moved every unaimed step by 3 beats, gave
+other results: in ``top_step_sweep`` no word was wrong and only the
+-0.25 UI step back lost lock, the square wave of ``top_step_train``
+walked 3 UI instead of 7, and ``top_step_marker``, whose steps are aimed,
+gave the same shots as above.
+
+``top_step_sweep_low_snr`` was also run by hand on a copy with every step
+set to zero, which is not in the project. That run made no step at all,
+and still left two words with more than a quarter of their symbols wrong:
+word 40,451 of logical lane 1 (9 of 32) and word 112,682 of logical lane 0
+(10 of 32, the same word as in the stepped run), at SER 1.49e-4 over
+8.1·10^6 symbols. The most wrong symbols unflagged in the 395 beats after
+a (zero) step was 9, which supports the limit of 32 above. At 19.45 dB the
+P = 32 build therefore leaves a word with 9 or more of its 32 symbols
+wrong about once in 1.3·10^5 words without any event, so the counting
+scoreboard's quarter-word rule can fail a 19.45 dB test of that build by
+itself.
 
 Runs of the swap-word and marker-read tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

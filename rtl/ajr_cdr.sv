@@ -568,6 +568,16 @@ module ajr_cdr #(
   // The correction of the proportional path is held within 8 codes per beat
   localparam logic signed [KP_W-1:0] COMP_LIMIT = KP_W'(8 << STEP_FRAC);
 
+  // The correction itself is held within 64 per 16 positions, about twice the offset of the
+  // default channel's equalized main cursor. With the slicer's early model the decisions stay
+  // right far from the eye centre, where G measures the main cursor's fall rather than the
+  // gain, and an unheld correction then adds to the pull of a quarter-UI excursion until the
+  // integrator overshoots the step.
+  localparam logic signed [COMP_W-1:0] GAIN_LIMIT = COMP_W'(4 * K);
+  logic signed [COMP_W-1:0] comp_scaled;
+
+  assign comp_scaled  = comp_product >>> 8;
+
   assign kp_comp_wide = KP_W'(comp) <<< up_shift;
 
   always_comb begin
@@ -602,7 +612,15 @@ module ajr_cdr #(
       kp_comp <= '0;
     end else begin
       gain_hold <= pd_valid ? gain_sum : '0;
-      comp <= (acq == ACQ_TRACK) ? PD_W'(comp_product >>> 8) : '0;
+      if (acq != ACQ_TRACK) begin
+        comp <= '0;
+      end else if (comp_scaled > GAIN_LIMIT) begin
+        comp <= PD_W'(GAIN_LIMIT);
+      end else if (comp_scaled < -GAIN_LIMIT) begin
+        comp <= -PD_W'(GAIN_LIMIT);
+      end else begin
+        comp <= PD_W'(comp_scaled);
+      end
       if (kp_comp_wide > COMP_LIMIT) begin
         kp_comp <= (STEP_W + 2)'(COMP_LIMIT);
       end else if (kp_comp_wide < -COMP_LIMIT) begin
@@ -615,8 +633,8 @@ module ajr_cdr #(
 
   // Registered detector for the integrator and the lock filter, with the gain error taken out.
   // The integral term is shifted here, from the setting as it enters, because the integrator's
-  // own stage has no room for the shifter. It is the same term as a shift of the registered
-  // detector by the registered setting.
+  // own stage has no room for the shifter. It is the same term as a shift of the registered and
+  // limited detector by the registered setting.
   logic signed [PD_W:0] pd_hold;
   logic signed [PD_W:0] pd_hold_next;
   logic signed [KI_W-1:0] ki_term;
@@ -633,6 +651,23 @@ module ajr_cdr #(
   assign hold_carry = ((pd_save & pd_carry) | (pd_save & comp_row) | (pd_carry & comp_row)) << 1;
   assign pd_hold_next = (PD_W + 1)'(fast_sum(FAST_W'(hold_save), FAST_W'(hold_carry), 1'b1));
 
+  // The integrator takes at most 256 per 16 positions of the detector per beat. Far from the eye
+  // centre the pulse models keep the detector pulling at up to 400, and a quarter-UI step then
+  // gave the integrator enough frequency to carry the lane a quarter UI past the centre. Near
+  // the lock point the mean stays well inside the limit.
+  localparam logic signed [PD_W:0] INTEG_INPUT_LIMIT = (PD_W + 1)'(16 * K);
+  logic signed [PD_W:0] pd_integ;
+
+  always_comb begin
+    if (pd_hold_next > INTEG_INPUT_LIMIT) begin
+      pd_integ = INTEG_INPUT_LIMIT;
+    end else if (pd_hold_next < -INTEG_INPUT_LIMIT) begin
+      pd_integ = -INTEG_INPUT_LIMIT;
+    end else begin
+      pd_integ = pd_hold_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pd_hold_valid <= 1'b0;
@@ -642,7 +677,7 @@ module ajr_cdr #(
     end else begin
       pd_hold_valid <= pd_valid && tracking && track_now;
       pd_hold <= pd_hold_next;
-      ki_term <= (KI_W'(pd_hold_next) <<< KI_LEFT) >>> ki_shift;
+      ki_term <= (KI_W'(pd_integ) <<< KI_LEFT) >>> ki_shift;
       big_hold <= big_count;
     end
   end

@@ -252,7 +252,7 @@ module tb_cdr
     loss = m_tracking && track_now && m_pd_prev_valid && m_lock && above && m_unlock_dwell == 15;
 
     integ_next = m_integ;
-    if (m_pd_prev_valid && !m_search) integ_next += scale(m_pd_prev, KI_LEFT, m_ki);
+    if (m_pd_prev_valid && !m_search) integ_next += scale(clamp(m_pd_prev, 16 * K), KI_LEFT, m_ki);
     if (m_tracking) integ_next -= longint'(transfer);
     integ_next = saturate_integ(integ_next);
     if (m_tracking && track_now && ((m_search && !leave_search) || loss)) integ_next = 0;
@@ -311,7 +311,7 @@ module tb_cdr
     m_pd_prev = pd_now - m_comp;
     m_kp_comp = clamp(scale(m_comp, KP_LEFT - (m_kp > 7 ? 7 : m_kp), 0), 8 * STEP_ONE);
     // The correction counts only on a released loop
-    m_comp = released ? (m_gain_hold * 154) >>> 8 : 0;
+    m_comp = released ? clamp((m_gain_hold * 154) >>> 8, 4 * K) : 0;
     m_gain_hold = gain_error();
     m_integ = integ_next;
     m_base = base_next;
