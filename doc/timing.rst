@@ -572,9 +572,10 @@ handling, while other jobs held most of the machine's memory, and was
 finished by running the router again from its saved global route.
 
 The timing branch of d5a3afa (626,613 cells in synthesis, many more than
-the 341,704 of 0bff786, since it now starts from the ADC samples) has not
-been laid out. Only the first part of its equivalence proof has run on it
-(see below).
+the 341,704 of 0bff786, since it now starts from the ADC samples) was not
+laid out at P = 160, and only the first part of its equivalence proof ran
+on it (see below). The timing branch of be00f6c, merged after these runs,
+has been laid out only at P = 16, where it grew by half.
 
 The whole detector was tried once. Synthesis gave 987,490 cells in about
 five minutes at about 6.5 GB. Placement finished 24 minutes into the flow
@@ -694,7 +695,7 @@ ajr_lane_mgr      shipped             d5a3afa 3,992   0      +194.4   +10.1   +6
 ajr_freq_share    shipped             d5a3afa 1,520   0      +664.4   +36.0   +1,354.6 +6.8    0        0   two parts
 ajr_health        shipped             e975c27 8,740   0      +432.9   +35.8   +1,276.5 +39.8   0        0   two parts
 ajr_marker        shipped             d5a3afa 14,043  0      +671.3   +20.3   +847.1   +7.8    0        0   two parts
-ajr_cdr           shipped             16d6375 11,698  0      +78.4    +16.0   +1,089.4 +38.9   0        0   two parts
+ajr_cdr           shipped             be00f6c 11,523  0      +80.0    +11.7   +1,096.8 +39.8   0        0   two parts
 ajr_xbar          shipped             d5a3afa 42,163  0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   two parts
 ajr_csr           shipped             e975c27 29,852  0      +1,267.5 +67.7   +1,663.5 +45.0   0        0   two parts
 ajr_adapt         shipped             d5a3afa 11,613  0      +943.3   +25.2   +1,519.1 +19.2   0        0   two parts
@@ -704,7 +705,7 @@ ajr_eye_hist      shipped             d5a3afa 32,143  0      +1,427.8 +53.6   +1
 ajr_mlse_block    shipped             e975c27 116,343 0      +714.2   +47.6   +1,412.9 +14.9   0        0   two parts
 ajr_ffe_p32       P = 32, 8 taps      e975c27 40,731  0      +722.8   +54.0   +1,408.0 +48.1   0        0   two parts
 ajr_ffe           shipped             d5a3afa 428,695 0      +338.4   +48.8   +1,236.5 +31.2   0        0   two parts
-ajr_slicer_p16    P = 16, 8 taps      16d6375 79,515  0      +794.6   +55.9   +1,440.9 +23.3   0        0   two parts
+ajr_slicer_p16    P = 16, 8 taps      be00f6c 119,378 0      +519.7   +50.0   +1,367.1 +18.5   0        0   two parts
 ajr_slicer        shipped             0bff786 398,656 0      +114.9   +51.3   +1,104.2 +22.0   0        0   no answer
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 e975c27 7,171   9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   two parts
 ================= =================== ======= ======= ====== ======== ======= ======== ======= ======== === =========
@@ -724,11 +725,13 @@ threads (four for the FFE). Those whose RTL had not changed since their
 last layout gave the same cell counts and slacks as before, to the tenth
 of a picosecond. The health monitor and the register block were laid out
 again in one ``make pnr`` on e975c27, after the health monitor's
-error-energy check and its register were merged, and clock recovery in
-``make pnr-unit`` on 16d6375, after its registered signal detect and split
-sums of F were merged. The timing branch at P = 16 ran in ``make pnr-unit`` on
-16d6375. The timing branch's shipped row is of 0bff786, laid out in its
-own run of ``make pnr`` on four threads. Its RTL has changed since, so
+error-energy check and its register were merged. Clock recovery and the
+timing branch at P = 16 were laid out again in one ``make pnr`` on
+be00f6c, after clock recovery's limits on its correction and the timing
+branch's new RTL were merged. The timing branch at P = 16 now comes to
+105,283 cells in synthesis (70,657 on d5a3afa), and its two proof parts
+took 109 s and 4 s. The timing branch's shipped row is of 0bff786, laid
+out in its own run of ``make pnr`` on four threads. Its RTL has changed since, so
 that row does not describe the design as it stands.
 
 Earlier, the table was gathered in one ``make pnr`` over the first thirteen
@@ -838,9 +841,11 @@ Known limits
   stopped in its clock tree stage, so its routing and its peak
   memory are not known. The whole deskew buffer is laid out at the size
   of the two-lane build.
-* The timing branch as it stands has no layout. Its RTL was proved against
-  its synthesized netlist at P = 160 only outside make, in 2,989 s of a 3,000 s
-  budget, and the second part of its proof has not run. The layout at
+* The timing branch as it stands (be00f6c) has no layout and no proof at
+  P = 160. Its RTL of d5a3afa was proved against its synthesized netlist
+  at P = 160 only outside make, in 2,989 s of a 3,000 s budget, and the
+  second part of that proof never ran, since that RTL was not laid out at
+  P = 160 either. The layout at
   P = 160 in the table is of 0bff786 and has no equivalence answer, so
   ``make pnr`` has not yet passed on the timing branch.
 * The top-level netlist runs from x in four states only through reset,
