@@ -575,7 +575,12 @@ The timing branch of d5a3afa (626,613 cells in synthesis, many more than
 the 341,704 of 0bff786, since it now starts from the ADC samples) was not
 laid out at P = 160, and only the first part of its equivalence proof ran
 on it (see below). The timing branch of be00f6c, merged after these runs,
-has been laid out only at P = 16, where it grew by half.
+has been laid out only at P = 16, where it grew by half. Synthesized alone
+at P = 160 with the settings of ``make pnr-unit`` but outside make, it came
+to 888,681 cells (12,929 registers) in 4.4 minutes at 6.2 GB, again with
+hints that name the register ladder alone. That is close to the whole
+detector's size, so its layout and the first part of its proof can be
+expected to need more time and memory than those of d5a3afa.
 
 The whole detector was tried once. Synthesis gave 987,490 cells in about
 five minutes at about 6.5 GB. Placement finished 24 minutes into the flow
