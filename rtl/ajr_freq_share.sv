@@ -7,7 +7,8 @@
 // health drops and resumes from the new master after a settle delay. The common
 // step (the master's step, or F without a master, or before F is valid the step
 // of the lowest tracking lane that has taken a good marker) also drives the
-// reference phase accumulator.
+// reference phase accumulator. Every lane reads F, its valid, the transfer and
+// the common step from copies of these registers of its own.
 module ajr_freq_share #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     localparam int unsigned NUM_PHYS = ajr_pkg::ajr_num_phys(CFG)
@@ -32,7 +33,12 @@ module ajr_freq_share #(
     output logic        [ajr_pkg::PHYS_W-1:0] master,
     output logic                              master_valid,
     output logic                              master_change,
-    output logic        [  ajr_pkg::PI_W-1:0] ref_pi_code
+    output logic        [  ajr_pkg::PI_W-1:0] ref_pi_code,
+
+    output logic signed [NUM_PHYS-1:0][ajr_pkg::STEP_W-1:0] lane_freq,
+    output logic        [NUM_PHYS-1:0]                      lane_freq_valid,
+    output logic signed [NUM_PHYS-1:0][ajr_pkg::STEP_W-1:0] lane_transfer,
+    output logic signed [NUM_PHYS-1:0][ajr_pkg::STEP_W-1:0] lane_common_step
 );
 
   import ajr_pkg::*;
@@ -154,13 +160,17 @@ module ajr_freq_share #(
   // count will have run out. The election only names candidates, so next_valid covers health.
   assign gate_next = enable && next_valid && !changed && (settle <= SETTLE_W'(1));
 
+  logic signed [STEP_W-1:0] transfer_next;
+
+  assign transfer_next = gate_next ? share_clamped : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate     <= 1'b0;
       transfer <= '0;
     end else begin
       gate     <= gate_next;
-      transfer <= gate_next ? share_clamped : '0;
+      transfer <= transfer_next;
     end
   end
 
@@ -183,16 +193,28 @@ module ajr_freq_share #(
     end
   end
 
+  logic signed [STEP_W-1:0] freq_next;
+  logic                     freq_valid_next;
+
+  always_comb begin
+    freq_next = freq;
+    freq_valid_next = freq_valid;
+    if (expire) begin
+      freq_next = '0;
+      freq_valid_next = 1'b0;
+    end else if (gate) begin
+      freq_next = freq + transfer;
+      freq_valid_next = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq       <= '0;
       freq_valid <= 1'b0;
-    end else if (expire) begin
-      freq       <= '0;
-      freq_valid <= 1'b0;
-    end else if (gate) begin
-      freq       <= freq + transfer;
-      freq_valid <= 1'b1;
+    end else begin
+      freq       <= freq_next;
+      freq_valid <= freq_valid_next;
     end
   end
 
@@ -258,6 +280,29 @@ module ajr_freq_share #(
 
   assign ref_pi_code = ref_phase[STEP_W-1-:PI_W];
 
+  // Lane copies
+
+  // Each lane takes these values from registers whose only loads are in that lane, loaded in the
+  // same beat as ours. One register into all nine lanes gave bit 0 of F a single inverter with
+  // a fan-out of 38 ahead of every lane's sums of F. The keep stops synthesis from joining the
+  // equal copies back into one register.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_freq        <= '0;
+      lane_freq_valid  <= '0;
+      lane_transfer    <= '0;
+      lane_common_step <= '0;
+    end else begin
+      for (int p = 0; p < int'(NUM_PHYS); p++) begin
+        lane_freq[p]        <= freq_next;
+        lane_freq_valid[p]  <= freq_valid_next;
+        lane_transfer[p]    <= transfer_next;
+        lane_common_step[p] <= step_next;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   a_freq_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) freq <= STEP_LIMIT && freq >= -STEP_LIMIT);
@@ -304,6 +349,13 @@ module ajr_freq_share #(
   a_follows_lowest :
   assert property (@(posedge clk) disable iff (!rst_n)
       follow_valid |-> (follow_set & ((SLOTS'(1) << follow) - SLOTS'(1))) == '0);
+
+  for (genvar p = 0; p < NUM_PHYS; p++) begin : g_copy_check
+    a_lane_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_freq[p] == freq && lane_freq_valid[p] == freq_valid &&
+        lane_transfer[p] == transfer && lane_common_step[p] == common_step);
+  end
 
   a_common_step_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -101,8 +101,10 @@ module ajr_top #(
   logic [NUM_PHYS-1:0] hold_failed;
   logic signed [STEP_W-1:0] freq;
   logic freq_valid;
-  logic signed [STEP_W-1:0] common_step;
-  logic signed [STEP_W-1:0] transfer;
+  logic signed [NUM_PHYS-1:0][STEP_W-1:0] lane_freq;
+  logic [NUM_PHYS-1:0] lane_freq_valid;
+  logic signed [NUM_PHYS-1:0][STEP_W-1:0] lane_common_step;
+  logic signed [NUM_PHYS-1:0][STEP_W-1:0] lane_transfer;
   logic signed [NUM_PHYS-1:0][STEP_W-1:0] lane_step;
   logic signed [NUM_PHYS-1:0][INTEG_W-1:0] lane_integrator;
   logic [NUM_PHYS-1:0] lane_tracking;
@@ -145,10 +147,10 @@ module ajr_top #(
         .closed_thresh(glob_cfg.closed_thresh),
         .energy_limit(glob_cfg.energy_limit),
         .acq_timeout(glob_cfg.acq_timeout),
-        .freq(freq),
-        .freq_valid(freq_valid),
-        .common_step(common_step),
-        .transfer(transfer),
+        .freq(lane_freq[p]),
+        .freq_valid(lane_freq_valid[p]),
+        .common_step(lane_common_step[p]),
+        .transfer(lane_transfer[p]),
         .step(lane_step[p]),
         .integrator(lane_integrator[p]),
         .tracking(lane_tracking[p]),
@@ -205,12 +207,19 @@ module ajr_top #(
       .watch_armed(lane_watch_armed),
       .freq(freq),
       .freq_valid(freq_valid),
-      .transfer(transfer),
-      .common_step(common_step),
+      // The lanes take their own copies of these
+      /* verilator lint_off PINCONNECTEMPTY */
+      .transfer(),
+      .common_step(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .master(master),
       .master_valid(master_valid),
       .master_change(master_change),
-      .ref_pi_code(ref_pi_code)
+      .ref_pi_code(ref_pi_code),
+      .lane_freq(lane_freq),
+      .lane_freq_valid(lane_freq_valid),
+      .lane_transfer(lane_transfer),
+      .lane_common_step(lane_common_step)
   );
 
   // Lane manager
