@@ -34,6 +34,10 @@ module tb_freq_share #(
   logic master_valid;
   logic master_change;
   logic [PI_W-1:0] ref_pi_code;
+  logic signed [NUM_PHYS-1:0][STEP_W-1:0] lane_freq;
+  logic [NUM_PHYS-1:0] lane_freq_valid;
+  logic signed [NUM_PHYS-1:0][STEP_W-1:0] lane_transfer;
+  logic signed [NUM_PHYS-1:0][STEP_W-1:0] lane_common_step;
 
   ajr_freq_share #(
       .CFG(CFG)
@@ -55,7 +59,11 @@ module tb_freq_share #(
       .master(master),
       .master_valid(master_valid),
       .master_change(master_change),
-      .ref_pi_code(ref_pi_code)
+      .ref_pi_code(ref_pi_code),
+      .lane_freq(lane_freq),
+      .lane_freq_valid(lane_freq_valid),
+      .lane_transfer(lane_transfer),
+      .lane_common_step(lane_common_step)
   );
 
   always #5 clk = ~clk;
@@ -141,7 +149,8 @@ module tb_freq_share #(
     int expected_transfer;
     if (!rst_n) begin
       if (freq !== '0 || freq_valid || master_valid || transfer !== '0 || ref_pi_code !== '0 ||
-          common_step !== '0 || master_change)
+          common_step !== '0 || master_change || lane_freq !== '0 || lane_freq_valid !== '0 ||
+          lane_transfer !== '0 || lane_common_step !== '0)
         fail("outputs not at their reset values during reset");
       return;
     end
@@ -161,6 +170,18 @@ module tb_freq_share #(
       fail($sformatf("common_step %0d, model %0d", common_step, m_common));
     if (int'(ref_pi_code) != int'((m_phase >> STEP_FRAC) & 63))
       fail($sformatf("ref_pi_code %0d, model %0d", ref_pi_code, (m_phase >> STEP_FRAC) & 63));
+
+    // Every lane's copies
+    for (int p = 0; p < int'(NUM_PHYS); p++) begin
+      if (int'($signed(lane_freq[p])) != m_freq)
+        fail($sformatf("lane %0d: freq %0d, model %0d", p, lane_freq[p], m_freq));
+      if (lane_freq_valid[p] !== m_freq_valid)
+        fail($sformatf("lane %0d: freq_valid %b, model %b", p, lane_freq_valid[p], m_freq_valid));
+      if (int'($signed(lane_transfer[p])) != expected_transfer)
+        fail($sformatf("lane %0d: transfer %0d, model %0d", p, lane_transfer[p], expected_transfer));
+      if (int'($signed(lane_common_step[p])) != m_common)
+        fail($sformatf("lane %0d: common_step %0d, model %0d", p, lane_common_step[p], m_common));
+    end
   endfunction
 
   // Before F is valid: the lowest tracking lane with a good marker, else the lowest tracking lane
@@ -518,7 +539,8 @@ module tb_freq_share #(
         @(negedge clk);
         #2 rst_n = 0;
         #1;
-        if (freq !== '0 || freq_valid || master_valid || transfer !== '0 || ref_pi_code !== '0)
+        if (freq !== '0 || freq_valid || master_valid || transfer !== '0 || ref_pi_code !== '0 ||
+            lane_freq !== '0 || lane_freq_valid !== '0 || lane_transfer !== '0)
           fail("outputs not at their reset values during reset");
         beats(2);
         rst_n = 1;
