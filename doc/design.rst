@@ -203,7 +203,9 @@ ajr_freq_share
   in: ``enable``, ``pref_master``, ``transfer_shift``, per lane
   ``healthy``, ``tracking``, ``integrator``, ``step``.
   out: ``freq``, ``freq_valid``, ``transfer``, ``common_step``, ``master``,
-  ``master_valid``, ``master_change``, ``ref_pi_code``.
+  ``master_valid``, ``master_change``, ``ref_pi_code``, and per lane copies
+  of the first four (``lane_freq``, ``lane_freq_valid``, ``lane_transfer``,
+  ``lane_common_step``).
 
 ajr_deskew
   in: ``bond_en``, per lane ``wr_valid``, ``wr_data[P][SYM_W]``,
@@ -269,6 +271,17 @@ crossbar's outputs and the eye histogram's outputs. ``transfer`` and the
 health monitor's ADC valid joined this list with the changes of cases T6
 and T7 of the design review, and clock recovery's signal detect, which now
 comes from the same register of the lane, with case T9.
+
+A value that a shared unit hands to every lane leaves from one register
+per lane, and that register has no loads outside its lane. Frequency
+sharing keeps its own ``freq``, ``freq_valid``, ``transfer`` and
+``common_step`` and loads a copy of each for every lane in the same beat
+(``lane_freq`` and the others), so the lanes see the same values with the
+same latency. A single register into all nine lanes drives dozens of
+loads through one net, and the timing before repair does not buffer that
+net (case T12 of the design review). Synthesis is told to keep the copies
+apart. The register block's ``glob_cfg`` also reaches every lane, but
+only registers at the lane's entry read it.
 
 The signals below do not leave from a register. Shares are of the period,
 and the two sides with the wire allowance add up to at most 100%.

@@ -746,8 +746,10 @@ added, and the frequency-sharing row after the common step came to follow
 an armed lane, which took its ``common_step`` end point from +1,084 ps to
 +956 ps, and again after ``transfer`` became a register (case T6 of the
 design review). Its worst path now runs from ``healthy`` through the
-expiry of F into ``freq`` with the full input delay. The health monitor's
-row is older.
+expiry of F into ``freq`` with the full input delay. The row predates the
+lanes' own copies of F, the transfer and the common step (case T12), which
+add 603 registers and no logic of their own, and the unit was not laid out
+again. The health monitor's row is older.
 
 ============== ====== ========= ============ ===========================
 Unit           Cells  Registers Slack (ps)   Worst path
