@@ -4,7 +4,7 @@
 # keeps the stages of the run for an equivalence check. The SDC may source files beside it.
 # seed= picks the draw (0 by default). The same inputs, options and seed give the same netlist
 # at any thread count, so a table compares only between runs whose inputs.txt match.
-# margins=FILE gives paths a margin that synthesis builds for and the reports leave out.
+# margins="FILE.." gives paths a margin that synthesis builds for and the reports leave out.
 
 array set opt {threads 1 dont_use {} keep {} stages {} seed 0 margins {}}
 foreach word $argv {
@@ -58,25 +58,25 @@ if {[llength $opt(keep)]} {
 }
 
 # Margins, one row a margin in ps and the cell patterns of the registers whose incoming paths
-# get it. A row that names no register stops the run, because the margin would be lost silently.
-proc read_margins {path} {
+# get it, from one or more files. A row that names no register stops the run, because the
+# margin would be lost silently.
+proc read_margins {paths} {
   set rows {}
-  if {$path eq ""} {
-    return $rows
-  }
-  set channel [open $path]
-  foreach line [split [read $channel] "\n"] {
-    set line [string trim [regsub {#.*$} $line {}]]
-    if {$line eq ""} {
-      continue
+  foreach path $paths {
+    set channel [open $path]
+    foreach line [split [read $channel] "\n"] {
+      set line [string trim [regsub {#.*$} $line {}]]
+      if {$line eq ""} {
+        continue
+      }
+      set fields [regexp -all -inline {\S+} $line]
+      if {[llength $fields] < 2 || ![string is double -strict [lindex $fields 0]]} {
+        error "synth.tcl: $path: expected a margin and cell patterns: $line"
+      }
+      lappend rows $fields
     }
-    set fields [regexp -all -inline {\S+} $line]
-    if {[llength $fields] < 2 || ![string is double -strict [lindex $fields 0]]} {
-      error "synth.tcl: $path: expected a margin and cell patterns: $line"
-    }
-    lappend rows $fields
+    close $channel
   }
-  close $channel
   return $rows
 }
 
