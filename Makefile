@@ -40,8 +40,10 @@ SYNTH_SDC := syn/ajr_synth.sdc
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_SEED ?= 0
 
-# Margins that synthesis builds for and its reports leave out, on the shipped top and the lane
-SYNTH_MARGINS ?= $(if $(filter $(DESIGN_TOP) ajr_lane,$(SYNTH_TOP)),syn/synth_margins.txt)
+# Margins that synthesis builds for and its reports leave out, on the shipped top and the lane,
+# and those of the shared units on the shipped top alone
+SYNTH_MARGINS ?= $(if $(filter $(DESIGN_TOP) ajr_lane,$(SYNTH_TOP)),syn/synth_margins.txt) \
+  $(if $(filter $(DESIGN_TOP),$(SYNTH_TOP)),syn/synth_margins_top.txt)
 
 # Three threads on the shared machine. The netlist does not depend on the count.
 SYNTH_THREADS ?= 3
@@ -172,7 +174,7 @@ synth: $(BUILD)/design.f
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(SYNTH_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
 	  out=$(SYNTH_DIR) threads=$(SYNTH_THREADS) seed=$(SYNTH_SEED) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" paths=$(SYNTH_PATHS) signals=$(SYNTH_SIGNALS) \
-	  margins=$(SYNTH_MARGINS) \
+	  margins="$(strip $(SYNTH_MARGINS))" \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@cat $(SYNTH_DIR)/results.txt
 	$(SYNTH_TABLE) $(SYNTH_DIR) $(SYNTH_DIR)/units.rst $(if $(SYNTH_SIGNALS),--signals $(SYNTH_SIGNALS)) \
