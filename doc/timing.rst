@@ -33,9 +33,12 @@ recovery and removal from ``rst_n`` with setup and hold at both corners.
 
 Synthesis also builds a few paths for less than the clock. On the shipped
 top and the lane, ``make synth`` gives clock recovery's loop registers
-(``phase``, ``step`` and ``ki_term``) a margin of 350 ps and the registers
+(``phase``, ``step`` and ``ki_term``) a margin of 350 ps, the registers
 of its sums of F (``base_run``, ``room_up_run`` and the others, with their
-start copies) 300 ps (``syn/synth_margins.txt``). Synthesis trades any spare
+start copies) 300 ps, and its ``drift`` and the timing branch's ``pd``
+150 ps (``syn/synth_margins.txt``). On the shipped top alone, the lane
+manager's ``keep``, ``map`` and ``lanes_active`` get 200 ps
+(``syn/synth_margins_top.txt``). Synthesis trades any spare
 time on a path for area until its layout estimate just meets the clock, and
 on these paths the timing before repair of the shipped build is far more
 pessimistic than the estimate, so their slack before repair would land near
@@ -107,9 +110,86 @@ signals with shares in the design chapter) is covered by the rows of the
 registers it is formed from. Their worst slack is a lower bound of the
 slack of its path.
 
-The latest run was made on commit 0dbf2fb, which adds cases T9 and T10 of
-the design review to the design of the run on 04d3157 below (its RTL,
-constraints and scripts are those of 02f7f40). Clock recovery
+The latest runs add cases T12 and T13 of the design review to the design
+of the run on 0dbf2fb below. Frequency sharing hands every lane its own
+registered copy of F, its valid, the transfer and the common step, and
+synthesis builds clock recovery's loop registers for the clock less 350 ps,
+its sums of F for the clock less 300 ps and the timing branch's ``pd`` for
+the clock less 150 ps (commit 7a2330f). Commit e9f2336 adds a margin of
+200 ps on the lane manager's repair need and map, and 9be0ebd one of 150 ps
+on clock recovery's ``drift``. Each ran under ``make synth`` on three
+threads, in 14 to 16.5 minutes with 698 to 849 s of CPU time and a peak of
+10.9 to 11.5 GB by the tool's own count (12.5 to 13.2 GB resident by the
+system's count). The runs on 7a2330f and on 9be0ebd were each made twice,
+the second time into another folder (``make synth SYNTH_DIR=...``), and
+each pair gave the same record of inputs, the same netlist byte for byte,
+the same unit and signal tables and the same layout estimate. The second
+run on e9f2336 was stopped early, and ``make synth-repeat`` itself was not
+run.
+
+==================== ======= ======= ======= ================================================================================
+Unit                 9be0ebd e9f2336 7a2330f End point (9be0ebd)
+==================== ======= ======= ======= ================================================================================
+(top)                +1500   +1500   +1502   ``lm_status[86]``
+u_csr                +1056   +1056   +1056   ``u_csr.irq$_DFF_PN0_/D``
+u_deskew             +506    +506    +492    ``u_deskew.g_lane[5].u_lane.state[1]$_DFFE_PN0P_/D``
+u_eye_hist           +1267   +1267   +1165   ``u_eye_hist.hits[10]$_DFF_P_/D``
+u_freq_share         +622    +622    +610    ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
+u_lane               +1110   +1110   +1048   ``g_lane[3].u_lane/good_q$_DFF_PN0_/D``
+u_lane/u_adapt       +676    +501    +646    ``g_lane[0].u_lane/u_adapt.tap_acc[11][2]$_DFFE_PN0P_/D``
+u_lane/u_cdr         +161    -30     +97     ``g_lane[0].u_lane/u_cdr.step[21]$_DFF_PN0_/D``
+u_lane/u_ffe         +464    +586    +460    ``g_lane[0].u_lane/u_ffe.products[126]$_DFF_P_/D``
+u_lane/u_frontend    +358    +374    +384    ``g_lane[0].u_lane/u_frontend.fe_data[322]$_DFF_P_/D``
+u_lane/u_health      +420    +372    +371    ``g_lane[6].u_lane/u_health.limit[28]$_DFF_PN1_/D``
+u_lane/u_marker      +320    +577    +733    ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +537    +418    +563    ``g_lane[0].u_lane/u_mlse.g_block[9].u_block.g_step[5].branch_q[190]$_DFF_P_/D``
+u_lane/u_phase_watch +672    +683    +661    ``g_lane[0].u_lane/u_phase_watch.armed$_DFFE_PN0P_/D``
+u_lane/u_slicer      +60     +85     +45     ``g_lane[0].u_lane/u_slicer.pd[560]$_DFF_P_/D``
+u_lane_mgr           +305    +305    -47     ``u_lane_mgr.u_repair.keep[4]$_DFF_PN0_/D``
+u_reset_sync         +2869   +2869   +2869   ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
+u_xbar               +178    +178    +307    ``u_xbar.m_axis_tdata[513]$_DFF_PN0_/D``
+==================== ======= ======= ======= ================================================================================
+
+On 9be0ebd every unit and every signal between units meets the clock
+before repair, the worst by 60 ps (the timing branch at ``pd``). The
+target still fails, because the layout estimate misses the clock by 40 ps
+on the path from the register block's soft-reset bit of lane 1 to the
+lane's ``lane_cfg`` port (case T14). The register's output arrives at
+203 ps and an inverter with five loads takes it to 244 ps, but the lane's
+border needs it by 204 ps. The same path missed by 27 ps on 7a2330f and by
+40 ps on e9f2336. On 9be0ebd the netlist has 1,642,944 registers against
+1,593,426 on e9f2336, nearly all of the difference in the MLSE (5,160
+more register bits in each lane) and the rest in the timing branch (256),
+although neither text changed.
+
+The lane copies took F off the list of late signals. Each copy's bit now
+drives only the loads of one lane, and clock recovery's worst end point
+moved from the sums of F to ``drift`` and then, with the margin, to
+``step``. The rows below are the signals that start or end in clock
+recovery's or the lane manager's registers:
+
+================ ======= ======= =====================================================
+Signal           9be0ebd 7a2330f Start (9be0ebd)
+================ ======= ======= =====================================================
+``pd``           +161    +135    ``g_lane[0].u_lane/u_slicer.pd[1319]$_DFF_P_/QN``
+``step``         +216    +97     ``g_lane[0].u_lane/u_cdr.step[0]$_DFF_PN0_/QN``
+``integrator``   +206    +170    ``g_lane[6].u_lane/u_cdr.integrator[0]$_DFF_PN0_/QN``
+``freq``         +917    +894    ``u_freq_share.lane_freq[132]$_DFF_PN0_/QN``
+``common_step``  +935    +919    ``u_freq_share.lane_common_step[133]$_DFF_PN0_/QN``
+``transfer``     +1680   +1734   ``u_freq_share.lane_transfer[44]$_DFF_PN0_/QN``
+``lane_mgr_out`` +247    -47     ``u_lane_mgr.status[5]$_DFF_PN0_/QN``
+``mapped``       +370    +129    ``u_lane_mgr.map[2]$_DFF_PN0_/QN``
+================ ======= ======= =====================================================
+
+The other rows of ``build/synth/signals.rst`` on 9be0ebd lie between
++398 ps (``hold_failed``) and +2,607 ps (``beat_seq``). Between the three
+runs, units whose text and margins did not change moved by up to 413 ps
+before repair (the marker unit, from +733 ps to +320 ps), so the margins
+are sized to the spread of the draws and not to one run.
+
+The run on commit 0dbf2fb added cases T9 and T10 of the design review to
+the design of the run on 04d3157 below (its RTL, constraints and scripts
+are those of 02f7f40). Clock recovery
 takes the lane's registered signal detect, registers its start values and
 its sums of F apart, writes the sums after the detector's tree as prefix
 adders, and is built with a margin of 150 ps on ``phase``, ``step`` and
@@ -175,9 +255,8 @@ more pessimistic than the estimate on it. The timing branch misses by 37 ps at `
 path into its own register. It was +58 ps on 04d3157 with the same text,
 a move of the size that a redrawing of the cells gives.
 
-Commit 9a87eeb raises the margin of the detector's paths to 350 ps and
-gives the sums of F 300 ps. That commit has not been synthesized in the
-shipped build.
+Commit 9a87eeb raised the margin of the detector's paths to 350 ps and
+gave the sums of F 300 ps, and the latest runs above have those margins.
 
 The run on the merged design, the RTL of commit 04d3157, has the timing
 branch fed from the ADC word with its entry split into a products stage and
@@ -734,20 +813,18 @@ top's netlist is not laid out.
 Known limits
 ------------
 
-* Clock recovery (-98 ps, on the sums of F) and the timing branch (-37 ps)
-  miss the clock before repair in the run on 0dbf2fb, and the signals
-  ``freq`` (-98 ps) and ``pd`` (-1.5 ps) miss it too, so ``make synth``
-  fails. The larger margins of commit 9a87eeb have not been synthesized in
-  the shipped build, and ``make synth-repeat`` has not been run on either
-  commit.
-* The margins of ``syn/synth_margins.txt`` stay in the layout estimate, so
-  the estimate is pessimistic by up to the margin on those paths.
-* The shipped build misses the layout estimate by 25 ps on the path from
-  the health monitor's ``mse`` to the lane's status (run on 0dbf2fb). A
-  higher synthesis effort was not tried.
+* ``make synth`` of the shipped build fails on the layout estimate, which
+  misses the clock by 40 ps from the register block's soft-reset bit to
+  the lane's ``lane_cfg`` port (run on 9be0ebd, case T14). Every unit and
+  every signal between units meets the clock before repair in that run, by
+  60 ps at least. A higher synthesis effort was not tried.
+* The margins stay in the layout estimate, so the estimate is pessimistic
+  by up to the margin on those paths. They are sized to the spread of the
+  draws seen so far (up to 413 ps on a unit whose text did not change), and
+  a new draw can still take a unit without a margin under zero.
 * ``make synth-repeat`` has not yet passed on the shipped build, since each
-  run fails on its negative slacks. The last pair of runs, on 04d3157, gave
-  the same record of inputs, the same netlist and the same unit table.
+  run fails on the layout estimate. The last pair of runs, on 9be0ebd, gave
+  the same record of inputs, the same netlist and the same tables.
 * The unit layouts keep the uniform 1.0 ns port delays, so the signals that
   the design chapter lists with shares are timed end to end only by the
   synthesis of the whole top, where a path across the lane's border is
