@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T11. C1 is a change of clock recovery made after its S-curve and its late
+to T14. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured. H6 comes from the phase-step run at the operating
 SNR and T11 from the layout estimate of the merged design. Each row
 gives the failing case, its severity, the fix in the design, and the test or
@@ -839,3 +839,62 @@ so.
        after the monitor publishes it.
      - The ci tests of the 2 + 1 build run with it, but no test checks the
        value of ``MSE``. ``make synth`` was not run on this RTL: open
+   * - T12
+     - Clock recovery missed the clock before repair by 98 ps at
+       ``room_up_run`` in the shipped build, and the report of signals
+       between units by 98 ps on ``freq``. F left frequency sharing from
+       one register, so bit 0 reached the nine lanes through one inverter
+       with a fan-out of 38, which the timing before repair does not
+       buffer (344 ps, with a slew of 692 ps). Synthesis then built the
+       27-bit sum behind it as a ripple chain.
+     - Medium
+     - Frequency sharing loads a copy of ``freq``, ``freq_valid``,
+       ``transfer`` and ``common_step`` for every lane in the same beat as
+       its own registers, and each lane reads only its own copy, so values
+       and latency are unchanged and the round trip stays at 5 beats. A
+       keep on the copies' block stops synthesis from joining them. With
+       the keep removed, ``make synth SYNTH_TOP=ajr_freq_share`` gave 102
+       registers instead of 705. The design chapter states the rule for
+       every value handed to all lanes.
+     - ``freq_share`` and ``freq_share_l1`` (every copy against the cycle
+       model; a copy one beat late, or one that drops the transfer, fails
+       both the bench and the unit's assertion, run on a copy of the RTL),
+       ``cdr_*``, ``lane_*``, the timing-loop ci tests,
+       ``top_master_fail_step`` and ``_low_snr``, ``top_repair``,
+       ``top_relock``, ``make synth`` on 7a2330f, e9f2336 and 9be0ebd
+       (``freq`` +894 ps and +917 ps, clock recovery's sums of F no longer
+       among its worst paths)
+   * - T13
+     - With the same text, the slack before repair of a unit moves by up
+       to a few hundred picoseconds from one draw of the cells to the
+       next. The timing branch went from +58 ps to -37 ps at ``pd``, the
+       lane manager from +253 ps to -47 ps at its repair need ``keep``,
+       and clock recovery from +97 ps to -30 ps at ``drift``, each on a
+       path inside its own unit.
+     - Low
+     - No change of the RTL. Synthesis builds ``pd`` for the clock less
+       150 ps, the lane manager's ``keep``, ``map`` and ``lanes_active``
+       for the clock less 200 ps (on the shipped top only,
+       ``syn/synth_margins_top.txt``), and clock recovery's ``drift`` for
+       the clock less 150 ps.
+     - ``make synth`` on 7a2330f (``pd`` margin), e9f2336 (lane manager)
+       and 9be0ebd (``drift``). On 9be0ebd every unit meets the clock before
+       repair, the worst by 60 ps, and every signal between units by
+       161 ps. ``make synth`` still fails on case T14
+   * - T14
+     - The layout estimate of the shipped build misses the clock by 27 to
+       40 ps from the register block's soft-reset bit of a lane to the
+       lane's ``lane_cfg`` port (bit 111). The register leaves the bit at
+       about 190 ps and the estimate needs it at the lane's border by
+       about 204 ps, because the lane spends the rest of the beat behind
+       its fan-out. The same path missed by 42 ps in the run on 900536d.
+       In a flat synthesis of the lane with a path report from that port
+       added, its longest path ran through the marker unit into the
+       unit's output registers (``out_marker_good``).
+     - Low
+     - Not fixed. The lane takes the soft reset directly, and the
+       interface specification has it leave soft reset in the cycle after
+       the bit is cleared, so a register in the lane would change a
+       latency at the ports.
+     - ``make synth`` on 7a2330f (-27 ps, twice), e9f2336 (-40 ps) and
+       9be0ebd (-40 ps, twice): open
