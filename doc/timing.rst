@@ -162,6 +162,19 @@ border needs it by 204 ps. The same path missed by 27 ps on 7a2330f and by
 more register bits in each lane) and the rest in the timing branch (256),
 although neither text changed.
 
+These runs do not have the timing branch's pulse models, which were merged
+afterwards (be00f6c), and the design as it stands has not been synthesized
+whole. Its timing branch synthesized alone at P = 160 (``make synth
+SYNTH_TOP=ajr_slicer SYNTH_KEEP= SYNTH_UNITS="'(top)'"`` on f1543b6, two
+threads, about 4 minutes, 3.5 GB) came to 888,681 cells, 2.2 times the
+398,656 of the branch before them, and misses the clock before repair by
+190 ps on the path from ``values`` to ``pd``. That path runs between two
+registers of the branch, through the three models' decisions and the choice
+between them, so the port delays of a unit synthesized alone do not enter
+it, and the whole build would miss there too. A register in that stage
+would make the loop's round trip six beats, after which the shipped-build
+jitter and lock-time runs must be made again. That was not done.
+
 The lane copies took F off the list of late signals. Each copy's bit now
 drives only the loads of one lane, and clock recovery's worst end point
 moved from the sums of F to ``drift`` and then, with the margin, to

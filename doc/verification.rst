@@ -1274,54 +1274,57 @@ Current state
 Runs of the merged design
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These runs were made on the RTL of commit 04d3157, which merges the lock-loss
-rule and late inputs of clock recovery, the timing branch fed from the ADC
-word, the registered transfer of frequency sharing and the registered ADC
-valid of the health monitor, the relock and arming rules of the phase watch,
-and the tests below. They ran through ``dv/run_tests.sh long NAME`` on the
-shared 8-core machine at a load average of 14 to 40, beside a synthesis run
-and the CI run, so their times are only a guide.
+The top-level runs below were made on the RTL of commit be00f6c, which
+merges the error-energy check of the health monitor, clock recovery's
+registered signal detect and split sums of F, and the timing branch's pulse
+models with clock recovery's limits on the correction and the integrator's
+input. The design as it stands differs from it only in that every lane
+takes frequency sharing's outputs from register copies of its own, loaded
+with the same values in the same beat. They ran through ``dv/run_tests.sh
+long NAME`` (the shipped-build runs in one build of the team's simulator)
+on the shared 8-core machine beside a synthesis run and a CI run, so their
+times are only a guide. The timing-loop runs were made on commit 160e468 of
+the pulse-model work and are given in the chapter on the loops.
 
-=============================== ======== ==========================================================
-Test                            Build    Result
-=============================== ======== ==========================================================
-timing_jitter_low_snr           timing   Passes: 0.0181 to 0.0183 UI, no slip, no lock drop
-timing_jitter_long              timing   Passes: 0.0159 to 0.0163 UI, no slip
-timing_jitter_lms_long          timing   Passes: 0.0196 and 0.0200 UI (below 0.02 unrounded)
-timing_lms_long                 timing   Passes: phase -0.0286 to 0 UI, taps within 3 LSB, held
-                                         tap unmoved
-timing_cold_lock_long           timing   Passes: 3,646 to 4,809 beats
-timing_gain_sweep               timing   Passes: both gains doubled stable (0.0241 UI), gain 4x
-                                         and integral 2x alone unstable, as before
-top_lock_time                   shipped  Passes: cold lock of every lane 5,160 beats, seeded 594
-                                         beats, no ``PHASE_ALARM`` on any lane in 15,457 beats
-top_phase_step_quarter_l4       p64_l4   Passes: both steps followed with CDR lock kept (-16.58
-                                         and +15.76 codes), each step's transient took the lane's
-                                         marker lock down (6,661 and 6,148 beats erased), no
-                                         wrong word
-top_phase_step_quarter_low_snr  p64_l4   Fails as its known issue: the step back drops CDR lock
-_l4                                      and the lane locks one UI away (-47.85 codes), clean
-                                         again 12,287 beats after the step
-top_repair_200                  p32_l2   Passes: 200 events (71 repairs, 35 planned switches, 49
-                                         bank loads, 18 handoffs, 27 count changes), 0 of
-                                         37,694,272 payload symbols wrong, worst repair 9,007
-                                         beats
-top_jitter_25                   shipped  Passes: worst lane 0.0164 UI, no slip, 0 of 82,539,520
-                                         payload symbols wrong (strict), 4,605 s
-top_jitter_25_minus             shipped  Passes: worst lane 0.0165 UI, no slip, 0 of 82,539,520
-                                         wrong (strict), 4,558 s
-top_jitter_low_snr_minus        shipped  Passes: worst lane 0.0186 UI, no slip, SER 8.61e-5, no
-                                         erased beat, 4,549 s
-top_jitter_low_snr              shipped  Passes: worst lane 0.0184 UI, no slip, SER 9.55e-5, no
-                                         erased beat, 4,640 s
-=============================== ======== ==========================================================
+====================================== ======== ===================================================
+Test                                   Build    Result
+====================================== ======== ===================================================
+top_lock_time                          shipped  Passes: cold lock of every lane 4,267 beats, seeded
+                                                590 beats, no ``PHASE_ALARM`` in 14,560 beats
+top_phase_step_quarter_l4              p64_l4   Passes: -16.52 and +15.73 codes, no CDR lock drop,
+                                                6,661 and 6,147 beats erased, no wrong word
+top_phase_step_quarter_low_snr_l4      p64_l4   Passes: -16.63 and +15.94 codes, no CDR lock drop,
+                                                4,656 and 8,238 beats erased, SER 6.67e-5
+top_phase_step_quarter_shipped         shipped  Passes: -16.30 and +15.76 codes, no CDR lock drop,
+                                                6,661 and 6,147 beats erased, 0 of 30,713,600
+                                                payload symbols wrong, 1,181 s
+top_phase_step_quarter_low_snr_shipped shipped  Passes: -15.94 and +15.87 codes, no CDR lock drop,
+                                                4,656 and 8,236 beats erased, SER 6.41e-5, 1,221 s
+top_jitter_low_snr                     shipped  Passes: worst lane 0.0186 UI, no slip, SER 9.6e-5,
+                                                no erased beat, 2,135 s
+top_jitter_low_snr_minus               shipped  Passes: worst lane 0.0186 UI, no slip, SER 9.19e-5,
+                                                no erased beat, 2,038 s
+top_jitter_25                          shipped  Passes: worst lane 0.0166 UI, no slip, 0 of
+                                                82,539,520 payload symbols wrong (strict), 2,099 s
+top_jitter_25_minus                    shipped  Passes: worst lane 0.0166 UI, no slip, 0 of
+                                                82,539,520 wrong (strict), 2,026 s
+top_repair_200                         p32_l2   Passes: 200 events (71 repairs, 35 planned
+                                                switches, 49 bank loads, 18 handoffs, 27 count
+                                                changes), 0 of 37,956,256 payload symbols wrong,
+                                                worst repair 8,950 beats
+top_master_fail_step_low_snr_shipped   shipped  Fails: master handed over, no unflagged wrong
+                                                word, but surviving lanes 3, 4, 6 and 7 erased
+                                                about 5,140 beats; a copy with the error-energy
+                                                check off (limit 0) passes
+top_step_sweep_master                  p32_l2   Passes
+top_step_sweep_master_low_snr          p32_l2   Fails as its known issue
+====================================== ======== ===================================================
 
-The ci tests of the 2 + 1 build that this work added or changed were also
-run on the merged design before the CI run: ``top_relock`` passes,
-``top_phase_clamp`` passes, ``top_marker_on_swap``, ``_late`` and
-``top_marker_reads_l8`` pass, and ``top_phase_step_quarter`` and
-``_low_snr`` fail as their known issues with the figures of their test
-files.
+The ci tests of the 2 + 1 build that ride the step were also run on that
+RTL before the CI run: ``top_phase_step_quarter`` and ``_low_snr`` pass
+with CDR lock kept through both steps, and ``top_step_sweep``,
+``top_step_marker`` and ``top_step_swap`` pass. ``top_repair_200_l4``
+was started but had not ended when this chapter was written.
 
 Runs of the step-shot tests on the error-energy check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
