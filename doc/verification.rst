@@ -1323,8 +1323,10 @@ top_step_sweep_master_low_snr          p32_l2   Fails as its known issue
 The ci tests of the 2 + 1 build that ride the step were also run on that
 RTL before the CI run: ``top_phase_step_quarter`` and ``_low_snr`` pass
 with CDR lock kept through both steps, and ``top_step_sweep``,
-``top_step_marker`` and ``top_step_swap`` pass. ``top_repair_200_l4``
-was started but had not ended when this chapter was written.
+``top_step_marker`` and ``top_step_swap`` pass. ``top_repair_200``,
+``top_master_fail_step_low_snr_shipped`` and ``top_repair_200_l4`` ran on
+f1543b6, the design as it stands. ``top_repair_200_l4`` passes: 0 of
+184,807,552 payload symbols wrong, worst repair 8,791 beats, in 4,130 s.
 
 Runs of the step-shot tests on the error-energy check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
