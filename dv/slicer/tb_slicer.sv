@@ -159,10 +159,18 @@ module tb_slicer #(
   int unsigned model_histogram[NUM_MODELS];
 
   task automatic update_choice(longint unsigned now);
+    if (fit_excess.size() != fit_cycle.size()) begin
+      $display("ERROR cycle %0d: %0d fits queued for %0d beats", now, fit_excess.size(),
+               fit_cycle.size());
+      errors++;
+    end
     while (fit_cycle.size() != 0 && fit_cycle[0] + 3 <= now) begin
       int excess[NUM_MODELS];
       int next[NUM_MODELS];
-      excess = fit_excess.pop_front();
+      // Read the entry before removing it. Verilator assigns an unpacked array from pop_front()
+      // one element at a time and pops the queue once for each element.
+      excess = fit_excess[0];
+      fit_excess.delete(0);
       void'(fit_cycle.pop_front());
       for (int m = 1; m < NUM_MODELS; m++) begin
         next[m] = excess_average[m] + ((4 * excess[m] - excess_average[m]) >>> 2);
@@ -298,13 +306,15 @@ module tb_slicer #(
         for (int i = 0; i < K; i++) begin
           if (pd[i] !== beat.pos[i]) begin
             if (errors < 20) begin
+              // Fields go through int, as Verilator prints $signed() of a struct field with the
+              // bits above it when the field's sign bit is clear
               $display("ERROR cycle %0d position %0d: got %0d/%0d err %0d/%0d value %0d sign %h",
-                       cycle, i, pd[i].level, pd[i].level_prev, $signed(pd[i].err),
-                       $signed(pd[i].err_prev), $signed(pd[i].value), pd[i].x_sign);
+                       cycle, i, pd[i].level, pd[i].level_prev, int'($signed(pd[i].err)),
+                       int'($signed(pd[i].err_prev)), int'($signed(pd[i].value)), pd[i].x_sign);
               $display("    expected %0d/%0d err %0d/%0d value %0d sign %h", beat.pos[i].level,
-                       beat.pos[i].level_prev, $signed(beat.pos[i].err), $signed(
-                                                                             beat.pos[i].err_prev),
-                       $signed(beat.pos[i].value), beat.pos[i].x_sign);
+                       beat.pos[i].level_prev, int'($signed(beat.pos[i].err)),
+                       int'($signed(beat.pos[i].err_prev)), int'($signed(beat.pos[i].value)),
+                       beat.pos[i].x_sign);
             end
             errors++;
           end
