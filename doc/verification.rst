@@ -943,6 +943,31 @@ On a shared machine ``make coverage`` can be slowed down with
 ``JOBS=4 BUILD_JOBS=1``. The covered builds go through ccache where it is
 installed (CI installs it), which makes a rerun rebuild only what changed.
 
+A self-running unit testbench runs in the team's simulator in an uncovered
+run and in Verilator in a covered one, so its own code must mean the same in
+both. Verilator 5.052 runs two constructs differently from the simulator,
+and the timing branch's testbench used both:
+
+* An unpacked array assigned from a queue's ``pop_front()`` is copied one
+  element at a time, and the queue is popped once for every element.
+  Verilator warns of it as ``SIDEEFFECT`` in the build log. In the timing
+  branch's testbench the fits of the model choice came from a queue of
+  three-element arrays, so each choice mixed the fits of three beats and the
+  queue ran empty early. The reference then chose other models than the
+  design, and ``slicer_p32_t8``, ``slicer_p64_t16`` and ``slicer_p80_t8``
+  failed in their covered builds. The testbench now reads the head of the
+  queue before deleting it, and fails when the queue of fits and the queue
+  of their beats differ in length.
+* ``$display`` of ``$signed()`` on a field of a packed struct prints the
+  struct's bits above the field too, when the field's sign bit is clear.
+  Such a field then shows as a number far outside its width, although the
+  comparisons see the right value. The testbench prints these fields
+  through ``int'()``.
+
+A ``SIDEEFFECT`` warning in a covered build's log should therefore be read
+as a testbench fault, because the runner builds with ``-Wno-fatal`` and the
+build goes on.
+
 Continuous integration
 ----------------------
 
