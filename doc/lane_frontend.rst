@@ -398,7 +398,7 @@ p160_t12, t16       banks and swaps every 2 to 6 beats that load the
                     inactive bank, main tap garbage in the bank, and
                     saturation
 slicer_p32_t8,      Every field of every position against the model, with
-p64_t16, p160_t8,   the same bank changes as the FFE and disordered levels,
+p64_t16, p80_t8,    the same bank changes as the FFE and disordered levels,
 p160_t12            gains of 0 to 1,023 and offsets of -128 to 127 that
                     change between beats, so the history products take
                     another gain than the new ones, the model choice of
