@@ -62,17 +62,47 @@ module ajr_lane #(
     output logic                                              pd_valid,
     output ajr_pkg::ajr_pd_pos_t     [             CFG.K-1:0] pd,
     output ajr_pkg::ajr_lane_stat_t                           lane_stat,
-    output ajr_pkg::ajr_lane_event_t                          lane_event
+    output ajr_pkg::ajr_lane_event_t                          lane_event,
+    output logic                                              lane_reset
 );
 
   import ajr_pkg::*;
 
+  // Soft reset
+  // The bit arrives late in the beat and fans out to every unit's synchronous reset, so it is
+  // registered on entry. Each unit takes a copy of its own, the lane's own logic another, and the
+  // deskew buffer and lane manager the port copy, so that every part of the block sees the lane's
+  // soft reset in the same cycle. The keep stops synthesis from joining the copies again.
+  localparam int unsigned RESET_FRONTEND = 0;
+  localparam int unsigned RESET_FFE = 1;
+  localparam int unsigned RESET_SLICER = 2;
+  localparam int unsigned RESET_ADAPT = 3;
+  localparam int unsigned RESET_MLSE = 4;
+  localparam int unsigned RESET_CDR = 5;
+  localparam int unsigned RESET_HEALTH = 6;
+  localparam int unsigned RESET_WATCH = 7;
+  localparam int unsigned RESET_MARKER = 8;
+  localparam int unsigned RESET_LANE = 9;
+  localparam int unsigned RESET_COPIES = 10;
+
+  logic [RESET_COPIES-1:0] reset_copy;
   logic soft_reset;
 
-  assign soft_reset = lane_cfg.soft_reset;
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_copy <= '0;
+      lane_reset <= 1'b0;
+    end else begin
+      reset_copy <= {RESET_COPIES{lane_cfg.soft_reset}};
+      lane_reset <= lane_cfg.soft_reset;
+    end
+  end
+
+  assign soft_reset = reset_copy[RESET_LANE];
 
   // Settings registered at the lane boundary, so that no unit's path starts at the register
-  // block. Soft reset and the bank handshake keep their specified timing and are taken directly.
+  // block. The bank handshake keeps its specified timing and is taken directly.
   // verilator lint_off UNUSEDSIGNAL
   ajr_lane_cfg_t setting;
   // verilator lint_on UNUSEDSIGNAL
@@ -149,7 +179,7 @@ module ajr_lane #(
   ) u_frontend (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_FRONTEND]),
       .adc_valid(adc_valid),
       .adc_data(adc_data),
       .fe_offset(setting.fe_offset),
@@ -179,7 +209,7 @@ module ajr_lane #(
   ) u_ffe (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_FFE]),
       .in_valid(fe_valid),
       .in_data(fe_data),
       .active_sel(active_sel),
@@ -195,7 +225,7 @@ module ajr_lane #(
   ) u_slicer (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_SLICER]),
       .in_valid(adc_valid),
       .in_data(adc_data),
       .in_sign(fe_sign),
@@ -213,7 +243,7 @@ module ajr_lane #(
   ) u_adapt (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_ADAPT]),
       .lms_en(setting.lms_en),
       .level_adapt_en(setting.level_adapt_en),
       .lms_shift(setting.lms_shift),
@@ -247,7 +277,7 @@ module ajr_lane #(
   ) u_mlse (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_MLSE]),
       .in_valid(eq_valid),
       .in_data(eq_data),
       .in_tag(eq_tag),
@@ -276,7 +306,7 @@ module ajr_lane #(
   ) u_cdr (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_CDR]),
       .cdr_run(cdr_run),
       .signal_detect(signal_q),
       .kp_shift(setting.cdr_kp_shift),
@@ -311,7 +341,7 @@ module ajr_lane #(
   ) u_health (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_HEALTH]),
       .pd_valid(pd_valid),
       .pd(pd),
       .signal_detect(signal_q),
@@ -347,7 +377,7 @@ module ajr_lane #(
   ) u_phase_watch (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_WATCH]),
       .tracking(tracking),
       .cdr_lock(cdr_lock),
       .step(step),
@@ -372,7 +402,7 @@ module ajr_lane #(
   ) u_marker (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(soft_reset),
+      .soft_reset(reset_copy[RESET_MARKER]),
       .in_valid(det_valid),
       .in_data(det_data),
       .force_unlock(force_unlock),
@@ -458,6 +488,19 @@ module ajr_lane #(
   end
 
 `ifndef SYNTHESIS
+  // Every copy of the soft reset holds the bit of the cycle before
+  property p_reset_copies_equal;
+    @(posedge clk) disable iff (!rst_n) reset_copy == {RESET_COPIES{lane_reset}};
+  endproperty
+  assert property (p_reset_copies_equal);
+
+  property p_reset_follows_bit;
+    @(posedge clk) disable iff (!rst_n) ##1 1'b1 |-> lane_reset == $past(
+        lane_cfg.soft_reset
+    );
+  endproperty
+  assert property (p_reset_follows_bit);
+
   // Good beats only from a locked, healthy lane
   property p_good_needs_lock;
     @(posedge clk) disable iff (!rst_n) good_now |-> marker_lock && cdr_lock && !failed;

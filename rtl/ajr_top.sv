@@ -129,6 +129,7 @@ module ajr_top #(
   ajr_pd_pos_t [NUM_PHYS-1:0][CFG.K-1:0] pd;
   ajr_lane_stat_t [NUM_PHYS-1:0] lane_core_stat;
   ajr_lane_event_t [NUM_PHYS-1:0] lane_core_event;
+  logic [NUM_PHYS-1:0] soft_reset;
 
   for (genvar p = 0; p < NUM_PHYS; p++) begin : g_lane
     ajr_lane #(
@@ -176,7 +177,8 @@ module ajr_top #(
         .pd_valid(pd_valid[p]),
         .pd(pd[p]),
         .lane_stat(lane_core_stat[p]),
-        .lane_event(lane_core_event[p])
+        .lane_event(lane_core_event[p]),
+        .lane_reset(soft_reset[p])
     );
   end
 
@@ -231,13 +233,11 @@ module ajr_top #(
   logic [NUM_PHYS-1:0] group_lanes;
   logic [NUM_PHYS-1:0] aligned;
   logic [NUM_PHYS-1:0] repair_event;
-  logic [NUM_PHYS-1:0] soft_reset;
   lane_status_t [NUM_PHYS-1:0] lane_status;
   logic [NUM_IRQ-1:0] lane_mgr_irq;
 
   always_comb begin
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
-      soft_reset[p] = lane_cfg[p].soft_reset;
       lane_status[p] = '0;
       lane_status[p].signal_detect = adc_valid[p];
       lane_status[p].cdr_lock = cdr_lock[p];
