@@ -287,9 +287,10 @@ module ajr_lane #(
   );
 
   // Registered signal detect
-  // Clock recovery, the health monitor and the lane's health take the ADC's valid from a
-  // register. The valid arrives with the full input delay, the health reaches frequency sharing
-  // in the same beat, and in clock recovery the valid starts the loop's sums.
+  // Every use of the ADC's valid as signal detect takes it from this register: clock recovery,
+  // the health monitor, the lane's health, the forced unlock and the status. The valid arrives
+  // with the full input delay, the health reaches frequency sharing in the same beat, and in
+  // clock recovery the valid starts the loop's sums.
   logic signal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -395,7 +396,7 @@ module ajr_lane #(
   // Marker lock and alignment
   logic force_unlock;
 
-  assign force_unlock = soft_reset || !adc_valid || !quality_ok || phase_alarm;
+  assign force_unlock = soft_reset || !signal_q || !quality_ok || phase_alarm;
 
   ajr_marker #(
       .CFG(CFG)
@@ -460,7 +461,7 @@ module ajr_lane #(
   // Status and counted events
   always_comb begin
     lane_stat = '0;
-    lane_stat.signal_detect = adc_valid;
+    lane_stat.signal_detect = signal_q;
     lane_stat.cdr_lock = cdr_lock;
     lane_stat.marker_lock = marker_lock;
     lane_stat.marker_id = marker_id;
