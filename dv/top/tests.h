@@ -475,15 +475,45 @@ void test_skew_64(Bench<Dut>& bench, const TestArgs& args) {
 }
 
 template <class Dut>
+bool locks_on_status(Bench<Dut>& bench, int phys) {
+  LaneStatus s = bench.status(phys);
+  return s.cdr_lock && s.marker_lock;
+}
+
+// Locks of a lane on lm_status a number of cycles after an event, the CDR
+// lock only where the event clears it
+template <class Dut>
+void expect_locks(Bench<Dut>& bench, int phys, bool expected, int after, const char* event, bool cdr_too) {
+  LaneStatus s = bench.status(phys);
+  if (s.marker_lock != expected)
+    bench.fail("lane %d: marker lock %d on lm_status %d cycles after %s, expected %d", phys, s.marker_lock, after,
+               event, expected);
+  if (cdr_too && s.cdr_lock != expected)
+    bench.fail("lane %d: CDR lock %d on lm_status %d cycles after %s, expected %d", phys, s.cdr_lock, after, event,
+               expected);
+}
+
+template <class Dut>
 void test_reset_traffic(Bench<Dut>& bench, const TestArgs&) {
   const BuildConfig& cfg = bench.cfg();
   if (!link_up(bench, 60000)) return;
   bench.run(1500);
 
-  // Lane soft reset of a mapped lane, then an APB access right after it ends
+  // Lane soft reset of a mapped lane, then an APB access right after it ends.
+  // The lane registers the bit, so with the write's ready in cycle c it is
+  // held from cycle c + 1: its first erased output beat is that of cycle
+  // c + 2, its locks fall at the end of cycle c + 1, and the lane manager's
+  // copy shows them on lm_status from cycle c + 3.
   int lane = cfg.lanes > 1 ? 1 : 0;
+  const char* ready = "the soft reset's ready";
+  if (!locks_on_status(bench, lane)) bench.fail("lane %d not locked before its soft reset", lane);
   bench.write(reg::lane(lane, reg::LANE_CTRL), 0x3F);
+  expect_locks(bench, lane, true, 1, ready, true);
+  bench.run(1);
   bench.set_must_erase(lane, true);
+  expect_locks(bench, lane, true, 2, ready, true);
+  bench.run(1);
+  expect_locks(bench, lane, false, 3, ready, true);
   bench.run(300);
   for (int l = 0; l < cfg.lanes; ++l)
     if (l != lane && bench.clean_streak(l) < 300) bench.fail("lane %d disturbed by another lane's soft reset", l);
@@ -492,6 +522,23 @@ void test_reset_traffic(Bench<Dut>& bench, const TestArgs&) {
   uint32_t id = bench.read(reg::ID);
   if (id != 0x414A5258) bench.fail("ID read right after the soft reset ended: 0x%08X", id);
   if (!bench.wait_all_clean(1000, 40000)) bench.fail("lane %d did not return after its soft reset", lane);
+
+  // Signal detect, on the spare so that no mapped lane fails and starts a
+  // repair. The lane registers adc_valid, so a fall in cycle c forces the
+  // marker unit to unlock in cycle c + 1 and lm_status shows the lock down
+  // from cycle c + 3.
+  int spare = cfg.phys() - 1;
+  const char* fall = "the first cycle without signal detect";
+  if (!locks_on_status(bench, spare)) bench.fail("lane %d not locked before its signal detect falls", spare);
+  bench.force_signal_detect(spare, 0);
+  for (int after = 1; after <= 3; ++after) {
+    bench.run(1);
+    expect_locks(bench, spare, after < 3, after, fall, false);
+  }
+  bench.run(100);
+  bench.force_signal_detect(spare, -1);
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (bench.clean_streak(l) < 100) bench.fail("lane %d disturbed by the spare's loss of signal detect", l);
 
   // Global reset in mid-traffic
   reset_with_access(bench);
