@@ -164,12 +164,14 @@ beat:
   the common phase stops tracking and loses CDR lock, is steered back to
   within 32 codes as above, and then acquires again.
 
-A lane's clock recovery takes signal detect from a register of the lane. If
-``adc_valid`` is high for the first time in cycle c (with clock recovery
-enabled and the lane out of soft reset), the lane clears its integrator and
-takes F at the edge that ends cycle c + 1 and tracks from cycle c + 2. If
-``adc_valid`` falls in cycle c, the lane stops tracking from cycle c + 2 as
-well.
+Each lane registers ``adc_valid`` once, and that register is the lane's
+signal detect wherever the lane uses it: in clock recovery, the health
+monitor, the lane's health towards frequency sharing, the forced drop of its
+marker lock and ``LANE_STATUS`` bit 0. If ``adc_valid`` is high for the
+first time in cycle c (with clock recovery enabled and the lane out of soft
+reset), the lane clears its integrator and takes F at the edge that ends
+cycle c + 1 and tracks from cycle c + 2. If ``adc_valid`` falls in cycle c,
+the lane stops tracking from cycle c + 2 as well.
 
 Every code, the common one included, moves by at most 4 codes per beat in
 every beat outside ``rst_n``. Asserting ``rst_n`` moves every code to zero at
@@ -188,14 +190,24 @@ all ones, ``m_axis_tdata`` is zero, every PI code is zero, ``pready`` is low,
 completes normally. After reset every lane acquires from scratch and the
 bonding group forms anew.
 
-Each physical lane has a soft reset, ``LANE_CTRL.SOFT_RESET``. While it is set,
-the lane's front end, equalizer pipeline, adaptation state, clock-recovery
-integrator and lock, marker lock, health state and deskew buffer state are
-held in reset, and the lane is erased wherever it is mapped. The soft reset
-does not touch the lane's coefficient banks (shadow or active), its
-registers, its phase accumulator (which keeps advancing by the common step),
-the active map or any other lane. A lane leaves soft reset in the cycle after
-the bit is cleared and acquires from scratch.
+Each physical lane has a soft reset, ``LANE_CTRL.SOFT_RESET``. While the lane
+is in soft reset, its front end, equalizer pipeline, adaptation state,
+clock-recovery integrator and lock, marker lock, health state and deskew
+buffer state are held in reset, the lane is not healthy, and it is erased
+wherever it is mapped. The soft reset does not touch the lane's coefficient
+banks (shadow or active), its registers, its phase accumulator (which keeps
+advancing by the common step), the active map or any other lane.
+
+The lane registers the bit once, and every part of the block that acts on
+the lane's soft reset (the lane's units, its health and good state, the
+deskew buffer and the lane manager) takes that register, so the lane is in
+soft reset one cycle after the bit. Let the ``LANE_CTRL`` write that sets the
+bit have ``pready`` high in cycle c. The lane is then in soft reset from cycle c + 1: its good state and health
+are low in cycle c + 1, and its units and the deskew buffer's state of the
+lane are cleared at the edge that ends cycle c + 1, so a CDR or marker lock
+is low from cycle c + 2. Let the write that clears the bit have ``pready``
+high in cycle c'. The lane is then in soft reset up to and including cycle
+c', and acquires from scratch from cycle c' + 1.
 
 Marker block
 ------------
@@ -238,7 +250,9 @@ marker position every MARKER_PERIOD beats and drops lock after four bad
 markers in a row. A locked lane that sees a marker with good sync and CRC but
 another lane ID drops lock at once and hunts again. A lane also drops lock at
 once when its fast quality detector fires, when its signal detect falls, and
-when it is reset. The lane manager can restart a lane's hunt with an expected
+when it is reset. Because signal detect is registered in the lane, a fall of
+``adc_valid`` in cycle c takes the marker lock down from cycle c + 2. The
+lane manager can restart a lane's hunt with an expected
 ID, after which only markers with that ID count as good.
 
 A locked lane keeps searching every other symbol offset and beat. A sync word
