@@ -43,9 +43,9 @@ the crossbar and output stage, the lane manager, the eye histogram and the
 register block.
 
 A lane registers its settings from the register block (gains, shifts,
-enables, offsets, trims and targets) once at its boundary, so they reach the
-units one beat after the register write. Soft reset and the bank handshake
-(``SW_OWN``, commit and shadow writes) are not delayed.
+enables, offsets, trims and targets) and its soft reset once at its
+boundary, so they reach the units one beat after the register write. The
+bank handshake (``SW_OWN``, commit and shadow writes) is not delayed.
 
 Fixed point
 -----------
@@ -130,7 +130,8 @@ Unit interfaces
 ---------------
 
 Every unit takes ``CFG``, ``clk`` and ``rst_n``. Lane units also take
-``soft_reset``, a synchronous, active-high hold from the lane's soft reset.
+``soft_reset``, a synchronous, active-high hold from the lane's register of
+its soft reset.
 ``banks`` is ``ajr_bank_t [1:0]``, indexed by the bank tag. Arrays are packed,
 highest index first, and indexed by symbol or lane.
 
@@ -270,7 +271,26 @@ frequency sharing, the lane manager's ``hunt_restart``, ``hunt_id``,
 crossbar's outputs and the eye histogram's outputs. ``transfer`` and the
 health monitor's ADC valid joined this list with the changes of cases T6
 and T7 of the design review, and clock recovery's signal detect, which now
-comes from the same register of the lane, with case T9.
+comes from the same register of the lane, with case T9. With case T15 the
+lane's soft reset and its remaining uses of the ADC's valid (the status bit
+and the marker unit's forced unlock) joined it too.
+
+The soft reset reaches the lane from a register of the register block, but
+late in the beat, and behind the lane's port it drove the synchronous reset
+of every unit. The lane now registers it where it enters, in one copy for
+each unit, one for the lane's own logic and one on its ``lane_reset`` port
+for the deskew buffer and the lane manager. The copies are loaded with the
+same bit in the same beat, and synthesis is told to keep them apart. Every
+part of the block therefore sees a lane's soft reset in the same cycle, one
+beat after the register bit.
+
+The bank handshake (``SW_OWN``, the commit pulse and the shadow writes) also
+comes straight from registers of the register block, and it keeps that
+timing, because the interface specification fixes the edge at which a
+commit swaps the banks. Its loads are in the adaptation unit alone: the
+swap decision and the shadow's write enables. The register block may use
+10% of the beat for it, wire to the lane included, and the adaptation unit
+80%.
 
 A value that a shared unit hands to every lane leaves from one register
 per lane, and that register has no loads outside its lane. Frequency
@@ -291,25 +311,56 @@ Signal           From, logic           To               From      To
 ================ ===================== ================ ========= =========
 ``healthy``      lane, AND of clock    frequency        10%       80%
                  lock, health state,   sharing
-                 ADC valid, fast
+                 signal detect, fast
                  quality alarm and
                  soft reset (all
                  registers)
 ``marker_lock``, lane, decode of a     lane manager,    10%       80%
 ``failed``       state register        crossbar,
                                        register block
+``aligned``      deskew buffer, decode crossbar, lane   10%       80%
+                 of a state register   manager,
+                                       register block
 ``lane_stat``,   lane, fields of       register block,  15%       75%
 ``lane_event``   registers, the active lane manager
                  bank's select, an OR
-                 of event registers
+                 of event registers;
+                 top, OR of the lane
+                 manager's
+                 ``reserved`` and
+                 ``held``
 ``hold_failed``  lane manager, from    lane (good       30%       50%
-                 the lane status of    state)
-                 the same beat
-``good_now``     lane, AND of          deskew buffer    10%       40%
-                 ``healthy``, marker
+                 the lane status of    state),
+                 the same beat         crossbar (OR
+                                       with ``failed``)
+``confirmed``    phase watch, OR of    lane (good       10%       80%
+                 its armed register    state)
+                 and an AND of good
+                 marker, tracking and
+                 CDR lock (registers)
+``good_now``     lane, AND of          deskew buffer,   10%       40%
+                 ``healthy``, marker   crossbar
                  lock, quality,
-                 phase alarm and
+                 phase alarm,
+                 ``confirmed`` and
                  ``hold_failed``
+``force_unlock`` lane, OR of soft      marker unit      10%       80%
+                 reset, signal
+                 detect, quality and
+                 phase alarm (all
+                 registers)
+``agc_shift``    lane, AGC shift       front end        15%       75%
+                 setting, plus two in
+                 the adapting
+                 training states
+``is_master``    top, compare of       lane manager,    10%       80%
+                 frequency sharing's   register block
+                 master registers
+``irq_event``    top, OR over the      register block   15%       75%
+                 lanes of event
+                 registers, rising
+                 edge of the eye
+                 histogram's done
 ``mapped``,      lane manager, decode  lane (health),   20%       70%
 ``group_lanes``  of the map registers  deskew buffer
 ``read_phase``,  deskew buffer,        register block   30%       60%
@@ -326,7 +377,9 @@ Signal           From, logic           To               From      To
 The chain from the lane status through the lane manager's ``hold_failed``
 and the lane's ``good_now`` into the deskew buffer crosses three units in
 one beat: the lane takes 10%, the lane manager 30%, the lane again 10% and
-the deskew buffer 40%, with 10% for the wires. ``healthy`` used to take the
+the deskew buffer 40%, with 10% for the wires. The marker unit's
+``locked_next`` counts its 40% from the edge, so it includes the 10% of
+``force_unlock`` ahead of it. ``healthy`` used to take the
 ADC's valid straight from the block's port, and frequency sharing gated its
 ``transfer`` with the master's health in the same beat, so one path ran from
 the ADC port through a lane, frequency sharing and every lane's integrator.
