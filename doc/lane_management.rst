@@ -448,7 +448,10 @@ checks.
 The manager registers every lane's status once (signal detect, CDR lock,
 marker lock and ID, aligned, failed, master, soft reset) and acts on that
 copy, so it reacts to a status change one cycle after the change is
-presented. The one exception is the failed bit that starts a repair, which
+presented. The soft reset it reads is the lane's own register of the bit
+(``lane_reset``), the one that holds the lane's units, so its
+``lane_reset`` input is high in exactly the cycles in which the lane's units
+are held. The one exception is the failed bit that starts a repair, which
 is read as presented, for the reason given under "Holding a failure".
 The same copy goes out on ``lm_status``, with one change: the ``aligned``
 bit is registered as aligned and marker-locked. After a lock loss the
@@ -786,6 +789,8 @@ ajr_lane       closed_thresh,     in   Passed to the health monitor from
                acq_timeout             the register block
 ajr_lane       watch_armed        out  The phase watch is armed
 ajr_freq_share watch_armed        in   Per lane, the phase watch is armed
+ajr_lane       lane_reset         out  The lane's registered soft reset, to
+                                       the lane manager and deskew buffer
 ajr_lane_mgr   lane_reset         in   Soft reset of each lane
 ajr_lane_mgr   repair_release     in   Pulse that releases the held lanes
 ajr_lane_mgr   repair_holdoff     in   Beats from a refusal to the next
