@@ -368,8 +368,8 @@ Signal           From, logic           To               From      To
 ``agc_run``,     adaptation, setting   front end, clock 30%       60%
 ``cdr_run``,     and training state    recovery, lane
 ``swap_pending``                       status
-``locked_next``  marker unit, next     phase watch      40%       50%
-                 lock state
+``locked_next``  marker unit, next     phase watch,     40%       50%
+                 lock state            health monitor
 ``apb_rsp``,     register block,       block ports      as the    as the
 ``lm_status``    lane manager                           ports     ports
 ================ ===================== ================ ========= =========
