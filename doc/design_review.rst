@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T14. C1 is a change of clock recovery made after its S-curve and its late
+to T17. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
@@ -952,6 +952,68 @@ so.
      - Not fixed. The lane takes the soft reset directly, and the
        interface specification has it leave soft reset in the cycle after
        the bit is cleared, so a register in the lane would change a
-       latency at the ports.
+       latency at the ports. Case T15 adds that register and moves the
+       latency.
      - ``make synth`` on 7a2330f (-27 ps, twice), e9f2336 (-40 ps) and
        9be0ebd (-40 ps, twice): open
+   * - T15
+     - The soft reset of case T14 entered the lane from its port and
+       drove the synchronous reset of every unit directly, so the lane's
+       whole fan-out had to fit behind a bit that arrives at the border
+       about 200 ps into the beat. The deskew buffer and the lane manager
+       took the same bit from the register block.
+     - Low
+     - The lane registers the bit on entry, in one copy per unit, one
+       for its own health and good state and one on its ``lane_reset``
+       port for the deskew buffer and the lane manager, all loaded in the
+       same beat (an assertion checks it) and kept apart in synthesis.
+       Every part of the block sees the lane's soft reset in the same
+       cycle, one cycle after the register bit. The interface
+       specification now has the lane in soft reset from the cycle after
+       the setting write's ``pready`` (before: that cycle) up to and
+       including the cycle of the clearing write's ``pready`` (before:
+       the cycle before it).
+     - ``top_reset_traffic`` (the locks on ``lm_status`` three cycles
+       after the write's ``pready``, and the first erased output beat two
+       cycles after it; the RTL before the change fails it, and a copy
+       with one register copy stuck at zero fails the copies' assertion),
+       ``lane_*`` and the ci tests of the one-lane, 2 + 1, four-lane and
+       eight-lane builds. A flat synthesis of the lane (``make synth
+       SYNTH_TOP=ajr_lane SYNTH_KEEP= SYNTH_UNITS=u_frontend`` on
+       0b7c98b) kept the ten copies apart and gave the marker unit
+       +573 ps, with its worst path inside the unit, against -32 ps from
+       the soft reset on a8833cd, and a layout estimate of +75 ps. The
+       shipped build was not synthesized: open
+   * - T16
+     - The lane's signal-detect status bit and the marker unit's forced
+       unlock still took ``adc_valid`` from the port with its full 1.0 ns
+       input delay, while clock recovery, the health monitor and the
+       lane's health took the lane's register of it (cases T7 and T9).
+       An earlier layout estimate missed by 79 ps from ``adc_valid`` to
+       ``healthy``.
+     - Low
+     - Both take the register. ``LANE_STATUS`` bit 0 shows the register,
+       and a fall of ``adc_valid`` in cycle c takes the marker lock down
+       from cycle c + 2 (before: c + 1). The good state already fell in
+       cycle c + 1 through the lane's health, so no beat is left unerased
+       for longer.
+     - ``top_reset_traffic`` (the spare's marker lock on ``lm_status``
+       three cycles after ``adc_valid`` falls), ``top_loss_of_signal``,
+       ``top_dead_lane``, ``lane_*``
+   * - T17
+     - A check of the shipped top against the rule for signals between
+       units found signals that leave their unit through logic and had no
+       share of the period: ``aligned`` (a decode of the deskew lane's
+       state), the phase watch's ``confirmed`` into the good state, the
+       lane's ``force_unlock`` and AGC shift, the top's ``is_master``,
+       interrupt causes and the OR of ``hold_failed`` with ``failed``
+       into the crossbar, and ``good_now`` into the crossbar. The bank
+       handshake, which comes from registers, had no stated share of the
+       adaptation unit.
+     - Low
+     - Each is listed with its shares in the design chapter and has a
+       row in the synthesis report's list of signals. The bank handshake
+       keeps its specified timing at the ports, so it is not registered,
+       and the adaptation unit may use 80% of the beat for it.
+     - ``make synth`` reports the new rows; it was not run on this
+       change: open
