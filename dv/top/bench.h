@@ -162,6 +162,8 @@ class Bench {
   int64_t lane_symbol_errors(int logical) const { return lane_errors_[logical]; }
   int64_t symbols_checked() const { return symbols_checked_; }
   int64_t marker_reads() const { return marker_reads_; }
+  // Partner beat that the next valid output beat must carry
+  int64_t next_output_beat() const { return next_beat_; }
   int64_t step_beats() const { return step_beats_; }
   void cover(const std::string& point) { ++cover_[point]; }
   void set_must_erase(int logical, bool erase) { must_erase_[logical] = erase; }

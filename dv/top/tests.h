@@ -2522,6 +2522,7 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
 }  // namespace ajr
 
 #include "step_tests.h"
+#include "pulse_tests.h"
 
 namespace ajr {
 
@@ -2587,6 +2588,9 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"step_marker", test_step_marker<Dut>},
       {"step_swap", test_step_swap<Dut>},
       {"step_train", test_step_train<Dut>},
+      {"pulse_soft_reset", test_pulse_soft_reset<Dut>},
+      {"pulse_glitch", test_pulse_glitch<Dut>},
+      {"pulse_random", test_pulse_random<Dut>},
   };
   auto it = tests.find(args.name);
   if (it == tests.end()) {
