@@ -543,6 +543,131 @@ more than a quarter of its symbols wrong (a shifted or foreign word), as in
 ``top_ser``. The test prints the SNR beside each figure, with the symbol
 error count and the erased beats of every lane.
 
+Short soft resets and signal-detect glitches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_pulse_*`` tests hit one lane, or two at once, with a short pulse
+while every lane carries traffic, and then check that the lane goes down
+and comes back by the rules of "Bonded output" while the other lanes never
+notice. A pulse is one of these:
+
+* ``LANE_CTRL.SOFT_RESET`` set and cleared again by two APB writes. Every
+  transfer takes a setup cycle and two access cycles, so the shortest soft
+  reset that software can make is 3 cycles. Pulses of 1 and 2 cycles cannot
+  be made through the register and are not tested. The bench checks that
+  the bit was set for exactly the cycles asked for.
+* ``adc_valid`` held low for 1, 2 or 3 cycles, with the ADC words still
+  carrying the signal, so only the erasure rules can tell a missed glitch.
+
+Before each pulse the test waits until every lane, the spare included, is
+CDR-locked, marker-locked, aligned and not failed, clears every lane's
+counters and ``IRQ_STATUS``, and then waits a random 0 to MARKER_PERIOD - 1
+beats, so the pulses land at random beat phases against the markers and
+the group's reads. For each shot the bench requires:
+
+* The strict scoreboard holds throughout, on every lane.
+* Every output beat of the hit lane that holds a symbol of the first ADC
+  word of the pulse, or of any later word, leaves erased. For a glitch that
+  word is the first with ``adc_valid`` low, and for a soft reset it is the
+  word of the first cycle in which the bit reads set. A good state that is
+  low 59 beats after a word erases every beat with a symbol of it, and both
+  events lower it well within that.
+* Once erased, the lane stays erased until its first clean beat, and at
+  that beat ``lm_status`` must show that its marker lock fell and rose again
+  since the pulse and that it is aligned and CDR-locked. From then on it is
+  never erased again in the shot.
+* ``LANE_STATUS`` of each hit lane, read so that it completes 50 to 55
+  cycles after the first hit word, shows no CDR lock, marker lock,
+  alignment or good state, and shows the lane failed after a glitch and
+  not failed after a soft reset. This checks the 59-beat bound itself. The
+  erasure check above would also pass a good state that falls later, as
+  long as the lane's deskew delay still covers it.
+* That first clean beat comes within 3,000 beats (the seeded lock target)
+  plus two marker periods plus the path of 41 + Dp + 2 + 8 beats after a
+  soft reset. A glitch also fails the lane, and a failed lane writes no
+  good marker, so it joins one marker later and has three marker periods.
+  An idle spare is back when ``lm_status`` shows it locked, aligned and
+  not failed again, within the same bound.
+* The hit lane loses its marker lock and its CDR lock, and takes the CDR
+  lock again within 3,000 beats. A glitch shows it failed on ``lm_status``,
+  a soft reset never does.
+* A soft reset of 9 cycles or more also reads ``LANE_STATUS`` during the
+  pulse, completing at least 5 cycles after the bit was set, and finds CDR
+  lock, marker lock, aligned, good, failed and both alarms clear.
+* No other logical lane is erased, and no other physical lane loses its
+  CDR lock, marker lock or alignment or is shown failed on ``lm_status``.
+* When the master was hit, ``MASTER_STATUS`` about 250 beats after the
+  pulse names another lane, and F stays valid in every shot.
+* 600 beats after the hit lanes are back, every lane reads ``LANE_STATUS``
+  with signal detect, CDR lock, marker lock, aligned and good set, its own
+  marker ID (15 on the spare), and failed, both alarms and the acquisition
+  timeout clear.
+* Counters since the shot: a glitch counts exactly one alignment error on
+  each hit lane, because the deskew still holds the lane aligned at the
+  group's next read, and a soft reset at most one (only when it meets a
+  read). The other lanes count no alignment error and no lock loss, and
+  no more erased beats than the group's marker beats in the shot.
+  ``CNT_ERASED`` of a hit payload lane is within 16 beats of the erased
+  beats seen at the output (plus the marker beats, which the chapter does
+  not say whether it counts).
+* ``IRQ_STATUS``: lane failed after a glitch of a mapped lane and never
+  after a soft reset, alignment drop after every glitch, no group down, and
+  master change exactly when the master was hit.
+
+=============================== ======= ========================================================
+Test                            Suite   Pulses, in order
+=============================== ======= ========================================================
+top_pulse_soft_reset            ci      2 + 1 build. Soft resets of 3 cycles on a payload lane
+                                        that is not the master, 3 on the spare, 10, 4 and 3 on
+                                        the payload lane, 10 on the spare and 5 on the payload
+                                        lane
+top_pulse_soft_reset_master     ci      2 + 1 build. Soft resets of 3, 3, 10, 4, 3, 10 and 5
+                                        cycles on whichever lane is the master at the time, so
+                                        the role moves at every shot
+top_pulse_soft_reset_l4         ci      Four-lane build. The first three shots of
+                                        ``top_pulse_soft_reset``
+top_pulse_glitch                ci      2 + 1 build. ``adc_valid`` low for 1 cycle on a payload
+                                        lane, the master and the spare, 2 and 3 cycles on the
+                                        payload lane, 2 on the master and 3 on the spare
+top_pulse_glitch_pair           ci      2 + 1 build. ``adc_valid`` low for 1, 2 and 3 cycles on
+                                        a payload lane and the spare at once
+top_pulse_glitch_pair_l4        ci      Four-lane build. ``adc_valid`` low for 1 cycle on two
+                                        payload lanes that are not the master, and 2 cycles on
+                                        one of them and the spare
+top_pulse_random_l4             long    Four-lane build, 40 pulses drawn from the seed: a soft
+                                        reset of 3 to 12 cycles or a glitch of 1 to 3 cycles, on
+                                        any physical lane, and a glitch on a second lane in half
+                                        the glitches
+=============================== ======= ========================================================
+
+All six ci tests pass on the RTL of eab9d29, each run alone through
+``dv/run_tests.sh ci NAME`` in the simulator without coverage, which ``make
+test`` also uses for the four-lane build. Their runs took 38 to 142 s of CPU
+time each (57, 63, 142, 79, 38 and 134 s in the order of the table, on the
+shared machine), and a covered run of the 2 + 1 tests was not made. The
+figures below come from those runs.
+
+==================================== =============== =============== ================
+Figure                               Soft reset      Glitch          Bound
+==================================== =============== =============== ================
+Payload lane back (first clean beat) 4,265 to 8,236  9,205 to 11,897 11,331 after a
+                                                                     reset, 15,427
+                                                                     after a glitch
+Idle spare back                      4,429 to 6,795  4,469 to 8,269  the same
+CDR lock back                        543 to 639      444 to 450      3,000
+First erased beat, ahead of the      132 to 133      130 to 131      none
+first beat that must be erased
+==================================== =============== =============== ================
+
+Returns and lock times are in beats after the end of the pulse, and the
+last row in beats of the partner.
+
+The erasure starts about 130 beats ahead of the first beat that must be
+erased, because the lane's current good state also erases what it has
+buffered (rule 5 of "Bonded output"). A glitch of one cycle costs the lane
+up to 2.9 marker periods of erased beats and a health failure. A soft reset
+counts no lock loss, and a glitch counts one.
+
 Measured figures
 ----------------
 
