@@ -19,6 +19,10 @@ struct PulseShot {
   Kind kind = soft_reset;
   std::vector<int> lanes;
   int cycles = 3;
+  // First hit word against the ADC word that carries the first symbol of
+  // one of the first lane's markers, or a random beat phase
+  int marker_offset = kNoAim;
+  static constexpr int kNoAim = 1 << 30;
 };
 
 // Runs pulses under its own monitor. Every beat of a hit lane that holds a
@@ -93,8 +97,24 @@ class PulseRig {
     for (int p = 0; p < phys; ++p) last_status_.push_back(bench.status(p));
     active_ = true;
 
-    // Random beat phase against the markers
-    bench.run(int64_t(bench.rng()() % uint64_t(period)));
+    // Random beat phase against the markers, or aimed at a marker word at
+    // least 1,000 beats on. A soft reset's first word is the one after its
+    // write completes.
+    int64_t marker_word = -1;
+    if (shot.marker_offset == PulseShot::kNoAim) {
+      bench.run(int64_t(bench.rng()() % uint64_t(period)));
+    } else {
+      const int lane = hits_.front().phys;
+      int64_t marker = bench.partner().marker_at_or_before(bench.cycle()) + period;
+      int index = 0;
+      while (true) {
+        marker_word = adc_word_of_symbol(bench, lane, marker * cfg_.p, &index);
+        if (marker_word >= bench.cycle() + 1000) break;
+        marker += period;
+      }
+      int64_t lead = shot.kind == PulseShot::soft_reset ? 3 : 0;
+      bench.run(marker_word + shot.marker_offset - lead - bench.cycle());
+    }
 
     // The pulse
     int64_t start = bench.cycle(), end = start;
@@ -189,6 +209,9 @@ class PulseRig {
                     (long long)(h.deadline - end), (long long)(h.cdr_back < 0 ? -1 : h.cdr_back - end));
       report += text;
     }
+    if (marker_word >= 0 && start != marker_word + shot.marker_offset)
+      shot_fail("%s: first hit word %lld, aimed at %lld", label.c_str(), (long long)start,
+                (long long)(marker_word + shot.marker_offset));
     check_status(shot, label, master_hit, mid_read, mid_status);
     active_ = false;
     bench.note("%s at cycle %lld:%s group marker beats %lld", label.c_str(), (long long)start, report.c_str(),
@@ -213,6 +236,9 @@ class PulseRig {
     text += " for " + std::to_string(shot.cycles) + " cycles on lane";
     if (shot.lanes.size() > 1) text += "s";
     for (size_t i = 0; i < shot.lanes.size(); ++i) text += (i ? " and " : " ") + std::to_string(shot.lanes[i]);
+    if (shot.marker_offset != PulseShot::kNoAim)
+      text += ", " + std::string(shot.marker_offset > 0 ? "+" : "") + std::to_string(shot.marker_offset) +
+              " from a marker word";
     return text;
   }
 
@@ -445,6 +471,7 @@ struct PulsePlan {
   PulseShot::Kind kind;
   PulseRole role;
   int cycles;
+  int marker_offset = PulseShot::kNoAim;
 };
 
 // The first +events= shots of the plan, or all of them
@@ -459,7 +486,7 @@ void run_plan(Bench<Dut>& bench, const TestArgs& args, const std::vector<PulsePl
       bench.fail("shot %zu: no lane for its role", i);
       return;
     }
-    rig.run(PulseShot{plan[i].kind, lanes, plan[i].cycles});
+    rig.run(PulseShot{plan[i].kind, lanes, plan[i].cycles, plan[i].marker_offset});
   }
   bench.note("%d shots, %d with a failed check, longest return %lld beats after the pulse", rig.shots(),
              rig.failed_shots(), (long long)rig.worst_return());
@@ -496,6 +523,19 @@ void test_pulse_glitch(Bench<Dut>& bench, const TestArgs& args) {
               {glitch, PulseRole::payload, 2}, {glitch, PulseRole::payload, 3}, {glitch, PulseRole::master, 2},
               {glitch, PulseRole::spare, 3}});
   }
+}
+
+// A glitch of one cycle and a soft reset of three whose first hit word is
+// the word before, the word of and the word after the first symbol of one
+// of a payload lane's markers
+template <class Dut>
+void test_pulse_marker(Bench<Dut>& bench, const TestArgs& args) {
+  std::vector<PulsePlan> plan;
+  for (int offset : {-1, 0, 1}) {
+    plan.push_back({PulseShot::glitch, PulseRole::payload, 1, offset});
+    plan.push_back({PulseShot::soft_reset, PulseRole::payload, 3, offset});
+  }
+  run_plan(bench, args, plan);
 }
 
 // Random pulses: soft resets of 3 to 12 cycles and glitches of 1 to 3
