@@ -634,27 +634,31 @@ top_pulse_glitch_pair           ci      2 + 1 build. ``adc_valid`` low for 1, 2 
 top_pulse_glitch_pair_l4        ci      Four-lane build. ``adc_valid`` low for 1 cycle on two
                                         payload lanes that are not the master, and 2 cycles on
                                         one of them and the spare
+top_pulse_marker                ci      2 + 1 build. ``adc_valid`` low for 1 cycle and a soft
+                                        reset of 3 cycles, each with its first hit word on the
+                                        word before, the word of and the word after the first
+                                        symbol of one of the payload lane's markers
 top_pulse_random_l4             long    Four-lane build, 40 pulses drawn from the seed: a soft
                                         reset of 3 to 12 cycles or a glitch of 1 to 3 cycles, on
                                         any physical lane, and a glitch on a second lane in half
                                         the glitches
 =============================== ======= ========================================================
 
-All six ci tests pass on the RTL of eab9d29, each run alone through
+All seven ci tests pass on the RTL of eab9d29, each run alone through
 ``dv/run_tests.sh ci NAME`` in the simulator without coverage, which ``make
 test`` also uses for the four-lane build. Their runs took 38 to 142 s of CPU
-time each (57, 63, 142, 79, 38 and 134 s in the order of the table, on the
-shared machine), and a covered run of the 2 + 1 tests was not made. The
+time each (57, 63, 142, 79, 38, 134 and 53 s in the order of the table, on
+the shared machine), and a covered run of the 2 + 1 tests was not made. The
 figures below come from those runs.
 
 ==================================== =============== =============== ================
 Figure                               Soft reset      Glitch          Bound
 ==================================== =============== =============== ================
-Payload lane back (first clean beat) 4,265 to 8,236  9,205 to 11,897 11,331 after a
+Payload lane back (first clean beat) 4,265 to 8,324  8,326 to 12,421 11,331 after a
                                                                      reset, 15,427
                                                                      after a glitch
 Idle spare back                      4,429 to 6,795  4,469 to 8,269  the same
-CDR lock back                        543 to 639      444 to 450      3,000
+CDR lock back                        542 to 639      444 to 450      3,000
 First erased beat, ahead of the      132 to 133      130 to 131      none
 first beat that must be erased
 ==================================== =============== =============== ================
@@ -665,7 +669,7 @@ last row in beats of the partner.
 The erasure starts about 130 beats ahead of the first beat that must be
 erased, because the lane's current good state also erases what it has
 buffered (rule 5 of "Bonded output"). A glitch of one cycle costs the lane
-up to 2.9 marker periods of erased beats and a health failure. A soft reset
+up to about three marker periods of erased beats and a health failure. A soft reset
 counts no lock loss, and a glitch counts one.
 
 Measured figures
