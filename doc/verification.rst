@@ -669,8 +669,9 @@ last row in beats of the partner.
 The erasure starts about 130 beats ahead of the first beat that must be
 erased, because the lane's current good state also erases what it has
 buffered (rule 5 of "Bonded output"). A glitch of one cycle costs the lane
-up to about three marker periods of erased beats and a health failure. A soft reset
-counts no lock loss, and a glitch counts one.
+up to about three marker periods of erased beats and a health failure. A
+soft reset counts no lock loss in ``CNT_LOCK_LOSS``, and a glitch counts
+one.
 
 Measured figures
 ----------------
