@@ -139,6 +139,12 @@ class PulseRig {
       }
       for (const Hit& h : hits_) bench.write(reg::lane(h.phys, reg::LANE_CTRL), 0x3E);
       end = bench.cycle();
+
+      // A read of the lane's own page in the first cycle after its reset
+      uint32_t control = bench.read(reg::lane(hits_.back().phys, reg::LANE_CTRL));
+      if (control != 0x3E)
+        shot_fail("%s: LANE_CTRL of lane %d read 0x%08X right after the soft reset", label.c_str(), hits_.back().phys,
+                  control);
       if (hits_.size() == 1 && end - start != shot.cycles)
         shot_fail("%s: SOFT_RESET was set for %lld cycles", label.c_str(), (long long)(end - start));
     } else {
