@@ -591,6 +591,9 @@ the group's reads. For each shot the bench requires:
 * The hit lane loses its marker lock and its CDR lock, and takes the CDR
   lock again within 3,000 beats. A glitch shows it failed on ``lm_status``,
   a soft reset never does.
+* After a soft reset, ``LANE_CTRL`` of the lane is read back in the first
+  cycle after the clearing write (0x3E, with the one wait state that the
+  bench checks for every transfer).
 * A soft reset of 9 cycles or more also reads ``LANE_STATUS`` during the
   pulse, completing at least 5 cycles after the bit was set, and finds CDR
   lock, marker lock, aligned, good, failed and both alarms clear.
