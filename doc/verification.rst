@@ -647,27 +647,31 @@ top_pulse_random_l4             long    Four-lane build, 40 pulses drawn from th
                                         the glitches
 =============================== ======= ========================================================
 
-All seven ci tests pass on the RTL of eab9d29, each run alone through
+All seven ci tests pass on the design as it stands (RTL of ef44f1e, whose
+lanes register their soft reset and signal detect), each run alone through
 ``dv/run_tests.sh ci NAME`` in the simulator without coverage, which ``make
-test`` also uses for the four-lane build. Their runs took 38 to 142 s of CPU
-time each (57, 63, 142, 79, 38, 134 and 53 s in the order of the table, on
-the shared machine), and a covered run of the 2 + 1 tests was not made. The
-figures below come from those runs.
+test`` also uses for the four-lane build. They took 41 to 144 s of CPU time
+each (62, 55, 144, 88, 41, 119 and 69 s in the order of the table, on the
+shared machine). They also pass on the RTL of eab9d29, before the lanes
+registered those two inputs. Of the 2 + 1 tests only
+``top_pulse_glitch_pair`` was run in Verilator's covered build (on eab9d29,
+where it passed). The figures below come from the runs on ef44f1e.
 
 ==================================== =============== =============== ================
 Figure                               Soft reset      Glitch          Bound
 ==================================== =============== =============== ================
-Payload lane back (first clean beat) 4,265 to 8,324  8,326 to 12,421 11,331 after a
+Payload lane back (first clean beat) 4,444 to 8,324  8,326 to 12,421 11,331 after a
                                                                      reset, 15,427
                                                                      after a glitch
-Idle spare back                      4,429 to 6,795  4,469 to 8,269  the same
-CDR lock back                        542 to 639      444 to 450      3,000
-First erased beat, ahead of the      132 to 133      130 to 131      none
+Idle spare back                      4,873 to 7,490  4,469 to 8,269  the same
+CDR lock back                        551 to 599      444 to 450      3,000
+First erased beat, ahead of the      131 to 132      130 to 131      none
 first beat that must be erased
 ==================================== =============== =============== ================
 
 Returns and lock times are in beats after the end of the pulse, and the
-last row in beats of the partner.
+last row in beats of the partner. Every lane had a deskew delay of 88 beats
+in these runs, which sets the bounds.
 
 The erasure starts about 130 beats ahead of the first beat that must be
 erased, because the lane's current good state also erases what it has
