@@ -22,6 +22,9 @@ struct PulseShot {
   // First hit word against the ADC word that carries the first symbol of
   // one of the first lane's markers, or a random beat phase
   int marker_offset = kNoAim;
+  // The same pulse again this many beats after the first, while the lane
+  // is still down, or none
+  int repeat_after = -1;
   static constexpr int kNoAim = 1 << 30;
 };
 
@@ -173,6 +176,24 @@ class PulseRig {
                   glitch ? " and failed set" : " and not failed");
     }
 
+    if (shot.repeat_after > 0) {
+      bench.run(std::max<int64_t>(0, start + shot.repeat_after - bench.cycle()));
+      int64_t again = bench.cycle();
+      if (shot.kind == PulseShot::soft_reset) {
+        for (const Hit& h : hits_) bench.write(reg::lane(h.phys, reg::LANE_CTRL), 0x3F);
+        again = bench.cycle();
+        bench.run(std::max(0, shot.cycles - 3 * int(hits_.size())));
+        for (const Hit& h : hits_) bench.write(reg::lane(h.phys, reg::LANE_CTRL), 0x3E);
+      } else {
+        for (const Hit& h : hits_) bench.force_signal_detect(h.phys, 0);
+        bench.run(shot.cycles);
+        for (const Hit& h : hits_) bench.force_signal_detect(h.phys, -1);
+      }
+      end = bench.cycle();
+      if (hits_.size() == 1 && end - again != shot.cycles)
+        shot_fail("%s: second pulse %lld cycles long", label.c_str(), (long long)(end - again));
+    }
+
     // The seeded lock, the marker periods to relock and rejoin, and the
     // path to the output. A glitch also fails the lane, and a failed lane
     // writes no good marker, so it rejoins one marker later.
@@ -242,6 +263,7 @@ class PulseRig {
     text += " for " + std::to_string(shot.cycles) + " cycles on lane";
     if (shot.lanes.size() > 1) text += "s";
     for (size_t i = 0; i < shot.lanes.size(); ++i) text += (i ? " and " : " ") + std::to_string(shot.lanes[i]);
+    if (shot.repeat_after > 0) text += ", again " + std::to_string(shot.repeat_after) + " beats later";
     if (shot.marker_offset != PulseShot::kNoAim)
       text += ", " + std::string(shot.marker_offset > 0 ? "+" : "") + std::to_string(shot.marker_offset) +
               " from a marker word";
@@ -478,6 +500,7 @@ struct PulsePlan {
   PulseRole role;
   int cycles;
   int marker_offset = PulseShot::kNoAim;
+  int repeat_after = -1;
 };
 
 // The first +events= shots of the plan, or all of them
@@ -492,7 +515,7 @@ void run_plan(Bench<Dut>& bench, const TestArgs& args, const std::vector<PulsePl
       bench.fail("shot %zu: no lane for its role", i);
       return;
     }
-    rig.run(PulseShot{plan[i].kind, lanes, plan[i].cycles, plan[i].marker_offset});
+    rig.run(PulseShot{plan[i].kind, lanes, plan[i].cycles, plan[i].marker_offset, plan[i].repeat_after});
   }
   bench.note("%d shots, %d with a failed check, longest return %lld beats after the pulse", rig.shots(),
              rig.failed_shots(), (long long)rig.worst_return());
@@ -542,6 +565,19 @@ void test_pulse_marker(Bench<Dut>& bench, const TestArgs& args) {
     plan.push_back({PulseShot::soft_reset, PulseRole::payload, 3, offset});
   }
   run_plan(bench, args, plan);
+}
+
+// A second pulse while the lane is still down: during its CDR acquisition
+// (100 and 300 beats on) and after its CDR lock but before its marker lock
+// (1,500 beats on)
+template <class Dut>
+void test_pulse_repeat(Bench<Dut>& bench, const TestArgs& args) {
+  const int none = PulseShot::kNoAim;
+  run_plan(bench, args,
+           {{PulseShot::soft_reset, PulseRole::payload, 3, none, 100},
+            {PulseShot::soft_reset, PulseRole::payload, 3, none, 1500},
+            {PulseShot::glitch, PulseRole::payload, 1, none, 300},
+            {PulseShot::glitch, PulseRole::payload, 1, none, 1500}});
 }
 
 // Random pulses: soft resets of 3 to 12 cycles and glitches of 1 to 3

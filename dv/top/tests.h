@@ -2638,6 +2638,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"pulse_soft_reset", test_pulse_soft_reset<Dut>},
       {"pulse_glitch", test_pulse_glitch<Dut>},
       {"pulse_marker", test_pulse_marker<Dut>},
+      {"pulse_repeat", test_pulse_repeat<Dut>},
       {"pulse_random", test_pulse_random<Dut>},
   };
   auto it = tests.find(args.name);
