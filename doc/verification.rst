@@ -641,18 +641,23 @@ top_pulse_marker                ci      2 + 1 build. ``adc_valid`` low for 1 cyc
                                         reset of 3 cycles, each with its first hit word on the
                                         word before, the word of and the word after the first
                                         symbol of one of the payload lane's markers
+top_pulse_repeat                ci      2 + 1 build. Pulses that come again while the lane is
+                                        still down: a soft reset of 3 cycles repeated 100 and
+                                        1,500 beats after the first, and ``adc_valid`` low for 1
+                                        cycle repeated 300 and 1,500 beats after the first. The
+                                        bounds then run from the second pulse
 top_pulse_random_l4             long    Four-lane build, 40 pulses drawn from the seed: a soft
                                         reset of 3 to 12 cycles or a glitch of 1 to 3 cycles, on
                                         any physical lane, and a glitch on a second lane in half
                                         the glitches
 =============================== ======= ========================================================
 
-All seven ci tests pass on the design as it stands (RTL of ef44f1e, whose
+All eight ci tests pass on the design as it stands (RTL of ef44f1e, whose
 lanes register their soft reset and signal detect), each run alone through
 ``dv/run_tests.sh ci NAME`` in the simulator without coverage, which ``make
-test`` also uses for the four-lane build. They took 41 to 144 s of CPU time
-each (62, 55, 144, 88, 41, 119 and 69 s in the order of the table, on the
-shared machine). They also pass on the RTL of eab9d29, before the lanes
+test`` also uses for the four-lane build. They took 38 to 144 s of CPU time
+each (62, 55, 144, 88, 41, 119, 69 and 38 s in the order of the table, on
+the shared machine). They also pass on the RTL of eab9d29, before the lanes
 registered those two inputs. Of the 2 + 1 tests only
 ``top_pulse_glitch_pair`` was run in Verilator's covered build (on eab9d29,
 where it passed). The figures below come from the runs on ef44f1e.
@@ -664,7 +669,7 @@ Payload lane back (first clean beat) 4,444 to 8,324  8,326 to 12,421 11,331 afte
                                                                      reset, 15,427
                                                                      after a glitch
 Idle spare back                      4,873 to 7,490  4,469 to 8,269  the same
-CDR lock back                        551 to 599      444 to 450      3,000
+CDR lock back                        551 to 639      444 to 450      3,000
 First erased beat, ahead of the      131 to 132      130 to 131      none
 first beat that must be erased
 ==================================== =============== =============== ================
