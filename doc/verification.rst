@@ -611,8 +611,9 @@ the group's reads. For each shot the bench requires:
   read). The other lanes count no alignment error and no lock loss, and
   no more erased beats than the group's marker beats in the shot.
   ``CNT_ERASED`` of a hit payload lane is within 16 beats of the erased
-  beats seen at the output (plus the marker beats, which the chapter does
-  not say whether it counts).
+  beats seen at the output. The interface specification does not say
+  whether the counter takes the group's marker beats, so those are allowed
+  on top.
 * ``IRQ_STATUS``: lane failed after a glitch of a mapped lane and never
   after a soft reset, alignment drop after every glitch, no group down, and
   master change exactly when the master was hit.
