@@ -680,10 +680,11 @@ last row in beats of the partner. Every lane had a deskew delay of 88 beats
 in these runs, which sets the bounds.
 
 ``top_pulse_random_l4`` (``dv/run_tests.sh long top_pulse_random_l4``)
-passed on eab9d29, with the bench as it was before the read-back of
-``LANE_CTRL`` after a soft reset: 40 shots (20 soft resets, 10 glitches on
-one lane and 10 on two), 7 of which moved the master, in 426,885 beats and
-1,467 s of CPU time, with the longest return 12,378 beats after its pulse.
+passed on ef44f1e: 40 shots (20 soft resets, 10 glitches on one lane and 10
+on two), 7 of which moved the master, in 439,173 beats and 1,295 s of CPU
+time, with the longest return 12,225 beats after its pulse. It also passed
+on eab9d29 (426,885 beats, longest return 12,378 beats), there with the
+bench as it was before the read-back of ``LANE_CTRL`` after a soft reset.
 
 The erasure starts about 130 beats ahead of the first beat that must be
 erased, because the lane's current good state also erases what it has
