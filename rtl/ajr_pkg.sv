@@ -59,7 +59,7 @@ package ajr_pkg;
 
   // Pipeline latencies in beats
   localparam int unsigned FFE_LATENCY = 2;
-  localparam int unsigned SLICER_LATENCY = 2;
+  localparam int unsigned SLICER_LATENCY = 3;
 
   function automatic int unsigned ajr_mlse_latency(ajr_cfg_t cfg);
     int unsigned steps;

@@ -800,8 +800,8 @@ module ajr_slicer #(
 
   property p_tag_travels;
     @(posedge clk) disable iff (!rst_n)
-    in_valid && !soft_reset ##1 !soft_reset [* 2] |=> pd_valid && pd_tag == $past(
-        active_sel, 5
+    in_valid && !soft_reset ##1 !soft_reset [* SLICER_LATENCY - 1] |=> pd_valid && pd_tag == $past(
+        active_sel, SLICER_LATENCY + 2
     );
   endproperty
   a_tag_travels :
@@ -809,7 +809,7 @@ module ajr_slicer #(
 
   property p_valid_has_source;
     @(posedge clk) disable iff (!rst_n) pd_valid |-> $past(
-        in_valid, 3
+        in_valid, SLICER_LATENCY
     );
   endproperty
   a_valid_has_source :
@@ -817,7 +817,7 @@ module ajr_slicer #(
 
   property p_decision_bank;
     @(posedge clk) disable iff (!rst_n) value_valid |-> value_tag == $past(
-        active_sel, 4
+        active_sel, SLICER_LATENCY + 1
     );
   endproperty
   a_decision_bank :
