@@ -50,7 +50,7 @@ module ajr_slicer #(
   localparam int unsigned DIFF_W = EXP_W + 1;
   localparam int unsigned COST_W = 5;
   localparam int unsigned METRIC_W = COST_W + $clog2(CHAIN);
-  localparam int unsigned GROUP = 4;
+  localparam int unsigned GROUP = 1;
   localparam int unsigned NUM_COPIES = (K + GROUP - 1) / GROUP;
 
   // Pulse models of the decisions: the target itself, and the target as it is seen about a
@@ -71,6 +71,7 @@ module ajr_slicer #(
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [COST_W-1:0] cost_t;
   typedef logic [METRIC_W-1:0] metric_t;
+  typedef logic [COST_W:0] pair_t;
   typedef logic signed [SCALE_W-1:0] scale_t;
   typedef logic signed [OFFSET_PROD_W-1:0] offset_prod_t;
   typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
@@ -407,6 +408,7 @@ module ajr_slicer #(
   // Values stage: the carry-save rows, the offset term and the rounding in one sum, then the
   // saturation to EQ_W. The signs of the front end's samples arrive in this cycle.
   value_t [K-1:0][CHAIN-1:0] values;
+  value_t [NUM_MODELS-1:0][NUM_LEVELS-1:0][K-1:0][CHAIN-1:0] value_copy;
   logic [K-1:0][MAX_TAPS-1:0] signs;
   logic [HIST-1:0] sign_history;
   logic [WINDOW-1:0] sign_window;
@@ -433,6 +435,7 @@ module ajr_slicer #(
 
       sum_t sum;
       logic signed [SUM_W-SUM_FRAC-1:0] rounded;
+      value_t clipped;
 
       always_comb begin
         sum = sum_t'(SUM_BIAS) + offset_new[SPLIT] + offset_history[SPLIT];
@@ -443,13 +446,29 @@ module ajr_slicer #(
 
       assign rounded = (SUM_W - SUM_FRAC)'($signed(sum) >>> SUM_FRAC);
 
-      always_ff @(posedge clk) begin
+      always_comb begin
         if (rounded > $signed((SUM_W - SUM_FRAC)'(2 ** (EQ_W - 1) - 1))) begin
-          values[i][c] <= {1'b0, {(EQ_W - 1) {1'b1}}};
+          clipped = {1'b0, {(EQ_W - 1) {1'b1}}};
         end else if (rounded < -$signed((SUM_W - SUM_FRAC)'(2 ** (EQ_W - 1)))) begin
-          values[i][c] <= {1'b1, {(EQ_W - 1) {1'b0}}};
+          clipped = {1'b1, {(EQ_W - 1) {1'b0}}};
         end else begin
-          values[i][c] <= rounded[EQ_W-1:0];
+          clipped = rounded[EQ_W-1:0];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        values[i][c] <= clipped;
+      end
+
+      // Decision copies, one for each model and previous level. A single register drove about a
+      // hundred compares and subtracters through one small inverter, over 500 ps before repair.
+      // The keep stops synthesis from joining the equal copies.
+      for (genvar m = 0; m < NUM_MODELS; m++) begin : g_copy_model
+        for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_copy_prev
+          (* keep *)
+          always_ff @(posedge clk) begin
+            value_copy[m][b][i][c] <= clipped;
+          end
         end
       end
     end
@@ -467,11 +486,13 @@ module ajr_slicer #(
 
   // Bank constants: thresholds as sums of adjacent expected levels, and the expected levels, of
   // every model. They come with the beat from the scale stage, so they belong to the bank of its
-  // taps. Each group of positions gets its own copy to keep the fan-out of every bit low.
+  // taps. Each group of GROUP positions gets its own copy to keep the fan-out of every bit low,
+  // and the keep stops synthesis from joining the equal copies, as it did without one.
   thresh_t [NUM_COPIES-1:0][NUM_MODELS-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
   expected_t [NUM_COPIES-1:0][NUM_MODELS-1:0][NUM_EXPECTED-1:0] expected;
 
   for (genvar g = 0; g < NUM_COPIES; g++) begin : g_copy
+    (* keep *)
     always_ff @(posedge clk) begin
       expected[g] <= products_expected;
     end
@@ -479,6 +500,7 @@ module ajr_slicer #(
     for (genvar m = 0; m < NUM_MODELS; m++) begin : g_thresh_model
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
         for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
+          (* keep *)
           always_ff @(posedge clk) begin
             thresholds[g][m][b][a] <= THRESH_W'($signed(products_expected[m][4*a+b])) +
                 THRESH_W'($signed(products_expected[m][4*(a+1)+b]));
@@ -535,10 +557,11 @@ module ajr_slicer #(
     localparam int unsigned COPY = i / GROUP;
 
     logic signed [1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] level_err;
-    level_t [NUM_MODELS-1:0] model_level;
-    level_t [NUM_MODELS-1:0] model_level_prev;
-    logic signed [NUM_MODELS-1:0][ERR_W-1:0] model_err;
-    logic signed [NUM_MODELS-1:0][ERR_W-1:0] model_err_prev;
+    logic [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_best;
+    level_t [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_level;
+    level_t [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_level_prev;
+    logic signed [NUM_MODELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err;
+    logic signed [NUM_MODELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err_prev;
 
     // Errors against the target's levels of the position's symbol and the one before it, for
     // every previous level
@@ -546,7 +569,7 @@ module ajr_slicer #(
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
         for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
           assign level_err[c][b][a] = saturate(
-              difference(values[i][c], expected[COPY][MODEL_NOMINAL][4*a+b])
+              difference(value_copy[MODEL_NOMINAL][b][i][c], expected[COPY][MODEL_NOMINAL][4*a+b])
           );
         end
       end
@@ -557,7 +580,6 @@ module ajr_slicer #(
       logic signed [1:0][NUM_LEVELS-1:0][ERR_W-1:0] error;
       cost_t [CHAIN-1:0][NUM_LEVELS-1:0] cost;
       level_t [NUM_LEVELS-1:0][CHAIN-1:0] path;
-      cost_t [NUM_LEVELS-1:0][CHAIN-1:0] path_cost;
       logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err;
       logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err_prev;
       metric_t [NUM_LEVELS-1:0] metric;
@@ -571,11 +593,13 @@ module ajr_slicer #(
           cost_t [NUM_LEVELS-1:0] level_cost;
 
           for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_compare
-            assign above[a] = (THRESH_W'(values[i][c]) <<< 1) > thresholds[COPY][m][b][a];
+            assign above[a] = (THRESH_W'(value_copy[m][b][i][c]) <<< 1) > thresholds[COPY][m][b][a];
           end
 
           for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
-            assign level_cost[a] = limit(difference(values[i][c], expected[COPY][m][4*a+b]));
+            assign level_cost[a] = limit(
+                difference(value_copy[m][b][i][c], expected[COPY][m][4*a+b])
+            );
           end
 
           // Disordered levels are allowed, so the passed thresholds are counted
@@ -588,33 +612,36 @@ module ajr_slicer #(
         end
       end
 
-      // One decision-feedback path for each level assumed before the oldest symbol
+      // One decision-feedback path for each level assumed before the oldest symbol. The two
+      // newest steps are composed for every decision of the second oldest symbol beside the
+      // first two steps, so each path ends in one select. In a chain of four selects the last
+      // cost reached the sum of the path after all of them.
+      level_t [NUM_LEVELS-1:0] newest_level;
+      logic signed [NUM_LEVELS-1:0][ERR_W-1:0] newest_err;
+      pair_t [NUM_LEVELS-1:0] newest_cost;
+
+      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_newest
+        assign newest_level[b] = candidate[0][candidate[1][b]];
+        assign newest_err[b]   = error[0][candidate[1][b]];
+        assign newest_cost[b]  = pair_t'(cost[1][b]) + pair_t'(cost[0][candidate[1][b]]);
+      end
+
       for (genvar h = 0; h < NUM_LEVELS; h++) begin : g_path
-        for (genvar c = 0; c < CHAIN; c++) begin : g_step
-          level_t prior;
+        level_t oldest;
+        level_t next_oldest;
+        pair_t  oldest_cost;
 
-          if (c == CHAIN - 1) begin : g_oldest
-            assign prior = level_t'(h);
-          end else begin : g_later
-            assign prior = g_step[c+1].decision;
-          end
+        assign oldest = candidate[3][h];
+        assign next_oldest = candidate[2][oldest];
+        assign path[h] = {
+          oldest, next_oldest, candidate[1][next_oldest], newest_level[next_oldest]
+        };
 
-          level_t decision;
+        assign path_err[h] = newest_err[next_oldest];
+        assign path_err_prev[h] = error[1][next_oldest];
 
-          assign decision = candidate[c][prior];
-          assign path[h][c] = decision;
-          assign path_cost[h][c] = cost[c][prior];
-        end
-
-        assign path_err[h] = error[0][path[h][1]];
-        assign path_err_prev[h] = error[1][path[h][2]];
-
-        always_comb begin
-          metric[h] = '0;
-          for (int c = 0; c < CHAIN; c++) begin
-            metric[h] = metric[h] + METRIC_W'(path_cost[h][c]);
-          end
-        end
+        assign oldest_cost = pair_t'(cost[3][h]) + pair_t'(cost[2][oldest]);
+        assign metric[h] = METRIC_W'(oldest_cost) + METRIC_W'(newest_cost[next_oldest]);
       end
 
       // Path with the smallest summed error, the lowest assumed level on a tie. All pairs are
@@ -634,20 +661,20 @@ module ajr_slicer #(
       end
 
       always_comb begin
-        model_level[m] = '0;
-        model_level_prev[m] = '0;
-        model_err[m] = '0;
-        model_err_prev[m] = '0;
         position_fit[m][i] = '0;
         for (int h = 0; h < NUM_LEVELS; h++) begin
           if (best[h]) begin
-            model_level[m] = model_level[m] | path[h][0];
-            model_level_prev[m] = model_level_prev[m] | path[h][1];
-            model_err[m] = model_err[m] | path_err[h];
-            model_err_prev[m] = model_err_prev[m] | path_err_prev[h];
             position_fit[m][i] = position_fit[m][i] | FIT_W'(metric[h]);
           end
         end
+      end
+
+      for (genvar h = 0; h < NUM_LEVELS; h++) begin : g_outcome
+        assign model_best[m][h] = best[h];
+        assign model_level[m][h] = path[h][0];
+        assign model_level_prev[m][h] = path[h][1];
+        assign model_err[m][h] = path_err[h];
+        assign model_err_prev[m][h] = path_err_prev[h];
       end
     end
 
@@ -662,14 +689,40 @@ module ajr_slicer #(
       endcase
     end
 
+    // The chosen model's paths are selected first, from the registered choice, and only its
+    // four best flags arrive late. Selecting each model's best path first put the flags in
+    // front of all twenty output bits and the fit.
+    logic [NUM_LEVELS-1:0] chosen_best;
+    level_t [NUM_LEVELS-1:0] chosen_level;
+    level_t [NUM_LEVELS-1:0] chosen_level_prev;
+    logic signed [NUM_LEVELS-1:0][ERR_W-1:0] chosen_err;
+    logic signed [NUM_LEVELS-1:0][ERR_W-1:0] chosen_err_prev;
+
     always_comb begin
-      decided[i] = '0;
+      chosen_best = '0;
+      chosen_level = '0;
+      chosen_level_prev = '0;
+      chosen_err = '0;
+      chosen_err_prev = '0;
       for (int m = 0; m < NUM_MODELS; m++) begin
         if (32'(pick) == m) begin
-          decided[i].level = model_level[m];
-          decided[i].level_prev = model_level_prev[m];
-          decided[i].err = model_err[m];
-          decided[i].err_prev = model_err_prev[m];
+          chosen_best = model_best[m];
+          chosen_level = model_level[m];
+          chosen_level_prev = model_level_prev[m];
+          chosen_err = model_err[m];
+          chosen_err_prev = model_err_prev[m];
+        end
+      end
+    end
+
+    always_comb begin
+      decided[i] = '0;
+      for (int h = 0; h < NUM_LEVELS; h++) begin
+        if (chosen_best[h]) begin
+          decided[i].level = decided[i].level | chosen_level[h];
+          decided[i].level_prev = decided[i].level_prev | chosen_level_prev[h];
+          decided[i].err = decided[i].err | chosen_err[h];
+          decided[i].err_prev = decided[i].err_prev | chosen_err_prev[h];
         end
       end
       decided[i].value  = values[i][0];
@@ -846,6 +899,13 @@ module ajr_slicer #(
       assert property (@(posedge clk) disable iff (!rst_n) value_valid |-> $onehot(
           g_decide[i].g_model[m].best
       ));
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MODELS; m++) begin : g_copy_check
+    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev_check
+      a_value_copy :
+      assert property (@(posedge clk) disable iff (!rst_n) value_copy[m][b] == values);
     end
   end
 
