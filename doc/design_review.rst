@@ -955,3 +955,35 @@ so.
        latency at the ports.
      - ``make synth`` on 7a2330f (-27 ps, twice), e9f2336 (-40 ps) and
        9be0ebd (-40 ps, twice): open
+   * - T15
+     - The timing branch synthesized alone at P = 160 missed the clock
+       before repair by 190 ps between ``values`` and ``pd`` (888,681
+       cells, 12,929 registers). Every ``values`` bit fed the compares and
+       differences of three pulse models and four previous levels, and
+       synthesis gave it one small inverter for 81 loads, so 545 ps passed
+       before the first gate of the decision stage. The thresholds and
+       expected levels, written as one copy for every four positions, had
+       been joined back into one register set whose bits drove over a
+       hundred loads.
+     - Medium
+     - The values stage loads twelve copies of every value, one for each
+       model and previous level, and every position has its own copy of
+       the thresholds and expected levels, all under a keep. Each path
+       takes its two newest decisions, its error and its two newest costs
+       from tables formed for every decision of the second oldest symbol,
+       and the registered model choice selects the chosen model's paths
+       before their best-path flags arrive. Decisions and latency are
+       unchanged, and the round trip stays at 5 beats. The branch grows to
+       944,712 cells and 47,906 registers, and still misses by 27 ps at
+       ``pd`` (4 end points) with the layout estimate at +95 ps. Another
+       draw of the same text (``SYNTH_SEED=1``) gave -98 ps. The worst
+       paths now run through the selects that the candidate decisions
+       drive and through the path sums and their compares. No register was
+       added inside the stage.
+     - ``slicer_*`` (decisions, errors and model choice against the
+       testbench's model, unchanged), the RTL's assertion that every copy
+       equals ``values`` (a copy of the RTL that loaded one copy with a
+       flipped bit failed ``slicer_p32_t8`` on it), ``timing_round_trip``
+       (5 beats), ``timing_step_quarter_p32``, ``timing_scurve_p32``,
+       ``timing_jitter``. ``make synth SYNTH_TOP=ajr_slicer SYNTH_KEEP=``
+       does not yet meet the clock before repair: open
