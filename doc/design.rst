@@ -131,7 +131,7 @@ register inside it would add a beat to the round trip, so the stage is built
 for a short path instead. Each value feeds the threshold compares and
 level differences of three pulse models for four previous levels, and from a
 single register that net alone cost over 500 ps before repair at P = 160
-(case T15 of the design review). The values stage therefore loads every
+(case T18 of the design review). The values stage therefore loads every
 value into twelve registers, one for each model and previous level, and each
 position has its own copy of the thresholds and expected levels. Synthesis
 is told to keep all these copies apart, because it would otherwise join equal

@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T17. C1 is a change of clock recovery made after its S-curve and its late
+to T18. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
