@@ -628,7 +628,7 @@ top_pulse_soft_reset            ci      2 + 1 build. Soft resets of 3 cycles on 
 top_pulse_soft_reset_master     ci      2 + 1 build. Soft resets of 3, 3, 10, 4, 3, 10 and 5
                                         cycles on whichever lane is the master at the time, so
                                         the role moves at every shot
-top_pulse_soft_reset_l4         ci      Four-lane build. The first three shots of
+top_pulse_soft_reset_l4         long    Four-lane build. The first three shots of
                                         ``top_pulse_soft_reset``
 top_pulse_glitch                ci      2 + 1 build. ``adc_valid`` low for 1 cycle on a payload
                                         lane, the master and the spare, 2 and 3 cycles on the
