@@ -843,7 +843,9 @@ so.
        no other load. The lane's ``MSE`` register shows the value one cycle
        after the monitor publishes it.
      - The ci tests of the 2 + 1 build run with it, but no test checks the
-       value of ``MSE``. ``make synth`` was not run on this RTL: open
+       value of ``MSE``. ``make synth-repeat`` on a0fd7c1: the path from
+       ``mse`` to the lane's border is not among the estimate's worst 25:
+       closed
    * - D1
      - A locked lane whose partner steps by +0.25 UI and back
        (``timing_step_quarter_*``). With the target's levels about 30% of
@@ -955,7 +957,9 @@ so.
        latency at the ports. Case T15 adds that register and moves the
        latency.
      - ``make synth`` on 7a2330f (-27 ps, twice), e9f2336 (-40 ps) and
-       9be0ebd (-40 ps, twice): open
+       9be0ebd (-40 ps, twice). ``make synth-repeat`` on a0fd7c1, with case
+       T15: the soft reset's path is no longer among the estimate's worst
+       25, and the estimate now misses at ``good_q`` (case T18): closed
    * - T15
      - The soft reset of case T14 entered the lane from its port and
        drove the synchronous reset of every unit directly, so the lane's
@@ -982,8 +986,10 @@ so.
        SYNTH_TOP=ajr_lane SYNTH_KEEP= SYNTH_UNITS=u_frontend`` on
        0b7c98b) kept the ten copies apart and gave the marker unit
        +573 ps, with its worst path inside the unit, against -32 ps from
-       the soft reset on a8833cd, and a layout estimate of +75 ps. The
-       shipped build was not synthesized: open
+       the soft reset on a8833cd, and a layout estimate of +75 ps.
+       ``make synth-repeat`` of the shipped build on a0fd7c1 kept the
+       copies apart and gave ``soft_reset`` +927 ps and ``lane_reset``
+       +482 ps, and ``lane_cfg`` +587 ps: closed
    * - T16
      - The lane's signal-detect status bit and the marker unit's forced
        unlock still took ``adc_valid`` from the port with its full 1.0 ns
@@ -1015,8 +1021,10 @@ so.
        row in the synthesis report's list of signals. The bank handshake
        keeps its specified timing at the ports, so it is not registered,
        and the adaptation unit may use 80% of the beat for it.
-     - ``make synth`` reports the new rows; it was not run on this
-       change: open
+     - ``make synth-repeat`` on a0fd7c1 found the registers of every new
+       row, and every one of the 44 rows meets the clock before repair
+       (``bank_handshake`` +1,779 ps, ``force_unlock`` +927 ps,
+       ``locked_next`` +718 ps): closed
    * - T18
      - The timing branch synthesized alone at P = 160 missed the clock
        before repair by 190 ps between ``values`` and ``pd`` (888,681
@@ -1047,5 +1055,9 @@ so.
        equals ``values`` (a copy of the RTL that loaded one copy with a
        flipped bit failed ``slicer_p32_t8`` on it), ``timing_round_trip``
        (5 beats), ``timing_step_quarter_p32``, ``timing_scurve_p32``,
-       ``timing_jitter``. ``make synth SYNTH_TOP=ajr_slicer SYNTH_KEEP=``
-       does not yet meet the clock before repair: open
+       ``timing_jitter``. The text as merged, alone at P = 160 with the
+       shipped build's 150 ps margin on ``pd``, meets the clock before
+       repair by 37 ps (945,836 cells, 48,122 registers), but ``make
+       synth-repeat`` of the shipped build on a0fd7c1 gives the branch
+       -48 ps in both runs, and the layout estimate misses by 32 ps at the
+       lane's border from ``good_q`` into ``lane_stat``: open
