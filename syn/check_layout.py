@@ -4,9 +4,10 @@
 Reads, for every unit laid out by make pnr (all of UNITS unless named), the
 per-corner slack and routing figures of the finished layout, the router's DRC
 count, the port delays of the final constraints, the equivalence verdict and
-the flow's time and peak memory, prints one table and fails on a missing report or section, an unparsed line,
-a negative setup or hold slack at any corner, an unrouted net, a DRC
-violation, a port without both a minimum and a maximum delay or an
+the flow's time and peak memory. Prints one table, with the time and memory
+of each stage below its unit, and fails on a missing report or section, an
+unparsed line, a negative setup or hold slack at any corner, an unrouted net,
+a DRC violation, a port without both a minimum and a maximum delay or an
 equivalence that was not proved."""
 import json
 import os
@@ -95,25 +96,27 @@ def read_lines(path, problems):
 
 
 def flow_effort(logs, problems):
-    """Wall time in minutes and peak memory in GB over the stage logs"""
-    seconds, peak, stage = 0.0, 0, None
+    """Wall time in minutes and peak memory in GB over the stage logs, in all and by stage"""
+    seconds, peak, stage, stages = 0.0, 0, None, []
     try:
         names = sorted(name for name in os.listdir(logs) if name.endswith(".log"))
     except OSError as error:
         problems.append(f"cannot read {logs}: {error.strerror}")
-        return None, None, None
+        return None, None, None, stages
     for name in names:
         for line in read_lines(f"{logs}/{name}", problems) or []:
             match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\S* .*Peak memory: (\d+)KB", line)
             if match:
                 hours, minutes, rest, memory = match.groups()
-                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+                elapsed = int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+                seconds += elapsed
                 peak = max(peak, int(memory))
                 stage = name[:-len(".log")]
+                stages.append((stage, elapsed / 60, int(memory) / 1024**2))
     if stage is None:
         problems.append(f"no stage times in {logs}")
-        return None, None, None
-    return seconds / 60, peak / 1024**2, stage
+        return None, None, None, stages
+    return seconds / 60, peak / 1024**2, stage, stages
 
 
 def check_unit(folder, unit):
@@ -178,7 +181,8 @@ def check_unit(folder, unit):
         problems.append("no cell or macro count in the final metrics")
 
     # Time and peak memory of the flow's stages, and the last stage that ran
-    row["minutes"], row["peak_gb"], row["stage"] = flow_effort(f"{base}/logs/asap7/{unit}/base", problems)
+    row["minutes"], row["peak_gb"], row["stage"], row["stages"] = flow_effort(
+        f"{base}/logs/asap7/{unit}/base", problems)
 
     # Minimum and maximum delay on every port
     counts = check_port_delays(base, unit, problems)
@@ -236,6 +240,8 @@ def main():
         cells += ["missing" if row["minutes"] is None else f"{row['minutes']:.1f}",
                   "missing" if row["peak_gb"] is None else f"{row['peak_gb']:.1f}", row["stage"] or "missing"]
         print(" | ".join(cells))
+        for stage, minutes, memory in row["stages"]:
+            print(f"  {unit} stage {stage}: {minutes:.1f} min, {memory:.1f} GB")
         for problem in problems:
             print(f"  {unit}: {problem}")
         failed = failed or bool(problems)
