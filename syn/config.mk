@@ -45,15 +45,13 @@ export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATIO
 ifneq ($(filter $(PNR_UNIT),ajr_xbar ajr_eye_hist ajr_deskew_lane),)
 export POST_CTS_TCL = $(PNR_SYN_DIR)/layout_hold.tcl
 endif
-# The whole detector has about a million cells, where each timing-driven
-# placement pass and each full timing repair costs tens of minutes. Its
-# placement is therefore not timing-driven, and its setup and hold are
-# repaired once, in the clock tree stage, and not again after global route.
-# The final timing at both corners and the routing check are unchanged, so a
-# path that the single repair leaves short still fails the layout check.
+# The whole detector has about a million cells. Its placement is not
+# timing-driven, to save the resizer's passes during placement, because its
+# timing is repaired in the clock tree stage and again after global route.
+# The second repair is needed. Without it, hold fell short after routing at
+# both corners (-35 ps at WC and -18 ps at BC).
 ifeq ($(PNR_UNIT),ajr_mlse)
 export GPL_TIMING_DRIVEN = 0
-export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 export CORE_ASPECT_RATIO = 1
