@@ -228,7 +228,7 @@ model:
 # nested flow gets no MAKEFLAGS, so that settings of this Makefile given on the
 # command line (SYNTH_SCRIPT, for one) do not reach it.
 PNR_UNITS ?= ajr_lane_mgr ajr_freq_share ajr_health ajr_marker ajr_cdr ajr_xbar ajr_csr \
-  ajr_adapt ajr_frontend ajr_deskew_lane ajr_eye_hist ajr_mlse_block ajr_ffe ajr_slicer \
+  ajr_adapt ajr_frontend ajr_deskew_lane ajr_eye_hist ajr_mlse_block ajr_mlse ajr_ffe ajr_slicer \
   ajr_deskew_p32_l2
 PNR_MACRO_UNITS := ajr_deskew_lane ajr_deskew_p32_l2
 PNR_DIR = $(abspath $(BUILD))/pnr
