@@ -456,7 +456,7 @@ SYNTH_TOP=ajr_slicer SYNTH_KEEP=``, three threads) had 341,704 cells and 2,734
 registers, met the layout estimate with 1 ps to spare, and missed the clock
 before repair by 199 ps at ``values``, on paths from ``active_sel`` through
 the bank's taps into the multiply-add trees. In the shipped build the same
-stage missed by 188 ps (chapter "Synthesis, timing and layout").
+stage missed by 188 ps (case T8 of the design review).
 
 The branch that starts from the ADC word was synthesized alone at P = 16 (the
 ``ajr_slicer_p16`` wrapper that ``make pnr`` lays out, ``make pnr-unit
@@ -477,8 +477,8 @@ Decision (``pd``)        +204               ``values``
 ======================== ================== ==================================
 
 The unit has 70,657 cells and 2,902 registers and meets the layout estimate
-with 252 ps to spare. At P = 16 the earlier branch had 39,254 cells (chapter
-"Synthesis, timing and layout"), so the scale stage, the carry-save rows and
+with 252 ps to spare. At P = 16 the earlier branch had 39,254 cells, so the
+scale stage, the carry-save rows and
 the two offset products nearly double the unit at that size. Only the 200
 worst end points are listed by synthesis, and the values stage is not among
 them, so its figure is a bound. The run was made on a text that gave every
