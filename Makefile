@@ -226,7 +226,10 @@ model:
 # flow from syn/config.mk and syn/ajr_top.sdc, and its routed netlist is
 # proved equal to the RTL. The check reads every report at the end. The
 # nested flow gets no MAKEFLAGS, so that settings of this Makefile given on the
-# command line (SYNTH_SCRIPT, for one) do not reach it.
+# command line (SYNTH_SCRIPT, for one) do not reach it. The flow is called as
+# plain make rather than $(MAKE), because make runs a line that names $(MAKE)
+# even under -n, and the flow would then lay the unit out for real.
+FLOW_MAKE := make
 PNR_UNITS ?= ajr_lane_mgr ajr_freq_share ajr_health ajr_marker ajr_cdr ajr_xbar ajr_csr \
   ajr_adapt ajr_frontend ajr_deskew_lane ajr_eye_hist ajr_mlse_block ajr_mlse ajr_ffe ajr_slicer \
   ajr_deskew_p32_l2
@@ -269,7 +272,7 @@ pnr-unit: $(BUILD)/pnr/design.f
 	  out=$(PNR_DIR)/$(PNR_UNIT)/synth threads=$(PNR_CORES) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" keep= stages=$(PNR_DIR)/$(PNR_UNIT)/stages \
 	  > $(PNR_DIR)/$(PNR_UNIT)/synth.log 2>&1
-	cd $(PNR_DIR)/$(PNR_UNIT) && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_DIR)/$(PNR_UNIT) && MAKEFLAGS= $(FLOW_MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) PNR_SYN_DIR=$(abspath syn) \
 	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
 	  PNR_MACROS=$(if $(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),1,0) \
