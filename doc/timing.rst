@@ -99,9 +99,12 @@ of its own (``healthy``, ``good_now`` and the other signals with shares in
 the design chapter) is covered by the rows of the registers it is formed
 from, whose worst slack is a lower bound of the slack of its path.
 
-``make synth-repeat`` ran on a0fd7c1 on three threads. Each run took about
-15 minutes of wall time and 750 s and 592 s of CPU time, at a peak of 14.9 and 15.0 GB (17.0 GB resident by the system's count) by
-synthesis's own count. The two runs gave the same record of inputs, the same netlist byte for byte and the same unit and signal tables, and both failed on the figures below, so the target failed as it must. The design comes to 20,697,925 cells,
+``make synth-repeat`` ran on a0fd7c1 on three threads. The two runs took
+14 and 13 minutes of wall time and 750 s and 592 s of CPU time, with a
+peak of 15.0 GB by synthesis's own count (17.0 GB resident by the system's
+count). They gave the same record of inputs, the same netlist byte for byte
+and the same unit and signal tables, and both failed on the figures below,
+so the target failed, as it must. The design comes to 20,697,925 cells,
 1,924,284 of them registers, and by synthesis's rough count 43% of the
 gates are the timing branch's.
 
@@ -132,17 +135,18 @@ u_xbar               +248       ``u_xbar.m_axis_tdata[2441]$_DFF_PN0_/D``
 before repair by 48 ps in its decision stage, on a path from its
 ``values`` copies to ``pd`` that runs inside the branch. The same text
 synthesized alone at P = 160 (``make synth SYNTH_TOP=ajr_slicer SYNTH_KEEP=
-SYNTH_UNITS="'(top)'"``, two threads, 3.6 minutes, 3.6 GB), with the same
-150 ps margin on ``pd`` as in the shipped build, came to 945,836 cells and
-48,122 registers and met the clock before repair by 37 ps, and with a
-300 ps margin by 50 ps. The shipped build's draw of the same cells lands
+SYNTH_UNITS="'(top)'"``, two threads, 3.6 minutes, 3.6 GB), with a margin
+file in ``SYNTH_MARGINS`` that gives ``pd`` the shipped build's 150 ps,
+came to 945,836 cells and 48,122 registers and met the clock before repair
+by 37 ps, and with 300 ps by 50 ps. The shipped build's draw of the same cells lands
 85 ps lower, inside the spread that the reading notes above give. The
 layout estimate misses the clock by 32 ps, from the lane's ``good_q`` to
 its ``lane_stat`` port. The register's output passes one inverter with a
 load of 12 fF and arrives at 159 ps, but synthesis's estimate of the border
 wants it by 127 ps, leaving the rest of the beat to its loads outside the
 lane. The health monitor's ``acq_failed`` into the same port misses by
-30 ps in the same way. The paths across the lane's
+30 ps in the same way, and the timing branch's ``pd`` into the lane's
+port towards the eye histogram by 26 ps. The paths across the lane's
 border from the lane manager's ``hunt_restart`` miss the estimate's share
 by 2.5 ps.
 
