@@ -301,7 +301,8 @@ The table gives the layout of every unit of the design of a0fd7c1, in ps
 after extraction, with recovery and removal from ``rst_n`` counted with
 setup and hold. Every port of every unit has both its minimum and its
 maximum delay, and every row passed both parts of its proof. The rows
-came from four runs of ``make pnr`` with ``PNR_UNITS`` set, on four threads,
+came from five runs of ``make pnr`` with ``PNR_UNITS`` set or of ``make
+pnr-unit``, on four threads (the first was stopped after its tenth unit),
 and the check ran once over all of them. Ten units (lane manager to deskew
 lane) were laid out on c9df05b, and the whole detector on eab9d29, whose RTL
 differs from that of a0fd7c1 only in the lane, the top, the timing branch and
@@ -325,17 +326,22 @@ ajr_frontend      shipped             41,602    0      +867.4   +76.7   +1,472.5
 ajr_deskew_lane   shipped             7,604     11     +851.9   +20.9   +933.6   +25.4   0        0   0.4        0.4
 ajr_eye_hist      shipped             32,143    0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   0.8        1.3
 ajr_mlse_block    shipped             116,343   0      +714.2   +47.6   +1,412.9 +14.9   0        0   1.3        1.5
+ajr_mlse          shipped             1,250,676 0      +134.0   +29.0   +1,111.8 +9.5    0        0   19.0       10.8
 ajr_ffe           shipped             428,695   0      +338.4   +48.8   +1,236.5 +31.2   0        0   7.1        5.2
 ajr_ffe_p32       P = 32, 8 taps      40,731    0      +722.8   +54.0   +1,408.0 +48.1   0        0   0.6        0.8
+ajr_slicer        shipped             1,108,856 0      +278.6   +43.6   +1,254.1 +17.2   0        0   14.0       11.3
 ajr_slicer_p16    P = 16, 8 taps      124,627   0      +650.3   +43.6   +1,385.1 +17.8   0        0   1.3        1.7
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 7,171     9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   0.3        0.4
-ajr_mlse          shipped             1,250,676 0      +134.0   +29.0   +1,111.8 +9.5    0        0   19.0       10.8
 ================= =================== ========= ====== ======== ======= ======== ======= ======== === ========== =========
 
-The timing branch at P = 160 has no layout on a0fd7c1 yet. Its layout
-on 0bff786, before the pulse models (398,656 cells), met setup and hold at
-both corners, but its proof, then made in one job, gave no answer. At
-P = 16 the branch of a0fd7c1 meets both corners and is proved.
+The timing branch at P = 160 came to 944,712 cells in synthesis and
+1,108,856 after layout. Its flow took 14.0 minutes at a peak of 11.3 GB
+in the router. The first part of its proof took 600 s at a peak of
+19.1 GB and compared all 1,410 outputs, and the second took 15 s at
+3.3 GB. The branch therefore needs a machine with about 20 GB free, more
+than the whole detector. The whole detector's proof took 583 s at 15.5 GB
+for its first part and 29 s at 3.2 GB for its second, which paired all
+127,092 registers.
 
 Gate-level simulation
 ---------------------
@@ -429,8 +435,9 @@ Known limits
 * No whole block is laid out, not even the smallest top, so no layout
   covers a path between units. The whole deskew buffer is laid out at the
   size of the two-lane build.
-* The timing branch of a0fd7c1 has no layout at P = 160, so ``make pnr``
-  has not passed on it.
+* The first part of the timing branch's proof peaks at 19.1 GB, and the
+  whole detector's at 15.5 GB, with no memory budget, so ``make pnr`` needs
+  about 20 GB free.
 * ``make gates`` was last run before the timing branch's pulse models and
   the lane's registered soft reset, and not on a0fd7c1. Its top-level netlist
   runs from x in four states only through reset, random ADC words and
