@@ -2512,8 +2512,11 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
       bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(preferred));
       int mapped_as = mapped_logical(map, count, old);
       bench.write(reg::lane(old, reg::LANE_CTRL), 0x3F);
+      // The lane is held from the cycle after the write's ready, and its
+      // first erased output beat is that of the cycle after that
+      bench.run(1);
       if (mapped_as >= 0) bench.set_must_erase(mapped_as, true);
-      bench.run(200);
+      bench.run(199);
       uint32_t next = bench.read(reg::MASTER_STATUS);
       // The master is elected among the healthy lanes only, which leaves out a
       // lane whose quality alarm is set, so no lane may be left to take over
