@@ -510,7 +510,9 @@ planned switch waits for a marker after the partner's change (E2 of the
 repair protocol), then for the spare aligned with the lane's ID, commits,
 and requires that no beat of the lane is erased. A master handoff sets
 ``PREF_MASTER`` to another lane and holds the master in soft reset for 200
-beats, and the master must then have moved to another lane, unless no other
+beats, during which the logical lane it carries must be erased from the
+output beat of the cycle after the lane is held (interface specification,
+"Reset"), and the master must then have moved to another lane, unless no other
 lane is healthy by its ``LANE_STATUS`` (signal detect and CDR lock, not
 failed, no quality alarm). The master is elected among the healthy lanes
 only, and a lane whose quality alarm is set is not healthy (interface
