@@ -249,8 +249,11 @@ MARKER_PERIOD beats apart at the same symbol offset. A locked lane checks the
 marker position every MARKER_PERIOD beats and drops lock after four bad
 markers in a row. A locked lane that sees a marker with good sync and CRC but
 another lane ID drops lock at once and hunts again. A lane also drops lock at
-once when its fast quality detector fires, when its signal detect falls, and
-when it is reset. Because signal detect is registered in the lane, a fall of
+once when its signal detect falls, when its phase watch fires, when its
+fast quality detector finds a dead input or fires while ``CDR_LOCK`` is
+low, and when it is reset. A closed eye, an error-energy or a burst event
+while ``CDR_LOCK`` is set keeps the marker lock and puts the lane in
+quality hold instead ("Bonded output"). Because signal detect is registered in the lane, a fall of
 ``adc_valid`` in cycle c takes the marker lock down from cycle c + 2. The
 lane manager can restart a lane's hunt with an expected
 ID, after which only markers with that ID count as good.
@@ -392,12 +395,54 @@ Dead input     in three consecutive beats, no timing position has a  4
 For the phase watch the 0 means that the good state is low in the cycle in
 which the first ADC word sampled beyond the limit arrives. For signal detect
 the 1 means that it is low in the cycle after the first word with
-``adc_valid`` low, because the lane's health takes the valid from a register. The checks other
-than signal detect also restart the lane's marker hunt, so the lane stays
-erased until it has locked again on two good markers and rejoined at the
-group's marker read. ``LANE_STATUS.PHASE_ALARM`` and ``QUALITY_ALARM`` show
-which check took the lane down, from the event until the lane is
-marker-locked again.
+``adc_valid`` low, because the lane's health takes the valid from a register.
+
+What follows the event depends on the check and on the CDR lock:
+
+* The phase watch and the dead-input check, and any check that fires while
+  ``CDR_LOCK`` is low, restart the lane's marker hunt, so the lane stays
+  erased until it has locked again on two good markers and rejoined at the
+  group's marker read.
+* A closed eye, an error-energy or a burst event while ``CDR_LOCK`` is set
+  puts the lane in quality hold. The lane keeps its marker lock, its
+  alignment and its place in the deskew buffer, and its good state stays
+  low. The lane leaves quality hold at the first good marker at its locked
+  position whose beat is written while ``CDR_LOCK`` is set and no quality
+  check fires. That marker's beat is written good, so the lane is good
+  again from the first payload beat after it. A further event during the
+  hold only extends it. A marker away from the locked position, or the run
+  of bad markers, takes the marker lock down as in "Marker lock", and a
+  fall of ``CDR_LOCK`` during the hold leaves the lane to the rule below
+  on confirmed alignment.
+
+A lane that rides a transient with its CDR lock kept (a fractional step of
+the partner's phase, for example) is therefore erased from the event until
+the first good marker after the transient, which is at most one marker
+period plus the transient, and never leaves a beat unflagged that the
+transient changed. The quarter-UI step tests take the transient as at most
+256 beats, so every step they make may erase the stepped lane for at most
+MARKER_PERIOD + 256 payload beats. ``LANE_STATUS.PHASE_ALARM`` and
+``QUALITY_ALARM`` show which check took the lane down.
+
+A lane that stays in quality hold for long is declared failed, so that a
+lane whose signal has degraded for good is repaired rather than held erased
+forever. The lane counts the beats that it spends in quality hold with
+``CDR_LOCK`` set. The count is cleared by ``rst_n``, by the lane's soft
+reset, and when the lane has been good from one good marker at its locked
+position to the next. When it reaches ``QUALITY_LIMIT`` the lane is declared
+failed in the next cycle, as by the health monitor's other causes (interrupt
+6, ``LANE_STATUS.FAILED``), and ``LANE_STATUS.QUALITY_TIMEOUT`` rises with the
+failure. A mapped lane so failed is repaired when ``REPAIR_EN`` is set, like
+any failed lane ("Repair"). A beat in quality hold does not count as healthy
+towards the lane's recovery, so the lane recovers only after it has left the
+hold and then passed a whole window of good health. The default,
+12,288 beats (three marker periods), is longer than any transient that a
+lane rides with its CDR lock kept, and a zero ``QUALITY_LIMIT`` turns the
+check off.
+
+No register write fires a check by itself. Each check compares against
+either the threshold before a write or the one after it, in every beat,
+never against a value between them.
 
 A lane is good only while its alignment has been confirmed since its CDR
 lock last rose. After ``rst_n``, after its soft reset and whenever its
@@ -627,7 +672,7 @@ integrator into F each beat, and the same amount is taken in the same beat
 from the integrator of every tracking lane, so no lane's total frequency
 changes. The master is elected among the healthy lanes (CDR locked, not
 failed, not in reset, and not taken down by its fast quality detector since
-it last locked, see ``LANE_STATUS.QUALITY_ALARM``): it keeps the role while it stays healthy and is
+it last locked or last left quality hold, see ``LANE_STATUS.QUALITY_ALARM``): it keeps the role while it stays healthy and is
 replaced by ``FREQ_CTRL.PREF_MASTER`` if that lane is healthy, or else by the
 lowest-numbered healthy lane. When the master's health drops the transfer
 stops in the next beat, F holds, and the transfer resumes from the new
@@ -802,6 +847,10 @@ Offset Name            Type Reset       Fields
                                         limit in squared LSB per slicer
                                         error ("Bonded output"; zero turns
                                         the check off)
+0x068  QUALITY_LIMIT   RW   0x3000      [15:0] beats of quality hold with CDR
+                                        lock after which a lane is declared
+                                        failed ("Bonded output"; zero turns
+                                        the check off)
 0x100  EYE_BIN[i]      RO   0x0         64 bins at 0x100 + 4i, [15:0] count
 ====== =============== ==== =========== =============================================
 
@@ -832,7 +881,8 @@ Offset Name            Type Reset       Fields
                                         [8] reserved, [11:9] training state,
                                         [15:12] marker ID, [16] phase alarm,
                                         [17] quality alarm, [18] acquisition
-                                        timeout (see below)
+                                        timeout, [19] quality timeout
+                                        (see below)
 0x008  FE_OFFSET       RW   0x0         [7:0] signed offset, ADC units
 0x00C  FE_TRIM         RW   0x80        [7:0] gain trim, 128 = 1.0
 0x010  AGC_CFG         RW   0x00000423  [7:0] mean-absolute target,
@@ -879,14 +929,18 @@ lane manager see the good state of their own cycle ("Bonded output").
   lock rises again, and cleared by the lane's soft reset.
 * [17] quality alarm: the fast quality detector dropped (closed eye, error
   energy, burst or dead input) while the lane was marker-locked. It is set
-  from the drop until the lane's marker lock rises again, and cleared by the
-  lane's soft reset. While it is set the lane is not healthy for the master election
+  from the drop until the lane leaves quality hold or its marker lock rises
+  again, and cleared by the lane's soft reset. While it is set the lane is not healthy for the master election
   ("Frequency sharing").
 * [18] acquisition timeout: the lane was declared failed because it was
   mapped and had gone ``ACQ_TIMEOUT`` beats in a row without CDR lock since
   reset or its soft reset, without ever coming up. It is set with that
   failure and clears when the lane recovers from it or is reset. Bit 4
   (failed) is set with it.
+* [19] quality timeout: the lane was declared failed because it spent
+  ``QUALITY_LIMIT`` beats in quality hold with CDR lock ("Bonded output").
+  It is set with that failure and clears when the lane recovers from it or
+  is reset. Bit 4 (failed) is set with it.
 
 ``CDR_CFG`` counts per 16 detector positions, so one setting gives the same
 loop for every K: the proportional term is (16/K)·PD·2^(12-KP), with KP above

@@ -148,6 +148,7 @@ package ajr_pkg;
   localparam logic [7:0] ENERGY_LIMIT_DEFAULT = 8'd48;
   localparam logic [15:0] REPAIR_HOLDOFF_DEFAULT = 16'd1024;
   localparam logic [15:0] ACQ_TIMEOUT_DEFAULT = 16'd30000;
+  localparam logic [15:0] QUALITY_LIMIT_DEFAULT = 16'd12288;
 
   // APB4
   localparam int unsigned APB_ADDR_W = 16;
@@ -288,6 +289,7 @@ package ajr_pkg;
     logic                      phase_alarm;
     logic                      quality_alarm;
     logic                      acq_failed;
+    logic                      quality_timeout;
   } ajr_lane_stat_t;
 
   // Per-lane counted events, one pulse per event
@@ -320,6 +322,7 @@ package ajr_pkg;
     logic [7:0]             energy_limit;
     logic [15:0]            repair_holdoff;
     logic [15:0]            acq_timeout;
+    logic [15:0]            quality_limit;
     logic                   eye_start;
     logic [PHYS_W-1:0]      eye_lane;
     logic [15:0]            eye_window;
