@@ -434,18 +434,6 @@ module ajr_lane #(
   assign good_now = healthy && marker_lock && quality_ok && !phase_alarm_held && !hold_failed &&
       position_confirmed;
 
-  // The good flag of the status is taken from a register. Its path from the lane manager's hold
-  // through the lane into the register block's read data did not fit in one beat.
-  logic good_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      good_q <= 1'b0;
-    end else begin
-      good_q <= good_now;
-    end
-  end
-
   // The status reads its own copy of the MSE. The monitor's register also feeds the monitor's
   // threshold compare, and its path to the lane's border missed the layout estimate.
   logic [MSE_W-1:0] mse_status;
@@ -466,7 +454,6 @@ module ajr_lane #(
     lane_stat.marker_lock = marker_lock;
     lane_stat.marker_id = marker_id;
     lane_stat.failed = failed;
-    lane_stat.good = good_q;
     lane_stat.train_state = train_state;
     lane_stat.agc_gain = agc_gain;
     lane_stat.pi_code = pi_code;

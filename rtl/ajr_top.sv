@@ -239,7 +239,7 @@ module ajr_top #(
   always_comb begin
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
       lane_status[p] = '0;
-      lane_status[p].signal_detect = adc_valid[p];
+      lane_status[p].signal_detect = lane_core_stat[p].signal_detect;
       lane_status[p].cdr_lock = cdr_lock[p];
       lane_status[p].marker_lock = marker_lock[p];
       lane_status[p].marker_id = marker_id[p];
@@ -369,6 +369,24 @@ module ajr_top #(
   );
 
   // Eye histogram
+  // The histogram takes every lane's decisions one beat late, from registers here. A path from
+  // the timing branch's registers across the lane's border into the histogram's lane select
+  // missed synthesis's estimate of the border.
+  logic [NUM_PHYS-1:0] eye_pd_valid;
+  ajr_pd_pos_t [NUM_PHYS-1:0][CFG.K-1:0] eye_pd;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      eye_pd_valid <= '0;
+    end else begin
+      eye_pd_valid <= pd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    eye_pd <= pd;
+  end
+
   ajr_eye_hist #(
       .CFG(CFG)
   ) u_eye_hist (
@@ -377,12 +395,38 @@ module ajr_top #(
       .start(glob_cfg.eye_start),
       .lane(glob_cfg.eye_lane),
       .window(glob_cfg.eye_window),
-      .pd_valid(pd_valid),
-      .pd(pd),
+      .pd_valid(eye_pd_valid),
+      .pd(eye_pd),
       .eye_bins(glob_stat.eye_bins),
       .busy(glob_stat.eye_busy),
       .done(glob_stat.eye_done)
   );
+
+  // Good and failure flags of LANE_STATUS
+  // These flags show the lane one cycle late, from registers here rather than in the lane. A
+  // register in the lane that drove them straight across its border into the read data missed
+  // synthesis's estimate of the border, which leaves such a register little of the beat. The
+  // failure and its causes pass the same registers, so that each cause is set with the failure.
+  logic [NUM_PHYS-1:0] good_status;
+  logic [NUM_PHYS-1:0] failed_status;
+  logic [NUM_PHYS-1:0] acq_failed_status;
+  logic [NUM_PHYS-1:0] quality_timeout_status;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      good_status <= '0;
+      failed_status <= '0;
+      acq_failed_status <= '0;
+      quality_timeout_status <= '0;
+    end else begin
+      good_status <= good_now;
+      for (int p = 0; p < int'(NUM_PHYS); p++) begin
+        failed_status[p] <= lane_core_stat[p].failed;
+        acq_failed_status[p] <= lane_core_stat[p].acq_failed;
+        quality_timeout_status[p] <= lane_core_stat[p].quality_timeout;
+      end
+    end
+  end
 
   // Status into the register block
   assign glob_stat.map_active = map_active;
@@ -396,6 +440,10 @@ module ajr_top #(
   always_comb begin
     for (int p = 0; p < int'(NUM_PHYS); p++) begin
       lane_stat[p] = lane_core_stat[p];
+      lane_stat[p].good = good_status[p];
+      lane_stat[p].failed = failed_status[p];
+      lane_stat[p].acq_failed = acq_failed_status[p];
+      lane_stat[p].quality_timeout = quality_timeout_status[p];
       lane_stat[p].aligned = aligned[p];
       lane_stat[p].skew_error = skew_error[p];
       lane_stat[p].reserved = reserved[p] || held[p];
