@@ -98,6 +98,19 @@ ajr_remap_rsp_t     tag, accept, logical[2:0], failed_phys[3:0],
                     spare_phys[3:0]
 =================== ==========================================================
 
+Link-manager port
+~~~~~~~~~~~~~~~~~
+
+The lane manager registers every lane's status in every cycle and drives
+``lm_status`` from that register, so each field shows its source one cycle
+late (the ``failed`` field also stays high while a failed lane is held, see
+"Repair"). The ``signal_detect`` field is taken from the lane's own register
+of ``adc_valid``, the one that ``LANE_STATUS`` bit 0 shows. If ``adc_valid``
+of lane p falls in cycle c, ``LANE_STATUS`` bit 0 is low from cycle c + 1
+and ``lm_status[p].signal_detect`` from cycle c + 2, and a rise shows in the
+same cycles. The lane's marker lock, which the loss of signal detect takes
+down, is low on ``lm_status`` from cycle c + 3.
+
 Symbols and PAM4 levels
 -----------------------
 
@@ -167,7 +180,8 @@ beat:
 Each lane registers ``adc_valid`` once, and that register is the lane's
 signal detect wherever the lane uses it: in clock recovery, the health
 monitor, the lane's health towards frequency sharing, the forced drop of its
-marker lock and ``LANE_STATUS`` bit 0. If ``adc_valid`` is high for the
+marker lock, ``LANE_STATUS`` bit 0 and, one cycle later, the
+``signal_detect`` field of ``lm_status`` ("Link-manager port"). If ``adc_valid`` is high for the
 first time in cycle c (with clock recovery enabled and the lane out of soft
 reset), the lane clears its integrator and takes F at the edge that ends
 cycle c + 1 and tracks from cycle c + 2. If ``adc_valid`` falls in cycle c,
@@ -918,9 +932,11 @@ SHADOW_TAP and ACTIVE_TAP registers at or above NUM_TAPS are unmapped. Writes to
 tap are ignored and it reads 64. The reset values of the taps are 1.0 on the
 main tap and zero elsewhere.
 
-``LANE_STATUS`` bit 6 (good) is read from a register, so it shows the lane's
-good state one cycle late. The beats written to the deskew buffer and the
-lane manager see the good state of their own cycle ("Bonded output").
+``LANE_STATUS`` bits 4 (failed), 6 (good), 18 and 19 are read from
+registers, so they show the lane's health monitor and good state one cycle
+late. A failure and its cause (bit 18 or 19) are therefore still set in the
+same cycle. The beats written to the deskew buffer and the lane manager see
+the good state of their own cycle ("Bonded output").
 
 ``LANE_STATUS`` bits 16 to 18 say why a lane went down ("Bonded output"):
 
