@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T18. C1 is a change of clock recovery made after its S-curve and its late
+to T20. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
@@ -844,8 +844,9 @@ so.
        after the monitor publishes it.
      - The ci tests of the 2 + 1 build run with it, but no test checks the
        value of ``MSE``. ``make synth-repeat`` on a0fd7c1: the path from
-       ``mse`` to the lane's border is not among the estimate's worst 25:
-       closed
+       ``mse`` to the lane's border is not among the estimate's worst 25.
+       ``make synth`` on e0f8088 has the copy itself 19 ps late at the
+       border (case T19): open
    * - D1
      - A locked lane whose partner steps by +0.25 UI and back
        (``timing_step_quarter_*``). With the target's levels about 30% of
@@ -1061,3 +1062,54 @@ so.
        synth-repeat`` of the shipped build on a0fd7c1 gives the branch
        -48 ps in both runs, and the layout estimate misses by 32 ps at the
        lane's border from ``good_q`` into ``lane_stat``: open
+   * - T19
+     - ``make synth-repeat`` of the shipped build on a0fd7c1: the layout
+       estimate missed the clock by 32 ps from the lane's ``good_q`` into
+       ``lane_stat``, by 30 ps from the health monitor's ``acq_failed``
+       into the same port, by 26 ps from the timing branch's ``pd`` into
+       the lane's port towards the eye histogram, and by 2.5 ps on the
+       paths from the lane manager's ``hunt_restart`` into the lane.
+       Synthesis builds the lane once and gives every port a time at its
+       border. A register that drives a port straight into logic on the
+       far side is given little more than its own delay, and the built
+       lane then reached the heavily loaded ports 20 to 30 ps later. A
+       copy with no other load does not help, as ``mse_status`` (case
+       T11) shows below.
+     - Low
+     - The good, failure and failure-cause bits of ``LANE_STATUS`` (bits
+       6, 4, 18 and 19) are loaded by registers in the top, from the
+       lane's ``good_now`` and status, and the eye histogram takes every
+       lane's decisions through a register stage in the top, one beat
+       late. The lane's ``good_q`` goes. Bits 4, 18 and 19 now show the
+       health monitor one cycle late, as bit 6 already did, so a failure
+       and its cause are still set in the same cycle. ``hunt_restart`` is
+       not changed.
+     - ``make synth`` on e0f8088: none of the first three paths is among
+       the estimate's four latest of its kind, the last of which is at
+       -19 ps, so their slack is not known. The estimate misses by 69 ps
+       from clock recovery's ``tracking`` to the lane's port, by 19 ps
+       from ``mse_status``, both paths unchanged, by 4.0 ps from
+       ``hold_failed`` through the lane to ``good_now``, whose port now
+       also feeds the good flag's register, and by 4.6 ps at
+       ``hunt_restart``. ``top_registers_l1``, ``_l2`` and ``_l4``,
+       ``top_reset_traffic``, ``top_pulse_glitch`` and
+       ``top_pulse_glitch_pair`` (failed set within 59 cycles of a
+       shot), ``top_dead_lane_no_lock`` (acquisition timeout) and the
+       other ci tests of the small tops pass. No test compares the eye
+       histogram's bins with the model: open
+   * - T20
+     - The ``signal_detect`` field of ``lm_status`` came from the lane
+       manager's register of the block's ``adc_valid`` port, so it had a
+       register of its own beside the lane's signal detect, and the port's
+       1.0 ns input delay ran into the lane manager.
+     - Low
+     - The field takes the lane's register of ``adc_valid`` (``signal_q``)
+       through the lane's status. A fall of ``adc_valid`` in cycle c now
+       shows on ``lm_status`` from cycle c + 2 (before: c + 1), one cycle
+       after ``LANE_STATUS`` bit 0, as every other field of ``lm_status``
+       follows its source. The lane manager's health and relock checks see
+       it one cycle later too, still before the lane's locks fall.
+     - ``top_reset_traffic``, ``top_loss_of_signal``, ``top_dead_lane``,
+       ``top_dead_lane_no_lock`` and the other ci tests of the small tops
+       pass, but none checks the cycle of ``signal_detect`` on
+       ``lm_status``: open

@@ -99,63 +99,102 @@ of its own (``healthy``, ``good_now`` and the other signals with shares in
 the design chapter) is covered by the rows of the registers it is formed
 from, whose worst slack is a lower bound of the slack of its path.
 
-``make synth-repeat`` ran on a0fd7c1 on three threads. The two runs took
-14 and 13 minutes of wall time and 750 s and 592 s of CPU time, with a
-peak of 15.0 GB by synthesis's own count (17.0 GB resident by the system's
-count). They gave the same record of inputs, the same netlist byte for byte
-and the same unit and signal tables, and both failed on the figures below,
-so the target failed, as it must. The design comes to 20,697,925 cells,
-1,924,284 of them registers, and by synthesis's rough count 43% of the
-gates are the timing branch's.
+``make synth`` ran once on e0f8088 on three threads, in 7.7 minutes of CPU
+time (synthesis's own count) and a peak of 14.8 GB by synthesis's count
+(16.8 GB resident by the system's count). The design comes to 20,696,988
+cells, 1,926,030 of them registers. Every unit meets the clock before
+repair, and so does every one of the 47 rows of the signals between units,
+the worst by 32 ps (the lane manager's ``keep`` and its outputs). The target
+fails on the layout estimate alone, at -69 ps. ``make synth-repeat`` was not
+run on this commit.
 
 ==================== ========== =================================================================================
 Unit                 Slack (ps) End point
 ==================== ========== =================================================================================
-(top)                +1496      ``lm_status[84]``
-u_csr                +1139      ``u_csr.lane_regs[912]$_DFFE_PN0P_/D``
-u_deskew             +342       ``u_deskew.g_lane[6].u_lane.state[0]$_DFFE_PN0P_/D``
-u_eye_hist           +1383      ``u_eye_hist.hits[28]$_DFF_P_/D``
-u_freq_share         +587       ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
-u_lane               +992       ``g_lane[6].u_lane/good_q$_DFF_PN0_/D``
-u_lane/u_adapt       +572       ``g_lane[0].u_lane/u_adapt.tap_acc[8][16]$_DFFE_PN0P_/D``
-u_lane/u_cdr         +152       ``g_lane[4].u_lane/u_cdr.integrator[20]$_DFF_PN0_/D``
-u_lane/u_ffe         +789       ``g_lane[3].u_lane/u_ffe.products[11102]$_DFF_P_/D``
-u_lane/u_frontend    +386       ``g_lane[0].u_lane/u_frontend.fe_data[84]$_DFF_P_/D``
-u_lane/u_health      +418       ``g_lane[0].u_lane/u_health.limit[28]$_DFF_PN1_/D``
-u_lane/u_marker      +718       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
-u_lane/u_mlse        +575       ``g_lane[0].u_lane/u_mlse.g_block[1].u_block.g_step[22].branch_q[166]$_DFF_P_/D``
-u_lane/u_phase_watch +765       ``g_lane[0].u_lane/u_phase_watch.diff[0]$_DFF_PN0_/D``
-u_lane/u_slicer      -48        ``g_lane[0].u_lane/u_slicer.pd[1051]$_DFF_P_/D``
-u_lane_mgr           +181       ``u_lane_mgr.u_repair.keep[0]$_DFF_PN0_/D``
+(top)                +990       ``good_status[3]$_DFF_PN0_/D``
+u_csr                +1218      ``u_csr.decode_q[0]$_DFFE_PN0P_/D``
+u_deskew             +559       ``u_deskew.g_lane[7].u_lane.delay[4]$_DFFE_PN0P_/D``
+u_eye_hist           +1259      ``u_eye_hist.hits[16]$_DFF_P_/D``
+u_freq_share         +550       ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
+u_lane               +1982      ``g_lane[0].u_lane/signal_q$_DFF_PN0_/D``
+u_lane/u_adapt       +468       ``g_lane[0].u_lane/u_adapt.tap_acc[9][19]$_DFFE_PN0P_/D``
+u_lane/u_cdr         +109       ``g_lane[0].u_lane/u_cdr.drift[1]$_DFF_PN0_/D``
+u_lane/u_ffe         +812       ``g_lane[0].u_lane/u_ffe.products[3022]$_DFF_P_/D``
+u_lane/u_frontend    +376       ``g_lane[0].u_lane/u_frontend.fe_data[1076]$_DFF_P_/D``
+u_lane/u_health      +382       ``g_lane[0].u_lane/u_health.limit[28]$_DFF_PN1_/D``
+u_lane/u_marker      +300       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +574       ``g_lane[0].u_lane/u_mlse.g_block[4].u_block.g_step[10].branch_q[58]$_DFF_P_/D``
+u_lane/u_phase_watch +671       ``g_lane[0].u_lane/u_phase_watch.diff[0]$_DFF_PN0_/D``
+u_lane/u_slicer      +75        ``g_lane[0].u_lane/u_slicer.pd[600]$_DFF_P_/D``
+u_lane_mgr           +32        ``u_lane_mgr.u_repair.keep[6]$_DFF_PN0_/D``
 u_reset_sync         +2869      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
-u_xbar               +248       ``u_xbar.m_axis_tdata[2441]$_DFF_PN0_/D``
+u_xbar               +285       ``u_xbar.m_axis_tdata[1406]$_DFF_PN0_/D``
 ==================== ========== =================================================================================
 
-``make synth`` fails on two figures. The timing branch misses the clock
-before repair by 48 ps in its decision stage, on a path from its
-``values`` copies to ``pd`` that runs inside the branch. The same text
-synthesized alone at P = 160 (``make synth SYNTH_TOP=ajr_slicer SYNTH_KEEP=
-SYNTH_UNITS="'(top)'"``, two threads, 3.6 minutes, 3.6 GB), with a margin
-file in ``SYNTH_MARGINS`` that gives ``pd`` the shipped build's 150 ps,
-came to 945,836 cells and 48,122 registers and met the clock before repair
-by 37 ps, and with 300 ps by 50 ps. The shipped build's draw of the same cells lands
-85 ps lower, inside the spread that the reading notes above give. The
-layout estimate misses the clock by 32 ps, from the lane's ``good_q`` to
-its ``lane_stat`` port. The register's output passes one inverter with a
-load of 12 fF and arrives at 159 ps, but synthesis's estimate of the border
-wants it by 127 ps, leaving the rest of the beat to its loads outside the
-lane. The health monitor's ``acq_failed`` into the same port misses by
-30 ps in the same way, and the timing branch's ``pd`` into the lane's
-port towards the eye histogram by 26 ps. The paths across the lane's
-border from the lane manager's ``hunt_restart`` miss the estimate's share
-by 2.5 ps.
+The timing branch meets the clock before repair by 75 ps in this draw,
+although its text did not change. On a0fd7c1 it missed by 48 ps in its
+decision stage, on a path from its ``values`` copies to ``pd`` that runs
+inside the branch. The same text synthesized alone at P = 160 (``make synth
+SYNTH_TOP=ajr_slicer SYNTH_KEEP= SYNTH_UNITS="'(top)'"``, two threads,
+3.6 minutes, 3.6 GB), with a margin file in ``SYNTH_MARGINS`` that gives
+``pd`` the shipped build's 150 ps, came to 945,836 cells and 48,122
+registers and met the clock before repair by 37 ps, and with 300 ps by
+50 ps. The lane manager's ``keep`` lands at +32 ps with its 200 ps margin,
+against +181 ps on a0fd7c1. These moves lie inside the spread that the
+reading notes above give for a new draw.
 
-Every row of the signals between units meets the clock. The worst are the
-lane manager's outputs (``lane_mgr_out``, +181 ps), ``pd`` across the
-lane's border (+220 ps) and clock recovery's ``step`` (+232 ps). The rows
-of the soft-reset copies (``soft_reset``, +927 ps, and ``lane_reset``,
-+482 ps) show that the soft reset no longer limits the lane's border, and
-``lane_cfg`` is at +587 ps.
+Among the signals between units the worst are the lane manager's outputs
+(``lane_mgr_out``, +32 ps), clock recovery's ``step`` (+109 ps) and ``pd``
+across the lane's border (+134 ps). The new rows ``lane_stat`` (+1,897 ps),
+``status_flags`` (+2,174 ps) and ``eye_pd`` (+2,745 ps) cover the registers
+of case T19 on both sides of the border.
+
+Paths across the lane's border
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis builds the lane once and gives each of its ports a time at the
+border, from its estimate of the logic on both sides. A register that
+drives a port of the lane straight into logic on the far side is given
+little more than its own delay, about 127 ps. The lane as built then reaches
+a heavily loaded port 20 to 30 ps later, because the register (the
+library's only flip-flop with an asynchronous reset, of the smallest
+drive) and one inverter drive the port's whole load. A copy of such a
+register with no other load does not help. The lane's ``mse_status`` has no
+other load and misses in the same way. Where the timing allows, we
+therefore put the register past the border instead, so that nothing but a
+register reads the port on the far side.
+
+On a0fd7c1 the estimate missed by 32 ps from the lane's ``good_q`` into
+``lane_stat``, by 30 ps from the health monitor's ``acq_failed`` into the
+same port, by 26 ps from the timing branch's ``pd`` into the lane's port
+towards the eye histogram, and by 2.5 ps from the lane manager's
+``hunt_restart`` into the lane. The good, failure and failure-cause bits of
+``LANE_STATUS`` now come from registers in the top, loaded from the lane's
+``good_now`` and status, and the eye histogram takes every lane's
+decisions through a register stage in the top, one beat late (case T19).
+In the run on e0f8088 none of the first three paths is among the
+estimate's four latest paths of its kind, the last of which is at -19 ps,
+so their slack is above that but not known. Synthesis reports no more than
+four paths of each kind. The estimate's worst paths are now these.
+
+================================================ ========== ====================================
+Path                                             Slack (ps) Note
+================================================ ========== ====================================
+clock recovery's ``tracking`` to the lane's      -69        the register's clock arrives 202 ps
+``tracking`` port                                           after the edge in the estimate
+``mse_status`` to ``lane_stat`` (three bits)     -19 to -20 register and one inverter, 7.6 fF
+``hold_failed`` through the lane to ``good_now`` -4.0       15.4 fF on the port
+the lane manager's ``hunt_restart`` into the     -4.3 to    register and one inverter, 3.7 fF
+lane (lanes 7, 0, 2 and 3)                       -4.6
+================================================ ========== ====================================
+
+The ``tracking`` and ``mse_status`` paths did not change and were not among
+the worst on a0fd7c1, so they moved with the new draw of the cells. The
+port ``good_now`` now also feeds the good flag's register in the top, which
+may explain its load. Synthesis's closing note on the run says that a
+higher effort meets two misses of this size in three, in three to six times
+the time, which on this design would be 23 to 46 minutes of CPU time a run.
+That was not tried.
 
 How the design meets the clock
 ------------------------------
@@ -197,9 +236,11 @@ change and the test that covers it.
 * The marker search finds the earliest candidate within each group of 16
   offsets in its first stage, so the second stage only picks the earliest
   group (T2).
-* The lane's good bit of ``LANE_STATUS`` is read from a register
-  (``good_q``), one cycle late, which the interface specification states
-  (T3).
+* The good bit of ``LANE_STATUS`` is read from a register, one cycle late,
+  which the interface specification states (T3). That register sits in the
+  top, past the lane's border, and so do those of the failure bit and its
+  causes. The eye histogram takes every lane's decisions through a register
+  stage in the top as well (T19, see "Paths across the lane's border").
 * The register block decodes a request in the setup phase and registers
   one-hot selects, so the access cycle only ORs the selected words onto the
   read data. The deskew buffer forms the joining distance and its window
@@ -412,14 +453,15 @@ top's netlist is not laid out.
 Known limits
 ------------
 
-* ``make synth`` of the shipped build fails on a0fd7c1. The timing branch
-  misses the clock before repair by 48 ps in its decision stage, and the
-  layout estimate misses by 32 ps at the lane's border, from ``good_q``
-  into ``lane_stat``. Every other unit and every signal between units meets
-  the clock before repair, the worst by 152 ps (clock recovery) and 181 ps
-  (the lane manager's outputs). The two runs of ``make synth-repeat`` gave
-  the same record of inputs, netlist and tables. A higher synthesis effort,
-  which synthesis suggests for misses of this size, was not tried.
+* ``make synth`` of the shipped build fails on e0f8088 on the layout
+  estimate alone (-69 ps), at paths across the lane's border (section
+  "Paths across the lane's border"). Every unit and every signal between
+  units meets the clock before repair, the worst by 32 ps (the lane
+  manager). Each change of the text moves the estimate's worst border paths
+  to other registers, so the paths of case T19 are not the last. The
+  lane manager's ``hunt_restart`` into the lane (-4.6 ps) was not changed.
+  A higher synthesis effort, which synthesis suggests for this miss, was
+  not tried, and ``make synth-repeat`` was not run on e0f8088.
 * The margins stay in the layout estimate, so the estimate is pessimistic
   by up to the margin on those paths. They are sized to the spread of the
   draws seen so far, and a new draw can still take a unit without a margin
