@@ -1109,7 +1109,9 @@ so.
        after ``LANE_STATUS`` bit 0, as every other field of ``lm_status``
        follows its source. The lane manager's health and relock checks see
        it one cycle later too, still before the lane's locks fall.
-     - ``top_reset_traffic``, ``top_loss_of_signal``, ``top_dead_lane``,
+     - The top's assertion that ``lm_status`` shows the lane's signal
+       detect of the cycle before (a copy of the RTL with the old wiring
+       fails it in ``top_reset_traffic`` at cycle 13).
+       ``top_reset_traffic``, ``top_loss_of_signal``, ``top_dead_lane``,
        ``top_dead_lane_no_lock`` and the other ci tests of the small tops
-       pass, but none checks the cycle of ``signal_detect`` on
-       ``lm_status``: open
+       pass with it. No bench check reads the field's cycle: closed

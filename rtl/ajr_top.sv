@@ -480,4 +480,20 @@ module ajr_top #(
     irq_event[IRQ_MASTER_CHANGE] = master_change;
   end
 
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_PHYS; p++) begin : g_status_checks
+    // A failure cause shows only with the failure
+    a_cause_with_failure :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        (acq_failed_status[p] || quality_timeout_status[p]) |-> failed_status[p]);
+
+    // lm_status shows the lane's signal detect one cycle after LANE_STATUS
+    a_signal_detect_on_lm_status :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) ##1 1'b1 |->
+        lm_status[p].signal_detect == $past(
+        lane_core_stat[p].signal_detect
+    ));
+  end
+`endif
+
 endmodule
