@@ -139,8 +139,8 @@ SYNTH_TOP=ajr_slicer SYNTH_KEEP= SYNTH_UNITS="'(top)'"``, two threads,
 3.6 minutes, 3.6 GB), with a margin file in ``SYNTH_MARGINS`` that gives
 ``pd`` the shipped build's 150 ps, came to 945,836 cells and 48,122
 registers and met the clock before repair by 37 ps, and with 300 ps by
-50 ps. The lane manager's ``keep`` lands at +32 ps with its 200 ps margin,
-against +181 ps on a0fd7c1. These moves lie inside the spread that the
+50 ps. The lane manager's ``keep``, which synthesis builds with a margin of
+200 ps, lands at +32 ps against +181 ps on a0fd7c1. These moves lie inside the spread that the
 reading notes above give for a new draw.
 
 Among the signals between units the worst are the lane manager's outputs
