@@ -60,6 +60,7 @@ module ajr_csr #(
   localparam logic [11:0] G_REPAIR_HOLDOFF = 12'h05C;
   localparam logic [11:0] G_ACQ_TIMEOUT = 12'h060;
   localparam logic [11:0] G_HEALTH_ENERGY = 12'h064;
+  localparam logic [11:0] G_QUALITY_LIMIT = 12'h068;
   localparam logic [11:0] G_EYE_BIN = 12'h100;
 
   // Lane offsets
@@ -107,6 +108,7 @@ module ajr_csr #(
   localparam logic [31:0] REPAIR_HOLDOFF_RESET = 32'(REPAIR_HOLDOFF_DEFAULT);
   localparam logic [31:0] ACQ_TIMEOUT_RESET = 32'(ACQ_TIMEOUT_DEFAULT);
   localparam logic [31:0] HEALTH_ENERGY_RESET = 32'(ENERGY_LIMIT_DEFAULT);
+  localparam logic [31:0] QUALITY_LIMIT_RESET = 32'(QUALITY_LIMIT_DEFAULT);
   localparam logic [31:0] LANE_CTRL_RESET = 32'h0000_003E;
   localparam logic [31:0] FE_TRIM_RESET = 32'h0000_0080;
   localparam logic [31:0] AGC_CFG_RESET = 32'h0000_0423;
@@ -133,6 +135,7 @@ module ajr_csr #(
     logic [31:0] repair_holdoff;
     logic [31:0] acq_timeout;
     logic [31:0] health_energy;
+    logic [31:0] quality_limit;
   } glob_regs_t;
 
   typedef struct packed {
@@ -174,7 +177,7 @@ module ajr_csr #(
     unique case (offset)
       G_CTRL, G_MAP_SHADOW, G_LANES_SHADOW, G_COMMIT, G_IRQ_STATUS, G_IRQ_ENABLE, G_FREQ_CTRL,
       G_REPAIR_TIMEOUT, G_HEALTH_MSE, G_HEALTH_CFG, G_REPAIR_RELEASE, G_EYE_CTRL, G_EYE_WINDOW,
-      G_REPAIR_HOLDOFF, G_ACQ_TIMEOUT, G_HEALTH_ENERGY:
+      G_REPAIR_HOLDOFF, G_ACQ_TIMEOUT, G_HEALTH_ENERGY, G_QUALITY_LIMIT:
       return ACCESS_OK;
       G_ID, G_BUILD, G_MAP_ACTIVE, G_LANES_ACTIVE, G_GROUP_STATUS, G_FREQ_STATUS, G_MASTER_STATUS,
       G_REPAIR_STATUS, G_RSP_DROPPED, G_EYE_STATUS:
@@ -252,6 +255,7 @@ module ajr_csr #(
     glob_words[G_REPAIR_HOLDOFF[11:2]] = glob_regs.repair_holdoff;
     glob_words[G_ACQ_TIMEOUT[11:2]] = glob_regs.acq_timeout;
     glob_words[G_HEALTH_ENERGY[11:2]] = glob_regs.health_energy;
+    glob_words[G_QUALITY_LIMIT[11:2]] = glob_regs.quality_limit;
     for (int i = 0; i < int'(EYE_BINS); i++) begin
       glob_words[int'(G_EYE_BIN[11:2])+i][EYE_CNT_W-1:0] = glob_stat.eye_bins[i];
     end
@@ -275,6 +279,7 @@ module ajr_csr #(
       lane_words[p][L_STATUS[8:2]][16] = lane_stat[p].phase_alarm;
       lane_words[p][L_STATUS[8:2]][17] = lane_stat[p].quality_alarm;
       lane_words[p][L_STATUS[8:2]][18] = lane_stat[p].acq_failed;
+      lane_words[p][L_STATUS[8:2]][19] = lane_stat[p].quality_timeout;
       lane_words[p][L_FE_OFFSET[8:2]] = lane_regs[p].fe_offset;
       lane_words[p][L_FE_TRIM[8:2]] = lane_regs[p].fe_trim;
       lane_words[p][L_AGC_CFG[8:2]] = lane_regs[p].agc_cfg;
@@ -322,6 +327,7 @@ module ajr_csr #(
     logic repair_holdoff;
     logic acq_timeout;
     logic health_energy;
+    logic quality_limit;
   } glob_write_t;
 
   typedef struct packed {
@@ -408,6 +414,7 @@ module ajr_csr #(
     result.glob_write.repair_holdoff = write && glob_space && glob_offset == G_REPAIR_HOLDOFF;
     result.glob_write.acq_timeout = write && glob_space && glob_offset == G_ACQ_TIMEOUT;
     result.glob_write.health_energy = write && glob_space && glob_offset == G_HEALTH_ENERGY;
+    result.glob_write.quality_limit = write && glob_space && glob_offset == G_QUALITY_LIMIT;
 
     result.lane_write.ctrl = write && lane_offset == L_CTRL;
     result.lane_write.fe_offset = write && lane_offset == L_FE_OFFSET;
@@ -527,6 +534,7 @@ module ajr_csr #(
       glob_regs.repair_holdoff <= REPAIR_HOLDOFF_RESET;
       glob_regs.acq_timeout <= ACQ_TIMEOUT_RESET;
       glob_regs.health_energy <= HEALTH_ENERGY_RESET;
+      glob_regs.quality_limit <= QUALITY_LIMIT_RESET;
     end else begin
       glob_regs.eye_ctrl[0] <= 1'b0;
       if (glob_write.ctrl) begin
@@ -577,6 +585,10 @@ module ajr_csr #(
       if (glob_write.health_energy) begin
         glob_regs.health_energy <=
             merge_strobes(glob_regs.health_energy, req_q.pwdata, req_q.pstrb) & 32'hFF;
+      end
+      if (glob_write.quality_limit) begin
+        glob_regs.quality_limit <=
+            merge_strobes(glob_regs.quality_limit, req_q.pwdata, req_q.pstrb) & 32'hFFFF;
       end
     end
   end
@@ -735,6 +747,7 @@ module ajr_csr #(
     glob_cfg.repair_holdoff = glob_regs.repair_holdoff[15:0];
     glob_cfg.acq_timeout = glob_regs.acq_timeout[15:0];
     glob_cfg.energy_limit = glob_regs.health_energy[7:0];
+    glob_cfg.quality_limit = glob_regs.quality_limit[15:0];
     glob_cfg.eye_start = glob_regs.eye_ctrl[0];
     glob_cfg.eye_lane = glob_regs.eye_ctrl[7:4];
     glob_cfg.eye_window = glob_regs.eye_window[15:0];

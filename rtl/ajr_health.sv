@@ -8,7 +8,10 @@
 // quality_ok one cycle after a burst of large errors or a run of inner-only
 // decisions, two cycles after the beat that closes the eye, and three cycles
 // after the beat that takes the error energy of a CDR-locked lane to its
-// absolute limit, long before the slow checks could react.
+// absolute limit, long before the slow checks could react. A drop of a
+// marker-locked lane with CDR lock, other than a dead input, puts the lane in
+// quality hold until its next good marker instead of restarting the hunt, and
+// a lane held for quality_limit beats with CDR lock is declared failed.
 module ajr_health #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT,
     parameter type pd_pos_t = ajr_pkg::ajr_pd_pos_t
@@ -26,6 +29,7 @@ module ajr_health #(
     input logic                      marker_lock_next,
     input logic                      good_marker,
     input logic                      bad_marker,
+    input logic                      good,
     input logic                      mapped,
     input logic                      hold_failed,
     input logic [ajr_pkg::MSE_W-1:0] mse_thresh,
@@ -35,13 +39,17 @@ module ajr_health #(
     input logic [               7:0] closed_thresh,
     input logic [               7:0] energy_limit,
     input logic [              15:0] acq_timeout,
+    input logic [              15:0] quality_limit,
 
     output logic [ajr_pkg::MSE_W-1:0] mse,
     output logic                      quality_ok,
+    output logic                      quality_restart,
+    output logic                      quality_hold,
     output logic                      quality_alarm,
     output logic                      failed,
     output logic                      failed_event,
-    output logic                      acq_failed
+    output logic                      acq_failed,
+    output logic                      quality_timeout
 );
 
   import ajr_pkg::*;
@@ -123,10 +131,18 @@ module ajr_health #(
 
   logic [BURST_BEATS-2:0] burst_history;
   logic [ DEAD_BEATS-2:0] dead_history;
+  logic                   dead_fire;
   logic                   quality_next;
+  logic                   restart_next;
+  logic                   hold_start;
 
-  assign quality_next = !((burst_now && (&burst_history)) || (dead_now && (&dead_history)) ||
-                          closed_now || energy_now);
+  assign dead_fire = dead_now && (&dead_history);
+  assign quality_next = !((burst_now && (&burst_history)) || dead_fire || closed_now || energy_now);
+
+  // A dead input, or a drop of a lane without CDR lock or marker lock, restarts the hunt. Any
+  // other drop keeps the lane's alignment and holds it erased.
+  assign restart_next = dead_fire || (!quality_next && !(cdr_lock && marker_lock));
+  assign hold_start = !quality_next && !restart_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,9 +160,38 @@ module ajr_health #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quality_restart <= 1'b0;
+    end else if (hold) begin
+      quality_restart <= 1'b0;
+    end else begin
+      quality_restart <= restart_next;
+    end
+  end
+
+  // Quality hold
+  // The hold starts with the drop and ends in the cycle that writes the next good marker at the
+  // locked position with CDR lock and quality_ok, so that marker's beat leaves good.
+  logic held;
+  logic hold_end;
+
+  assign hold_end = good_marker && marker_lock && cdr_lock && quality_ok;
+  assign quality_hold = held && !hold_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+    end else if (hold) begin
+      held <= 1'b0;
+    end else begin
+      held <= hold_start || quality_hold;
+    end
+  end
+
   // The alarm seen by software (and by the lane's health towards frequency sharing) marks a
-  // drop that took a marker-locked lane down, and holds until the marker lock rises again. It
-  // ends in the cycle the lock shows, so the confirming marker is written as good.
+  // drop that took a marker-locked lane down, and holds until the lane leaves quality hold or
+  // the marker lock rises again. The lock's rise ends it in the cycle the lock shows.
   logic marker_lock_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,7 +205,7 @@ module ajr_health #(
       marker_lock_q <= marker_lock_next;
       if (!quality_next && marker_lock) begin
         quality_alarm <= 1'b1;
-      end else if (marker_lock_next && !marker_lock_q) begin
+      end else if ((marker_lock_next && !marker_lock_q) || (held && hold_end)) begin
         quality_alarm <= 1'b0;
       end
     end
@@ -235,20 +280,27 @@ module ajr_health #(
     end
   end
 
+  logic closed_on;
+
   assign reference = (average[AVG_W-1:AVG_SHIFT] > BEAT_SUM_W'(CFG.K * CLOSED_FLOOR)) ?
       average[AVG_W-1:AVG_SHIFT] : BEAT_SUM_W'(CFG.K * CLOSED_FLOOR);
-  assign closed_now = (closed_thresh != '0) && ((LIMIT_W'(energy) << 2) >= limit);
+  // The enable is registered with the limit, so that a threshold written from zero is not
+  // compared with the zero limit of the cycle before
+  assign closed_now = closed_on && ((LIMIT_W'(energy) << 2) >= limit);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       energy_history <= '0;
       average        <= '0;
       limit          <= '1;
+      closed_on      <= 1'b0;
     end else if (hold) begin
       energy_history <= '0;
       average        <= '0;
       limit          <= '1;
+      closed_on      <= 1'b0;
     end else begin
+      closed_on <= (closed_thresh != '0);
       for (int b = int'(CLOSED_BEATS) - 2; b > 0; b--) begin
         energy_history[b] <= energy_history[b-1];
       end
@@ -382,7 +434,8 @@ module ajr_health #(
   logic          window_healthy;
   logic          window_clean;
 
-  assign beat_healthy = pd_valid && signal_detect && cdr_lock && (marker_lock || !mapped);
+  assign beat_healthy = pd_valid && signal_detect && cdr_lock && (marker_lock || !mapped) &&
+      !quality_hold;
   assign spoil = !beat_healthy || declare;
 
   // A window that saw the failure itself never counts towards recovery
@@ -440,6 +493,38 @@ module ajr_health #(
     end
   end
 
+  // Quality limit: beats in quality hold with CDR lock, saturating. The count clears once the
+  // lane has stayed good from one good marker at its locked position to the next. A zero limit
+  // disables the check.
+
+  logic [15:0] quality_count;
+  logic        good_run;
+  logic        marker_at_lock;
+  logic        quality_beat;
+  logic        quality_expired;
+
+  assign marker_at_lock = good_marker && marker_lock;
+  assign quality_beat = quality_hold && cdr_lock;
+  assign quality_expired = quality_beat && (state != HEALTH_FAILED) && (quality_limit != '0) &&
+                           ({1'b0, quality_count} + 17'd1 >= {1'b0, quality_limit});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quality_count <= '0;
+      good_run      <= 1'b0;
+    end else if (hold) begin
+      quality_count <= '0;
+      good_run      <= 1'b0;
+    end else begin
+      good_run <= good && (marker_at_lock || good_run);
+      if (good && marker_at_lock && good_run) begin
+        quality_count <= '0;
+      end else if (quality_beat && quality_count != '1) begin
+        quality_count <= quality_count + 16'd1;
+      end
+    end
+  end
+
   // Failure declaration
 
   logic mse_high;
@@ -447,39 +532,44 @@ module ajr_health #(
 
   assign mse_high = window_done && (mse > mse_thresh);
   assign cause = mse_high || !signal_detect || !cdr_lock || bad_run_hit;
-  assign declare = ((state == HEALTH_UP) && cause) || acq_expired;
+  assign declare = ((state == HEALTH_UP) && cause) || acq_expired || quality_expired;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= HEALTH_ACQUIRE;
-      failed_event <= 1'b0;
-      acq_failed   <= 1'b0;
+      state           <= HEALTH_ACQUIRE;
+      failed_event    <= 1'b0;
+      acq_failed      <= 1'b0;
+      quality_timeout <= 1'b0;
     end else if (hold) begin
-      state        <= HEALTH_ACQUIRE;
-      failed_event <= 1'b0;
-      acq_failed   <= 1'b0;
+      state           <= HEALTH_ACQUIRE;
+      failed_event    <= 1'b0;
+      acq_failed      <= 1'b0;
+      quality_timeout <= 1'b0;
     end else begin
       failed_event <= 1'b0;
       case (state)
         HEALTH_UP: begin
           if (declare) begin
-            state        <= HEALTH_FAILED;
-            failed_event <= 1'b1;
+            state           <= HEALTH_FAILED;
+            failed_event    <= 1'b1;
+            quality_timeout <= quality_expired;
           end
         end
         HEALTH_ACQUIRE: begin
-          if (acq_expired) begin
-            state        <= HEALTH_FAILED;
-            failed_event <= 1'b1;
-            acq_failed   <= 1'b1;
+          if (declare) begin
+            state           <= HEALTH_FAILED;
+            failed_event    <= 1'b1;
+            acq_failed      <= acq_expired;
+            quality_timeout <= quality_expired;
           end else if (window_done && window_clean && !mse_high) begin
             state <= HEALTH_UP;
           end
         end
         HEALTH_FAILED: begin
           if (window_done && window_clean && !mse_high && !hold_failed) begin
-            state      <= HEALTH_UP;
-            acq_failed <= 1'b0;
+            state           <= HEALTH_UP;
+            acq_failed      <= 1'b0;
+            quality_timeout <= 1'b0;
           end
         end
         default: state <= HEALTH_ACQUIRE;
@@ -525,6 +615,26 @@ module ajr_health #(
   ) && $past(
       marker_lock
   ) |-> quality_alarm);
+
+  a_quality_timeout_is_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) quality_timeout |-> failed);
+
+  a_quality_timeout_on_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      quality_timeout
+  ) |-> $past(
+      quality_expired
+  ));
+
+  a_restart_is_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) quality_restart |-> !quality_ok);
+
+  a_drop_holds_or_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n || hold) !quality_next |=> quality_restart ||
+                   held);
+
+  a_hold_leaves_at_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(held) |-> $past(hold_end || hold));
 
   a_acq_failed_is_failed :
   assert property (@(posedge clk) disable iff (!rst_n) acq_failed |-> failed);

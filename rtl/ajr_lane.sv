@@ -25,6 +25,7 @@ module ajr_lane #(
     input logic                   [               7:0] closed_thresh,
     input logic                   [               7:0] energy_limit,
     input logic                   [              15:0] acq_timeout,
+    input logic                   [              15:0] quality_limit,
 
     // Frequency sharing
     input  logic signed [ ajr_pkg::STEP_W-1:0] freq,
@@ -124,6 +125,7 @@ module ajr_lane #(
   logic [7:0] closed_thresh_q;
   logic [7:0] energy_limit_q;
   logic [15:0] acq_timeout_q;
+  logic [15:0] quality_limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +136,7 @@ module ajr_lane #(
       closed_thresh_q     <= CLOSED_THRESH_DEFAULT;
       energy_limit_q      <= ENERGY_LIMIT_DEFAULT;
       acq_timeout_q       <= ACQ_TIMEOUT_DEFAULT;
+      quality_limit_q     <= QUALITY_LIMIT_DEFAULT;
     end else begin
       mse_thresh_q        <= mse_thresh;
       mse_window_log2_q   <= mse_window_log2;
@@ -142,6 +145,7 @@ module ajr_lane #(
       closed_thresh_q     <= closed_thresh;
       energy_limit_q      <= energy_limit;
       acq_timeout_q       <= acq_timeout;
+      quality_limit_q     <= quality_limit;
     end
   end
 
@@ -332,8 +336,11 @@ module ajr_lane #(
   logic crc_error;
   logic id_mismatch;
   logic quality_ok;
+  logic quality_restart;
+  logic quality_hold;
   logic quality_alarm;
   logic acq_failed;
+  logic quality_timeout;
   logic [MSE_W-1:0] mse;
   logic bad_marker;
 
@@ -351,6 +358,7 @@ module ajr_lane #(
       .marker_lock_next(marker_lock_next),
       .good_marker(good_marker),
       .bad_marker(bad_marker),
+      .good(good_now),
       .mapped(mapped),
       .hold_failed(hold_failed),
       .mse_thresh(mse_thresh_q),
@@ -360,12 +368,16 @@ module ajr_lane #(
       .closed_thresh(closed_thresh_q),
       .energy_limit(energy_limit_q),
       .acq_timeout(acq_timeout_q),
+      .quality_limit(quality_limit_q),
       .mse(mse),
       .quality_ok(quality_ok),
+      .quality_restart(quality_restart),
+      .quality_hold(quality_hold),
       .quality_alarm(quality_alarm),
       .failed(failed),
       .failed_event(failed_event),
-      .acq_failed(acq_failed)
+      .acq_failed(acq_failed),
+      .quality_timeout(quality_timeout)
   );
 
   // Phase watch
@@ -396,7 +408,8 @@ module ajr_lane #(
   // Marker lock and alignment
   logic force_unlock;
 
-  assign force_unlock = soft_reset || !signal_q || !quality_ok || phase_alarm;
+  // A quality drop in quality hold keeps the lock, see the health monitor
+  assign force_unlock = soft_reset || !signal_q || quality_restart || phase_alarm;
 
   ajr_marker #(
       .CFG(CFG)
@@ -427,12 +440,17 @@ module ajr_lane #(
 
   // Lane good state
   // A lane that the fast quality detector took down does not lead the common phase again
-  // before it has relocked, so a master whose input dies hands over at once
-  assign healthy = cdr_lock && !failed && !soft_reset && signal_q && !quality_alarm;
+  // before it has relocked or left quality hold, so a master whose input dies hands over at once
+  logic lane_up;
+
+  assign lane_up = cdr_lock && !failed && !soft_reset && signal_q;
+  assign healthy = lane_up && !quality_alarm && !quality_hold;
   // A lane that lost its CDR lock may have walked, so it stays erased until a good marker at its
-  // locked position after the lock rose again, even when it is still marker-locked
-  assign good_now = healthy && marker_lock && quality_ok && !phase_alarm_held && !hold_failed &&
-      position_confirmed;
+  // locked position after the lock rose again, even when it is still marker-locked. The quality
+  // alarm is left out here because it ends a cycle after the marker that ends quality hold, which
+  // must be written good.
+  assign good_now = lane_up && marker_lock && quality_ok && !quality_hold && !phase_alarm_held &&
+      !hold_failed && position_confirmed;
 
   // The good flag of the status is taken from a register. Its path from the lane manager's hold
   // through the lane into the register block's read data did not fit in one beat.
@@ -479,6 +497,7 @@ module ajr_lane #(
     lane_stat.phase_alarm = phase_alarm_held;
     lane_stat.quality_alarm = quality_alarm;
     lane_stat.acq_failed = acq_failed;
+    lane_stat.quality_timeout = quality_timeout;
   end
 
   always_comb begin
@@ -513,6 +532,12 @@ module ajr_lane #(
     @(posedge clk) disable iff (!rst_n) (phase_alarm || !quality_ok) |-> !good_now;
   endproperty
   assert property (p_alarm_lowers_good);
+
+  // A lane in quality hold is neither good nor a master candidate
+  property p_hold_lowers_good;
+    @(posedge clk) disable iff (!rst_n) quality_hold |-> !good_now && !healthy;
+  endproperty
+  assert property (p_hold_lowers_good);
 
   // Clock recovery takes signal detect from a register, so it stops tracking two cycles after
   // the ADC's valid falls

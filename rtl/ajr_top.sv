@@ -148,6 +148,7 @@ module ajr_top #(
         .closed_thresh(glob_cfg.closed_thresh),
         .energy_limit(glob_cfg.energy_limit),
         .acq_timeout(glob_cfg.acq_timeout),
+        .quality_limit(glob_cfg.quality_limit),
         .freq(lane_freq[p]),
         .freq_valid(lane_freq_valid[p]),
         .common_step(lane_common_step[p]),

@@ -132,6 +132,7 @@ void test_reset_values(Harness& h) {
   h.expect_read(AJR_REPAIR_HOLDOFF, AJR_REPAIR_HOLDOFF_RESET, "REPAIR_HOLDOFF");
   h.expect_read(AJR_ACQ_TIMEOUT, AJR_ACQ_TIMEOUT_RESET, "ACQ_TIMEOUT");
   h.expect_read(AJR_HEALTH_ENERGY, AJR_HEALTH_ENERGY_RESET, "HEALTH_ENERGY");
+  h.expect_read(AJR_QUALITY_LIMIT, AJR_QUALITY_LIMIT_RESET, "QUALITY_LIMIT");
   h.check(h.dut.closed_thresh == AJR_HEALTH_CFG_CLOSED_THRESH(AJR_HEALTH_CFG_RESET),
           "closed_thresh out", h.dut.closed_thresh, AJR_HEALTH_CFG_CLOSED_THRESH(AJR_HEALTH_CFG_RESET));
   h.check(h.dut.repair_holdoff == AJR_REPAIR_HOLDOFF_RESET, "repair_holdoff out",
@@ -140,6 +141,8 @@ void test_reset_values(Harness& h) {
           AJR_ACQ_TIMEOUT_RESET);
   h.check(h.dut.energy_limit == AJR_HEALTH_ENERGY_LIMIT(AJR_HEALTH_ENERGY_RESET), "energy_limit out",
           h.dut.energy_limit, AJR_HEALTH_ENERGY_LIMIT(AJR_HEALTH_ENERGY_RESET));
+  h.check(h.dut.quality_limit == AJR_QUALITY_LIMIT_BEATS(AJR_QUALITY_LIMIT_RESET),
+          "quality_limit out", h.dut.quality_limit, AJR_QUALITY_LIMIT_BEATS(AJR_QUALITY_LIMIT_RESET));
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
     h.expect_read(AJR_LANE_REG(lane, AJR_LANE_CTRL), AJR_LANE_CTRL_RESET, "LANE_CTRL");
     h.expect_read(AJR_LANE_REG(lane, AJR_FE_OFFSET), 0, "FE_OFFSET");
@@ -177,6 +180,7 @@ void test_status_fields(Harness& h) {
     if ((lane & 3) == 3) status |= AJR_LANE_STATUS_ALIGNED;
     if (lane & 2) status |= AJR_LANE_STATUS_QUALITY_ALARM;
     if (lane & 4) status |= AJR_LANE_STATUS_PHASE_ALARM;
+    if ((lane ^ (lane >> 1)) & 1) status |= AJR_LANE_STATUS_QUALITY_TIMEOUT;
     h.expect_read(AJR_LANE_REG(lane, AJR_LANE_STATUS), status, "LANE_STATUS");
     h.expect_read(AJR_LANE_REG(lane, AJR_AGC_GAIN), lane * 37 + 5, "AGC_GAIN");
     h.expect_read(AJR_LANE_REG(lane, AJR_CDR_STATUS), (lane + 1) | ((lane * 1000u) << 8),
@@ -195,7 +199,7 @@ void test_status_fields(Harness& h) {
 }
 
 void test_errors(Harness& h) {
-  const uint32_t unmapped[] = {0x068, 0x0FC, 0x200, 0x0FFC,
+  const uint32_t unmapped[] = {0x06C, 0x0FC, 0x200, 0x0FFC,
                                AJR_LANE_REG(kNumPhys, 0), AJR_LANE_REG(kNumPhys + 3, 0x10),
                                0xFFFC, AJR_LANE_REG(0, 0x020), AJR_LANE_REG(0, 0x03C),
                                AJR_LANE_REG(0, AJR_SHADOW_TAP(kNumTaps)),
@@ -249,7 +253,7 @@ void test_read_write(Harness& h, std::mt19937& rng) {
                                {AJR_HEALTH_MSE, 0xFFFF},  {AJR_HEALTH_CFG, 0xFF0F0F0Fu},
                                {AJR_EYE_WINDOW, 0xFFFF},  {AJR_REPAIR_HOLDOFF, 0xFFFF},
                                {AJR_ACQ_TIMEOUT, 0xFFFF},
-                               {AJR_HEALTH_ENERGY, 0xFF}};
+                               {AJR_HEALTH_ENERGY, 0xFF}, {AJR_QUALITY_LIMIT, 0xFFFF}};
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
     registers.push_back({AJR_LANE_REG(lane, AJR_FE_OFFSET), 0xFF});
     registers.push_back({AJR_LANE_REG(lane, AJR_FE_TRIM), 0xFF});
@@ -278,10 +282,12 @@ void test_read_write(Harness& h, std::mt19937& rng) {
   h.write(AJR_REPAIR_HOLDOFF, 0x1234);
   h.write(AJR_ACQ_TIMEOUT, 0xBEEF);
   h.write(AJR_HEALTH_ENERGY, 0x3C);
+  h.write(AJR_QUALITY_LIMIT, 0xFFFF1357u);
   h.check(h.dut.closed_thresh == 0x5A, "closed_thresh out", h.dut.closed_thresh, 0x5A);
   h.check(h.dut.repair_holdoff == 0x1234, "repair_holdoff out", h.dut.repair_holdoff, 0x1234);
   h.check(h.dut.acq_timeout == 0xBEEF, "acq_timeout out", h.dut.acq_timeout, 0xBEEF);
   h.check(h.dut.energy_limit == 0x3C, "energy_limit out", h.dut.energy_limit, 0x3C);
+  h.check(h.dut.quality_limit == 0x1357, "quality_limit out", h.dut.quality_limit, 0x1357);
 }
 
 void test_irq(Harness& h) {

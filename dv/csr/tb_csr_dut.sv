@@ -32,7 +32,8 @@ module tb_csr_dut
     output logic [         7:0] closed_thresh,
     output logic [         7:0] energy_limit,
     output logic [        15:0] repair_holdoff,
-    output logic [        15:0] acq_timeout
+    output logic [        15:0] acq_timeout,
+    output logic [        15:0] quality_limit
 );
 
   ajr_apb_req_t apb_req;
@@ -85,6 +86,7 @@ module tb_csr_dut
       lane_stat[p].phase_alarm = p[2];
       lane_stat[p].quality_alarm = p[1];
       lane_stat[p].acq_failed = p[0];
+      lane_stat[p].quality_timeout = p[0] ^ p[1];
       lane_stat[p].marker_id = 4'(p);
       lane_stat[p].agc_gain = 10'(p * 37 + 5);
       lane_stat[p].pi_code = 6'(p + 1);
@@ -122,6 +124,7 @@ module tb_csr_dut
   assign energy_limit = glob_cfg.energy_limit;
   assign repair_holdoff = glob_cfg.repair_holdoff;
   assign acq_timeout = glob_cfg.acq_timeout;
+  assign quality_limit = glob_cfg.quality_limit;
 
   always_comb begin
     for (int p = 0; p < int'(NUM_PHYS); p++) begin

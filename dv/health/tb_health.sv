@@ -35,6 +35,8 @@ module tb_health #(
   logic                    marker_lock = 1'b0;
   logic                    good_marker = 1'b0;
   logic                    bad_marker = 1'b0;
+  logic                    good_other = 1'b0;
+  logic                    good;
   logic                    mapped = 1'b1;
   logic                    hold_failed = 1'b0;
   logic        [MSE_W-1:0] mse_thresh = 16'd64;
@@ -44,12 +46,16 @@ module tb_health #(
   logic        [      7:0] closed_thresh = 8'd28;
   logic        [      7:0] energy_limit = 8'd48;
   logic        [     15:0] acq_timeout = 16'd0;
+  logic        [     15:0] quality_limit = 16'd0;
   logic        [MSE_W-1:0] mse;
   logic                    quality_ok;
+  logic                    quality_restart;
+  logic                    quality_hold;
   logic                    quality_alarm;
   logic                    failed;
   logic                    failed_event;
   logic                    acq_failed;
+  logic                    quality_timeout;
 
   ajr_health #(
       .CFG(CFG)
@@ -65,6 +71,7 @@ module tb_health #(
       .marker_lock_next(marker_lock),
       .good_marker(good_marker),
       .bad_marker(bad_marker),
+      .good(good),
       .mapped(mapped),
       .hold_failed(hold_failed),
       .mse_thresh(mse_thresh),
@@ -74,15 +81,23 @@ module tb_health #(
       .closed_thresh(closed_thresh),
       .energy_limit(energy_limit),
       .acq_timeout(acq_timeout),
+      .quality_limit(quality_limit),
       .mse(mse),
       .quality_ok(quality_ok),
+      .quality_restart(quality_restart),
+      .quality_hold(quality_hold),
       .quality_alarm(quality_alarm),
       .failed(failed),
       .failed_event(failed_event),
-      .acq_failed(acq_failed)
+      .acq_failed(acq_failed),
+      .quality_timeout(quality_timeout)
   );
 
   always #5 clk = ~clk;
+
+  // The lane's good state as the lane forms it, with its other terms in good_other
+  assign good = good_other && signal_detect && cdr_lock && marker_lock && quality_ok &&
+      !quality_hold && !failed;
 
   int unsigned rng = SEED * 32'h9E37_79B9 + 32'h1234_5678;
   function automatic int unsigned rand32();
@@ -130,14 +145,22 @@ module tb_health #(
   bit model_window_clean;
   bit model_window_healthy;
   int model_bad_run;
-  // Closed eye: energy, limit and average as they stand after the previous edge
+  // Closed eye: energy, limit, enable and average as they stand after the previous edge
   longint model_energy;
   longint model_limit;
+  bit model_closed_on;
   longint model_average;
   bit model_quality_alarm;
   bit model_lock_q;
   int model_acq_count;
   bit model_acq_failed;
+  // Quality hold: the restart flag, the hold as it stands after the previous edge, the beats
+  // counted towards the quality limit and the run of good state since a good marker
+  bit model_restart;
+  bit model_held;
+  int model_quality_count;
+  bit model_good_run;
+  bit model_quality_timeout;
 
   // Beat sum of squares presented at step index i, zero outside the run
   function automatic longint beat_at(longint i);
@@ -173,11 +196,23 @@ module tb_health #(
     model_bad_run = 0;
     model_energy = 0;
     model_limit = longint'(1) << 62;
+    model_closed_on = 0;
     model_average = 0;
     model_quality_alarm = 0;
     model_lock_q = 0;
     model_acq_count = 0;
     model_acq_failed = 0;
+    model_restart = 0;
+    model_held = 0;
+    model_quality_count = 0;
+    model_good_run = 0;
+    model_quality_timeout = 0;
+  endfunction
+
+  // The hold as the monitor shows it in the cycle before an edge: it ends in the cycle of a good
+  // marker at the locked position with CDR lock and quality_ok
+  function automatic bit model_hold_now();
+    return model_held && !(good_marker && marker_lock && cdr_lock && model_quality);
   endfunction
 
   function automatic void model_step();
@@ -196,6 +231,12 @@ module tb_health #(
     bit closed;
     bit acq_expired;
     bit energy_high;
+    bit dead_fire;
+    bit restart;
+    bit in_hold;
+    bit hold_end;
+    bit quality_beat;
+    bit quality_expired;
     longint clipped;
     longint window_energy;
     longint reference;
@@ -219,8 +260,13 @@ module tb_health #(
     model_burst_run = burst ? model_burst_run + 1 : 0;
     model_dead_run = dead ? model_dead_run + 1 : 0;
 
-    // Closed eye, from the energy and limit of the previous edge and the threshold now
-    closed = closed_thresh != 0 && 4 * model_energy >= model_limit;
+    // Quality hold as it stands before this edge
+    in_hold = model_hold_now();
+    hold_end = model_held && !in_hold;
+
+    // Closed eye, from the energy, limit and enable of the previous edge: no threshold write
+    // may compare the energy with a limit formed from a value between the old and the new one
+    closed = model_closed_on && 4 * model_energy >= model_limit;
 
     // Error energy: squares, beat sum and window take one stage each, so the compare at this
     // edge sees the window that ends with the beat presented three edges before
@@ -232,16 +278,24 @@ module tb_health #(
         window_energy >= longint'(energy_limit) * longint'(ENERGY_SAMPLES);
     clipped_sums.push_back(pd_valid ? clipped : 0);
 
-    model_quality = !(model_burst_run >= 4 || model_dead_run >= 3 || closed || energy_high);
+    dead_fire = model_dead_run >= 3;
+    model_quality = !(model_burst_run >= 4 || dead_fire || closed || energy_high);
     if (!model_quality && marker_lock) model_quality_alarm = 1;
-    else if (marker_lock && !model_lock_q) model_quality_alarm = 0;
+    else if ((marker_lock && !model_lock_q) || hold_end) model_quality_alarm = 0;
     model_lock_q = marker_lock;
+
+    // A dead input, or any drop without CDR lock or marker lock, restarts the hunt; every other
+    // drop holds the lane, and a further drop extends the hold
+    restart = dead_fire || (!model_quality && !(cdr_lock && marker_lock));
+    model_restart = restart;
+    model_held = (!model_quality && !restart) || in_hold;
 
     // The squares and the beat sum take one stage each, so the beat sum register holds
     // the beat presented one edge before, and the energy the CLOSED_BEATS before that
     beat_sums.push_back(pd_valid ? beat : 0);
     reference = (model_average >>> 8) > FLOOR_SUM ? (model_average >>> 8) : FLOOR_SUM;
     model_limit = longint'(closed_thresh) * longint'(CLOSED_BEATS) * reference;
+    model_closed_on = closed_thresh != 0;
     model_average = model_average + beat_at(longint'(since_reset) - 2) - (model_average >>> 8);
     model_energy = 0;
     for (int b = 1; b <= int'(CLOSED_BEATS); b++) model_energy += beat_at(longint'(since_reset) - b);
@@ -254,8 +308,18 @@ module tb_health #(
     cause = model_mse_high || !signal_detect || !cdr_lock || bad_hit;
     acq_expired = model_state == M_ACQUIRE && mapped && acq_timeout != 0 &&
         model_acq_count >= int'(acq_timeout);
-    declare = (model_state == M_UP && cause) || acq_expired;
-    healthy = pd_valid && signal_detect && cdr_lock && (marker_lock || !mapped);
+    // Quality limit: the beat in hold with CDR lock that brings the count to the limit
+    quality_beat = in_hold && cdr_lock;
+    quality_expired = quality_beat && model_state != M_FAILED && quality_limit != 0 &&
+        model_quality_count + 1 >= int'(quality_limit);
+    declare = (model_state == M_UP && cause) || acq_expired || quality_expired;
+    healthy = pd_valid && signal_detect && cdr_lock && (marker_lock || !mapped) && !in_hold;
+
+    // The count clears at a good marker at the locked position of a lane that has been good
+    // since the one before
+    if (good && good_marker && marker_lock && model_good_run) model_quality_count = 0;
+    else if (quality_beat && model_quality_count != 65535) model_quality_count++;
+    model_good_run = good && ((good_marker && marker_lock) || model_good_run);
 
     // Beats in a row without CDR lock while acquiring, saturating at 16 bits
     if (cdr_lock || model_state != M_ACQUIRE) model_acq_count = 0;
@@ -263,13 +327,15 @@ module tb_health #(
 
     model_event = 0;
     if (declare) begin
-      if (model_state == M_ACQUIRE) model_acq_failed = 1;
+      if (acq_expired) model_acq_failed = 1;
+      if (quality_expired) model_quality_timeout = 1;
       model_state = M_FAILED;
       model_event = 1;
     end else if (model_state != M_UP && window_done && model_window_clean && !model_mse_high &&
                  !(model_state == M_FAILED && hold_failed)) begin
       model_state = M_UP;
       model_acq_failed = 0;
+      model_quality_timeout = 0;
     end
 
     if (window_end) begin
@@ -302,11 +368,14 @@ module tb_health #(
     end
   end
 
-  // Compare right after every edge once the model runs
+  // Compare right after every edge once the model runs. The hold is combinational on the
+  // marker inputs, so it is compared at the edge, against the model before the edge.
   bit model_on = 0;
 
   always @(posedge clk) begin
     if (model_on) begin
+      if (rst_n && quality_hold !== model_hold_now())
+        fail($sformatf("quality_hold %b, model %b", quality_hold, model_hold_now()));
       if (!rst_n || soft_reset) begin
         model_reset();
       end else begin
@@ -324,6 +393,10 @@ module tb_health #(
         fail($sformatf("quality_alarm %b, model %b", quality_alarm, model_quality_alarm));
       if (acq_failed !== model_acq_failed)
         fail($sformatf("acq_failed %b, model %b", acq_failed, model_acq_failed));
+      if (quality_restart !== model_restart)
+        fail($sformatf("quality_restart %b, model %b", quality_restart, model_restart));
+      if (quality_timeout !== model_quality_timeout)
+        fail($sformatf("quality_timeout %b, model %b", quality_timeout, model_quality_timeout));
     end
   end
 
@@ -360,6 +433,7 @@ module tb_health #(
     marker_lock = 1;
     good_marker = 0;
     bad_marker = 0;
+    good_other = 1;
   endtask
 
   task automatic do_reset();
@@ -368,16 +442,18 @@ module tb_health #(
     rst_n = 1;
   endtask
 
-  // Run quiet traffic until the lane is up
+  // Run quiet traffic until the lane is up. A marker every 16 beats ends a quality hold.
   task automatic bring_up();
     int guard;
     healthy_inputs();
     guard = 0;
-    while (!(dut.state == 2'd1) && guard < 4 * (1 << mse_window_log2) + 20) begin
+    while (!(dut.state == 2'd1) && guard < 4 * (1 << mse_window_log2) + 40) begin
       quiet_beat(6);
+      good_marker = (guard % 16) == 0;
       tick();
       guard++;
     end
+    good_marker = 0;
     if (dut.state != 2'd1) fail("lane never came up on quiet traffic");
   endtask
 
@@ -799,12 +875,7 @@ module tb_health #(
     burst_thresh = 8'(BURST_THRESH_DEFAULT);
     energy_limit = ENERGY_LIMIT_DEFAULT;
 
-    // The closed-eye limit is formed a beat after its threshold leaves zero, which fires once
-    for (int b = 0; b < 20; b++) begin
-      noisy_beat(0);
-      tick();
-    end
-    for (int b = 0; b < 4000; b++) begin
+    for (int b = 0; b < 4020; b++) begin
       noisy_beat(0);
       tick();
       if (!quality_ok) begin
@@ -939,6 +1010,299 @@ module tb_health #(
     bring_up();
   endtask
 
+  // Quality hold and the quality limit
+
+  // Four burst beats, then quiet beats until quality_ok is low. Returns with the first cycle of
+  // the drop just begun (the edge that lowered quality_ok has passed).
+  task automatic drop_by_burst();
+    int guard;
+    for (int b = 0; b < 4; b++) begin
+      burst_beat(4);
+      tick();
+    end
+    guard = 0;
+    while (quality_ok && guard < 4) begin
+      quiet_beat(6);
+      tick();
+      guard++;
+    end
+    if (quality_ok) fail("four burst beats did not drop quality_ok");
+    quiet_beat(6);
+  endtask
+
+  task automatic marker_beat();
+    good_marker = 1;
+    quiet_beat(6);
+    tick();
+    good_marker = 0;
+  endtask
+
+  task automatic case_quality_hold();
+    $display("case: quality hold");
+    closed_thresh = 8'd0;
+    energy_limit = 8'd0;
+    burst_thresh = 8'd4;
+    quality_limit = 16'd0;
+    bring_up();
+
+    // A burst on a marker-locked lane with CDR lock holds the lane instead of restarting it
+    drop_by_burst();
+    if (quality_restart) fail("a burst with CDR lock and marker lock restarted the hunt");
+    if (!quality_hold) fail("a burst with CDR lock and marker lock did not start quality hold");
+    if (!quality_alarm) fail("quality_alarm not set by a drop into quality hold");
+
+    // The hold outlasts the drop, and only a good marker at the locked position, written with
+    // CDR lock and quality_ok, ends it
+    for (int b = 0; b < 30; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (!quality_ok || !quality_hold) fail("quality hold did not outlast the drop");
+    marker_lock = 0;
+    good_marker = 1;
+    #1;
+    if (!quality_hold) fail("the hunt's candidate marker ended quality hold");
+    tick();
+    marker_lock = 1;
+    good_marker = 0;
+    bad_marker = 1;
+    #1;
+    if (!quality_hold) fail("a bad marker ended quality hold");
+    tick();
+    bad_marker = 0;
+    quiet_beat(6);
+    tick(3);
+
+    // A marker in the cycle of a further drop leaves the lane held
+    for (int b = 0; b < 4; b++) begin
+      burst_beat(4);
+      tick();
+    end
+    while (quality_ok) begin
+      quiet_beat(6);
+      tick();
+    end
+    good_marker = 1;
+    #1;
+    if (!quality_hold) fail("a marker written while quality_ok was low ended quality hold");
+    tick();
+    good_marker = 0;
+    quiet_beat(6);
+    tick(2);
+
+    good_marker = 1;
+    #1;
+    if (quality_hold) fail("a good marker at the locked position did not end quality hold");
+    if (!quality_alarm) fail("quality_alarm fell before the marker that ends the hold");
+    tick();
+    good_marker = 0;
+    #1;
+    if (quality_hold) fail("quality hold after its ending marker");
+    if (quality_alarm) fail("quality_alarm still set after the lane left quality hold");
+    quiet_beat(6);
+    tick(3);
+
+    // A dead input restarts the hunt and does not hold the lane
+    for (int b = 0; b < 3; b++) begin
+      dead_beat();
+      tick();
+    end
+    if (quality_ok || !quality_restart) fail("a dead input did not restart the hunt");
+    #1;
+    if (quality_hold) fail("a dead input started quality hold");
+    quiet_beat(6);
+    tick(3);
+
+    // So does a burst on a lane without marker lock, and one on a lane without CDR lock
+    marker_lock = 0;
+    for (int b = 0; b < 4; b++) begin
+      burst_beat(4);
+      tick();
+    end
+    if (quality_ok || !quality_restart) fail("a burst without marker lock did not restart the hunt");
+    #1;
+    if (quality_hold) fail("a burst without marker lock started quality hold");
+    marker_lock = 1;
+    quiet_beat(6);
+    tick(3);
+    cdr_lock = 0;
+    for (int b = 0; b < 4; b++) begin
+      burst_beat(4);
+      tick();
+    end
+    if (quality_ok || !quality_restart) fail("a burst without CDR lock did not restart the hunt");
+    #1;
+    if (quality_hold) fail("a burst without CDR lock started quality hold");
+    cdr_lock = 1;
+    closed_thresh = 8'd28;
+    energy_limit = 8'd48;
+    bring_up();
+  endtask
+
+  // Hold beats with CDR lock from the cycle in which quality_ok drops until the lane is failed.
+  // The lane is released by a marker after `release_after` hold beats when that is not zero.
+  task automatic hold_until_failed(int release_after, output int beats);
+    drop_by_burst();
+    beats = 0;
+    while (!failed && beats < 70000) begin
+      if (release_after != 0 && beats == release_after) begin
+        good_marker = 1;
+        quiet_beat(6);
+        tick();
+        good_marker = 0;
+        return;
+      end
+      quiet_beat(6);
+      tick();
+      beats++;
+    end
+  endtask
+
+  task automatic case_quality_limit();
+    int beats;
+    $display("case: quality limit");
+    // The bursts that start each hold stay below the MSE threshold at K = 8 too
+    mse_thresh = 16'd1024;
+    closed_thresh = 8'd0;
+    energy_limit = 8'd0;
+    burst_thresh = 8'd4;
+    acq_timeout = 16'd0;
+    quality_limit = 16'd40;
+    do_reset();
+    bring_up();
+
+    // From a clear count, the lane is failed exactly 40 cycles after the hold's first cycle
+    hold_until_failed(0, beats);
+    $display("  quality limit 40: failed %0d cycles after the hold began", beats);
+    if (beats != 40) fail($sformatf("quality limit 40 failed the lane after %0d hold beats", beats));
+    if (!failed_event) fail("no failed_event with the quality-limit failure");
+    if (!quality_timeout) fail("quality_timeout not set with the quality-limit failure");
+    if (acq_failed) fail("acq_failed set by the quality limit");
+
+    // It recovers after leaving the hold and a whole window of good health
+    marker_beat();
+    for (int b = 0; b < 3 * 16 + 8; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (failed || quality_timeout) fail("lane failed by the quality limit did not recover");
+
+    // Good from one marker at the locked position to the next clears the count
+    marker_beat();
+    tick(20);
+    marker_beat();
+    hold_until_failed(25, beats);
+    if (failed) fail("25 hold beats failed the lane under a limit of 40");
+
+    // The marker that ended that hold starts a good run, and a beat without the good state
+    // breaks it, so the next marker keeps the count and 15 more beats fail the lane
+    good_other = 0;
+    quiet_beat(6);
+    tick();
+    good_other = 1;
+    tick(10);
+    marker_beat();
+    hold_until_failed(0, beats);
+    if (beats != 15) fail($sformatf("count of 25 not kept: failed after %0d more hold beats", beats));
+    marker_beat();
+    bring_up();
+
+    // Beats without CDR lock do not count. The lane stays acquiring while it is held, and the
+    // limit fails an acquiring lane too.
+    do_reset();
+    healthy_inputs();
+    for (int b = 0; b < 4; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    drop_by_burst();
+    for (int b = 0; b < 10; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    cdr_lock = 0;
+    for (int b = 0; b < 100; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (failed) fail("hold beats without CDR lock counted towards the quality limit");
+    cdr_lock = 1;
+    beats = 0;
+    while (!failed && beats < 100) begin
+      quiet_beat(6);
+      tick();
+      beats++;
+    end
+    if (beats != 30) fail($sformatf("acquiring lane failed %0d beats after CDR lock returned, expected 30",
+                                    beats));
+    if (!quality_timeout) fail("quality_timeout not set on an acquiring lane");
+
+    // A zero limit turns the check off
+    quality_limit = 16'd0;
+    do_reset();
+    bring_up();
+    drop_by_burst();
+    for (int b = 0; b < 300; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    if (failed) fail("the quality limit fired with a zero limit");
+    marker_beat();
+    mse_thresh = 16'd64;
+    closed_thresh = 8'd28;
+    energy_limit = 8'd48;
+    bring_up();
+  endtask
+
+  // A register write changes the threshold of a check from one beat to the next. Quiet traffic
+  // fires no check under either value, so no drop and no failure may follow any write.
+  task automatic case_threshold_writes();
+    int errors_before;
+    $display("case: threshold writes");
+    errors_before = errors;
+    closed_thresh = CLOSED_THRESH_DEFAULT;
+    energy_limit = ENERGY_LIMIT_DEFAULT;
+    burst_thresh = 8'(BURST_THRESH_DEFAULT);
+    bad_marker_thresh = BAD_MARKER_THRESH_DEFAULT;
+    mse_thresh = 16'd1024;
+    acq_timeout = ACQ_TIMEOUT_DEFAULT;
+    quality_limit = QUALITY_LIMIT_DEFAULT;
+    do_reset();
+    bring_up();
+    settle_flat(4, 600);
+    for (int w = 0; w < 7 * 12; w++) begin
+      // Each threshold in turn goes to zero for a while and back, then to another value
+      case (w % 7)
+        0: closed_thresh = (w % 3 == 0) ? 8'd0 : (w % 3 == 1) ? CLOSED_THRESH_DEFAULT : 8'd40;
+        1: energy_limit = (w % 3 == 0) ? 8'd0 : (w % 3 == 1) ? ENERGY_LIMIT_DEFAULT : 8'd90;
+        2: burst_thresh = (w % 3 == 0) ? 8'd0 : (w % 3 == 1) ? 8'(BURST_THRESH_DEFAULT) : 8'd9;
+        3: bad_marker_thresh = (w % 3 == 0) ? 4'd0 : (w % 3 == 1) ? BAD_MARKER_THRESH_DEFAULT : 4'd9;
+        4: mse_thresh = (w % 3 == 0) ? 16'd0 : (w % 3 == 1) ? 16'd1024 : 16'd4000;
+        5: acq_timeout = (w % 3 == 0) ? 16'd0 : (w % 3 == 1) ? ACQ_TIMEOUT_DEFAULT : 16'd5;
+        default:
+        quality_limit = (w % 3 == 0) ? 16'd0 : (w % 3 == 1) ? QUALITY_LIMIT_DEFAULT : 16'd3;
+      endcase
+      // The MSE threshold of zero fails an up lane at its window end, so it stays zero for one
+      // beat only and never at a window end
+      for (int b = 0; b < 12; b++) begin
+        flat_beat(4);
+        if (w % 7 == 4 && w % 3 == 0 && b == 1) mse_thresh = 16'd1024;
+        tick();
+        if (!quality_ok) fail($sformatf("threshold write %0d dropped quality_ok", w));
+        if (failed) fail($sformatf("threshold write %0d failed the lane", w));
+        if (errors > errors_before) break;
+      end
+      if (errors > errors_before) break;
+    end
+    mse_thresh = 16'd64;
+    acq_timeout = 16'd0;
+    quality_limit = 16'd0;
+    closed_thresh = 8'd28;
+    energy_limit = 8'd48;
+    burst_thresh = 8'd4;
+    bad_marker_thresh = 4'd3;
+  endtask
+
   task automatic case_random();
     int dark_left;
     $display("case: random traffic, %0d beats", RANDOM_BEATS);
@@ -974,6 +1338,8 @@ module tb_health #(
       closed_thresh = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 40)) : closed_thresh;
       energy_limit = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 120)) : energy_limit;
       acq_timeout = (rand_range(0, 1999) == 0) ? 16'(rand_range(0, 300)) : acq_timeout;
+      quality_limit = (rand_range(0, 1999) == 0) ? 16'(rand_range(0, 600)) : quality_limit;
+      good_other = rand_range(0, 99) < 95;
       if (dark_left == 0 && rand_range(0, 1999) == 0) dark_left = rand_range(1, 400);
       if (dark_left > 0) begin
         dark_left--;
@@ -987,7 +1353,8 @@ module tb_health #(
         #2 rst_n = 0;
         #1;
         if (failed !== 1'b0 || quality_ok !== 1'b1 || mse !== '0 || failed_event !== 1'b0 ||
-            quality_alarm !== 1'b0 || acq_failed !== 1'b0)
+            quality_alarm !== 1'b0 || acq_failed !== 1'b0 || quality_restart !== 1'b0 ||
+            quality_hold !== 1'b0 || quality_timeout !== 1'b0)
           fail("outputs not at their reset values during reset");
         tick(2);
         rst_n = 1;
@@ -1013,6 +1380,9 @@ module tb_health #(
     case_closed_eye();
     case_error_energy();
     case_acq_timeout();
+    case_quality_hold();
+    case_quality_limit();
+    case_threshold_writes();
     case_random();
     tick(5);
     if (errors == 0) begin

@@ -126,6 +126,8 @@ Channel::Channel(const ChannelParams& params, Partner& partner)
   }
 }
 
+void Channel::set_snr_db(double snr_db) { sigma_ = std::sqrt(5.0 / std::pow(10.0, snr_db / 10.0)); }
+
 double Channel::pulse(double x) const {
   double f = (x + span_) * table_res_;
   if (f <= 0.0 || f >= static_cast<double>(table_.size() - 1)) return 0.0;

@@ -74,6 +74,9 @@ class Channel {
 
   double sigma() const { return sigma_; }
 
+  // Noise of the words formed from now on, as an SNR in dB
+  void set_snr_db(double snr_db);
+
  private:
   double pulse(double x) const;
 

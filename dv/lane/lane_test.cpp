@@ -24,6 +24,8 @@ constexpr uint32_t kAdaptCfgReset = 0x0100000B;
 constexpr uint32_t kHealthMseReset = 0x0400;
 constexpr uint32_t kHealthCfgReset = 0x00040408;
 constexpr uint32_t kFreqCtrlReset = 0x0000080F;
+constexpr uint32_t kHealthEnergyReset = 48;
+constexpr uint32_t kQualityLimitReset = 0x3000;
 
 constexpr int kMaxColdLock = 30000;
 constexpr int kLevelUnit = 16;  // front-end LSB per level unit at the default levels
@@ -43,6 +45,12 @@ struct Options {
   uint32_t lane_ctrl = kLaneCtrlReset;
   bool freq_share = true;
   uint32_t adapt_cfg = kAdaptCfgReset;
+  // Quality hold: "hold" adds noise bursts to a locked lane, "limit" lowers the error-energy
+  // limit until the quality limit fails the lane
+  std::string quality;
+  int noise_beats = 12;
+  double noise_snr_db = 10.0;
+  uint32_t quality_limit = kQualityLimitReset;
 };
 
 std::string plusarg(VerilatedContext* ctx, const char* name) {
@@ -66,6 +74,10 @@ Options parse(VerilatedContext* ctx) {
   if (!(v = plusarg(ctx, "lane_ctrl")).empty()) o.lane_ctrl = std::stoul(v, nullptr, 0);
   if (!(v = plusarg(ctx, "freq_share")).empty()) o.freq_share = std::stoi(v) != 0;
   if (!(v = plusarg(ctx, "adapt_cfg")).empty()) o.adapt_cfg = std::stoul(v, nullptr, 0);
+  o.quality = plusarg(ctx, "quality");
+  if (!(v = plusarg(ctx, "noise_beats")).empty()) o.noise_beats = std::stoi(v);
+  if (!(v = plusarg(ctx, "noise_snr")).empty()) o.noise_snr_db = std::stod(v);
+  if (!(v = plusarg(ctx, "quality_limit")).empty()) o.quality_limit = std::stoul(v, nullptr, 0);
   return o;
 }
 
@@ -139,6 +151,7 @@ class Bench {
   int pre() const { return pre_; }
   int64_t beat() const { return beat_; }
   lane::Partner& partner() { return *partner_; }
+  void set_snr_db(double snr_db) { channel_->set_snr_db(snr_db); }
 
   // Symbol index minus sample index of a cycle's ADC word, and its mid-beat phase error in UI
   int64_t symbol_offset(int64_t cycle) const {
@@ -163,6 +176,8 @@ class Bench {
     d.bank_wr_valid = 0;
     d.health_mse = kHealthMseReset;
     d.health_cfg = kHealthCfgReset;
+    d.health_energy = kHealthEnergyReset;
+    d.quality_limit = o_.quality_limit;
     d.freq_share_en = o_.freq_share ? 1 : 0;
     d.freq_ctrl = kFreqCtrlReset;
     d.hunt_restart = 0;
@@ -471,6 +486,36 @@ int run(VerilatedContext* ctx, const Options& o) {
   int64_t marker_deadline = bench.beat() + 3 * lane::kMarkerPeriod;
   int64_t end = -1;
 
+  // Quality hold as the interface specification gives it: a drop of a CDR-locked lane holds it
+  // erased, keeping its marker lock, until the first good marker at its locked position written
+  // with CDR lock and no check firing, which is written good
+  const bool hold_mode = o.quality == "hold";
+  const bool limit_mode = o.quality == "limit";
+  if (!o.quality.empty() && !hold_mode && !limit_mode) {
+    fail("unknown +quality=%s", o.quality.c_str());
+    return 1;
+  }
+  // Noise bursts after the first aligned marker, in ADC words: one inside the period, one late in
+  // the next, and one after the ADC word of the third marker but before that marker leaves the
+  // lane, so that the marker is written while the check fires and the hold runs on to the next
+  const std::vector<int64_t> noise_offsets = {1000, lane::kMarkerPeriod + 2600,
+                                              3 * lane::kMarkerPeriod - 20};
+  int64_t first_marker_out = -1;
+  int markers_out = 0;
+  bool held = false;
+  int64_t drops = 0;
+  int64_t holds_ended = 0;
+  int64_t markers_in_drop = 0;
+  int64_t good_mismatch = 0;
+  int64_t good_wrong = 0;
+  int64_t cdr_losses = 0;
+  int64_t hold_start = -1;
+  int64_t failed_at = -1;
+  int64_t restore_at = -1;
+  int64_t released_at = -1;
+  int64_t recovered_at = -1;
+  bool timeout_seen = false;
+
   while (end < 0 || bench.beat() < end) {
     bench.cycle();
     int64_t now = bench.beat();
@@ -513,8 +558,23 @@ int run(VerilatedContext* ctx, const Options& o) {
       fail("marker lock dropped at beat %lld", (long long)now);
       break;
     }
-    if (!d.beat_valid) continue;
-    if (d.beat_marker) {
+
+    // Disturbances
+    if (hold_mode && first_marker_out >= 0) {
+      for (int64_t offset : noise_offsets) {
+        if (now == first_marker_out + offset) bench.set_snr_db(o.noise_snr_db);
+        if (now == first_marker_out + offset + o.noise_beats) bench.set_snr_db(o.snr_db);
+      }
+    }
+    if (limit_mode && failed_at >= 0 && now == failed_at + 200) {
+      d.health_energy = kHealthEnergyReset;
+      restore_at = now;
+    }
+
+    bool marker_out_good = false;
+    bool checked = false;
+    int wrong = 0;
+    if (d.beat_valid && d.beat_marker) {
       markers_seen++;
       int64_t sent = -1;
       // The partner's marker with this sequence count, searched back from the newest
@@ -531,11 +591,17 @@ int run(VerilatedContext* ctx, const Options& o) {
       } else if (expected_beat >= 0 && sent != expected_beat) {
         fail("aligned marker is sent beat %lld, expected %lld", (long long)sent,
              (long long)expected_beat);
+      } else {
+        marker_out_good = true;
       }
       expected_beat = sent;
+      if (first_marker_out < 0) first_marker_out = now;
+      markers_out++;
+      // Lower the error-energy limit below the lane's own noise right after a marker, so that
+      // no marker ends the hold before the quality limit
+      if (limit_mode && markers_out == 2) d.health_energy = 1;
     }
-    if (expected_beat >= 0) {
-      int wrong = 0;
+    if (d.beat_valid && expected_beat >= 0) {
       for (int k = 0; k < p; k++) {
         int64_t n = expected_beat * p + k;
         if (static_cast<int>(get_bits(d.beat_data, k * 2, 2)) != bench.partner().symbol_bits(n)) {
@@ -555,6 +621,50 @@ int run(VerilatedContext* ctx, const Options& o) {
       }
       if (!d.beat_good) not_good++;
       expected_beat++;
+      checked = true;
+    }
+    if (o.quality.empty()) continue;
+
+    // The hold of the text against the lane's good state, and no wrong beat left good
+    if (!d.cdr_lock) cdr_losses++;
+    bool expect_good;
+    if (!d.quality_ok) {
+      if (d.beat_valid && d.beat_marker && marker_out_good && wrong == 0) {
+        markers_in_drop++;
+        std::printf("good marker written at beat %lld while a check fires\n", (long long)now);
+      }
+      if (!held) {
+        drops++;
+        if (hold_start < 0) hold_start = now;
+        std::printf("quality drop at beat %lld\n", (long long)now);
+      }
+      held = true;
+      expect_good = false;
+    } else if (held && d.beat_valid && d.beat_marker && marker_out_good && wrong == 0 && d.cdr_lock) {
+      held = false;
+      holds_ended++;
+      std::printf("quality hold ends at the marker of beat %lld\n", (long long)now);
+      if (restore_at >= 0 && released_at < 0) released_at = now;
+      expect_good = true;
+    } else {
+      expect_good = !held;
+    }
+    expect_good = expect_good && !d.failed;
+    if (checked && static_cast<bool>(d.beat_good) != expect_good) {
+      if (good_mismatch < 5) {
+        std::printf("beat %lld: good %d, the quality hold of the text gives %d\n", (long long)now,
+                    d.beat_good, expect_good);
+      }
+      good_mismatch++;
+    }
+    if (checked && d.beat_good && wrong) good_wrong++;
+    if (d.failed && failed_at < 0) {
+      failed_at = now;
+      timeout_seen = d.quality_timeout;
+    }
+    if (released_at >= 0 && recovered_at < 0 && !d.failed) {
+      recovered_at = now;
+      if (d.quality_timeout) fail("QUALITY_TIMEOUT still set after the lane recovered");
     }
   }
 
@@ -567,13 +677,51 @@ int run(VerilatedContext* ctx, const Options& o) {
       (long long)bench.beat(), (long long)det_symbols, (long long)det_errors,
       (long long)markers_seen, (long long)aligned_beats, (long long)aligned_wrong,
       (long long)not_good, (long long)slips, rms, d.mse, d.failed);
-  if (det_errors) fail("%lld detector errors", (long long)det_errors);
+  if (det_errors && !hold_mode) fail("%lld detector errors", (long long)det_errors);
   if (marker_lock_beat >= 0 && markers_seen < 1) fail("no aligned marker beat");
   if (marker_lock_beat >= 0 && aligned_beats == 0) fail("no aligned beat checked");
-  if (aligned_wrong) fail("%lld aligned beats differ from the sent payload", (long long)aligned_wrong);
-  if (not_good) fail("%lld aligned beats without the good tag", (long long)not_good);
+  if (aligned_wrong && !hold_mode) {
+    fail("%lld aligned beats differ from the sent payload", (long long)aligned_wrong);
+  }
+  if (not_good && o.quality.empty()) fail("%lld aligned beats without the good tag", (long long)not_good);
   if (slips) fail("%lld cycle slips", (long long)slips);
   if (d.failed) fail("health monitor declared the lane failed");
+  if (!o.quality.empty()) {
+    std::printf("RESULT quality drops=%lld holds_ended=%lld markers_in_drop=%lld not_good=%lld "
+                "good_mismatch=%lld good_wrong=%lld hold_start=%lld failed_at=%lld "
+                "released_at=%lld recovered_at=%lld\n",
+                (long long)drops, (long long)holds_ended, (long long)markers_in_drop, (long long)not_good,
+                (long long)good_mismatch, (long long)good_wrong, (long long)hold_start,
+                (long long)failed_at, (long long)released_at, (long long)recovered_at);
+    if (cdr_losses) fail("CDR lock low in %lld beats, so no hold of a CDR-locked lane was tested",
+                         (long long)cdr_losses);
+    if (good_mismatch) fail("%lld beats with a good state other than the quality hold's",
+                            (long long)good_mismatch);
+    if (good_wrong) fail("%lld wrong beats left good", (long long)good_wrong);
+    if (held) fail("the lane was still in quality hold at the end of the run");
+  }
+  if (hold_mode) {
+    if (drops < static_cast<int64_t>(noise_offsets.size())) {
+      fail("%lld quality drops from %zu noise bursts", (long long)drops, noise_offsets.size());
+    }
+    if (failed_at >= 0) fail("noise bursts failed the lane");
+    if (markers_in_drop == 0) fail("no good marker was written while a check fired");
+    // Every hold lasts at most one marker period and the burst
+    int64_t bound = static_cast<int64_t>(noise_offsets.size()) *
+                    (lane::kMarkerPeriod + o.noise_beats + 64);
+    if (not_good > bound) fail("%lld beats not good, more than %lld", (long long)not_good, (long long)bound);
+  }
+  if (limit_mode) {
+    if (hold_start < 0 || failed_at < 0) {
+      fail("the lowered error-energy limit did not hold and fail the lane");
+    } else if (failed_at - hold_start != static_cast<int64_t>(o.quality_limit)) {
+      fail("failed %lld beats after the hold began, expected QUALITY_LIMIT = %u",
+           (long long)(failed_at - hold_start), o.quality_limit);
+    }
+    if (failed_at >= 0 && !timeout_seen) fail("QUALITY_TIMEOUT not set with the failure");
+    if (released_at < 0) fail("the hold did not end after the limit was restored");
+    if (recovered_at < 0) fail("the lane did not recover after it left the hold");
+  }
   return 0;
 }
 

@@ -34,6 +34,8 @@ module tb_lane_dut
     // Global registers
     input logic [MSE_W-1:0] health_mse,
     input logic [     31:0] health_cfg,
+    input logic [      7:0] health_energy,
+    input logic [     15:0] quality_limit,
     input logic             freq_share_en,
     input logic [     31:0] freq_ctrl,
 
@@ -54,6 +56,7 @@ module tb_lane_dut
     output logic                                      marker_lock,
     output logic        [ LANE_ID_W-1:0]              marker_id,
     output logic                                      failed,
+    output logic                                      quality_timeout,
     output logic                                      good_now,
     output logic                                      quality_ok,
     output logic        [     MSE_W-1:0]              mse,
@@ -147,8 +150,9 @@ module tb_lane_dut
       .burst_thresh({4'd0, health_cfg[11:8]}),
       .bad_marker_thresh(health_cfg[19:16]),
       .closed_thresh(health_cfg[31:24]),
-      .energy_limit(ENERGY_LIMIT_DEFAULT),
+      .energy_limit(health_energy),
       .acq_timeout(ACQ_TIMEOUT_DEFAULT),
+      .quality_limit(quality_limit),
       .freq(freq),
       .freq_valid(freq_valid),
       .common_step(common_step),
@@ -184,6 +188,7 @@ module tb_lane_dut
   assign swap_pending = lane_stat.swap_pending;
   assign active_sel = lane_stat.active_sel;
   assign mse = lane_stat.mse;
+  assign quality_timeout = lane_stat.quality_timeout;
   assign active_taps = lane_stat.active.taps;
   assign active_levels = lane_stat.active.levels;
 

@@ -171,7 +171,7 @@ void test_registers_added(Bench<Dut>& bench) {
   uint32_t v = bench.read(reg::HEALTH_CFG);
   if (v != 0x55040408) bench.fail("HEALTH_CFG with strobe 1000 read 0x%08X, expected 0x55040408", v);
   bench.write(reg::HEALTH_CFG, 0x14040408);
-  if (bench.apb(false, 0x068).error == false) bench.fail("read of unmapped 0x0068 completed without PSLVERR");
+  if (bench.apb(false, 0x06C).error == false) bench.fail("read of unmapped 0x006C completed without PSLVERR");
 }
 
 template <class Dut>
@@ -211,7 +211,7 @@ void test_registers(Bench<Dut>& bench, const TestArgs& args) {
   }
 
   // Unmapped addresses: error on read and on write, nothing changes
-  std::vector<uint16_t> unmapped = {0x068, 0x0FC, 0x200, 0x800, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x06C, 0x0FC, 0x200, 0x800, 0xFFC};
   for (int p = 0; p < cfg.phys(); ++p) {
     for (uint16_t o : {0x020, 0x03C, 0x0DC, 0x0EC, 0x100, 0x1FC}) unmapped.push_back(reg::lane(p, uint16_t(o)));
     for (int i = cfg.taps; i < 16; ++i) unmapped.push_back(reg::lane(p, uint16_t(reg::SHADOW_TAP + 4 * i)));
