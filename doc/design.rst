@@ -203,12 +203,13 @@ ajr_marker
 
 ajr_health
   in: ``pd_valid``, ``pd[K]``, ``signal_detect``, ``cdr_lock``,
-  ``marker_lock``, ``good_marker``, ``bad_marker``, ``mapped``,
-  ``hold_failed``, ``mse_thresh``, ``mse_window_log2``,
-  ``burst_thresh``, ``bad_marker_thresh``, ``closed_thresh``,
-  ``acq_timeout``.
-  out: ``mse``, ``quality_ok`` (fast detector), ``quality_alarm``,
-  ``failed``, ``failed_event``, ``acq_failed``.
+  ``marker_lock``, ``good_marker``, ``bad_marker``, ``good`` (the lane's
+  good state), ``mapped``, ``hold_failed``, ``mse_thresh``,
+  ``mse_window_log2``, ``burst_thresh``, ``bad_marker_thresh``,
+  ``closed_thresh``, ``acq_timeout``, ``quality_limit``.
+  out: ``mse``, ``quality_ok`` (fast detector), ``quality_restart``,
+  ``quality_hold``, ``quality_alarm``, ``failed``, ``failed_event``,
+  ``acq_failed``, ``quality_timeout``.
 
 ajr_phase_watch
   in: ``tracking``, ``step``, ``common_step``, ``good_marker``,
@@ -354,16 +355,19 @@ Signal           From, logic           To               From      To
                  and an AND of good
                  marker, tracking and
                  CDR lock (registers)
-``good_now``     lane, AND of          deskew buffer,   10%       40%
-                 ``healthy``, marker   crossbar
-                 lock, quality,
-                 phase alarm,
+``good_now``     lane, AND of CDR      deskew buffer,   10%       40%
+                 lock, failure,        crossbar
+                 resets, signal,
+                 marker lock,
+                 quality, quality
+                 hold, phase alarm,
                  ``confirmed`` and
                  ``hold_failed``
 ``force_unlock`` lane, OR of soft      marker unit      10%       80%
                  reset, signal
-                 detect, quality and
-                 phase alarm (all
+                 detect, quality
+                 restart and phase
+                 alarm (all
                  registers)
 ``agc_shift``    lane, AGC shift       front end        15%       75%
                  setting, plus two in

@@ -13,7 +13,9 @@ to T18. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
-the merged design. Each row
+the merged design. H7 to H9 come from the quarter-UI step runs, which erased
+the stepped lane for two marker periods or more, and from a register write
+that fired a check. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -1061,3 +1063,61 @@ so.
        synth-repeat`` of the shipped build on a0fd7c1 gives the branch
        -48 ps in both runs, and the layout estimate misses by 32 ps at the
        lane's border from ``good_q`` into ``lane_stat``: open
+   * - H7
+     - A lane that rides a quarter-UI step of the partner's phase keeps its
+       CDR lock, but the step fires its error-energy or closed-eye check,
+       which restarted the marker hunt. The lane was erased for 4,656 to
+       8,238 beats per step (``top_phase_step_quarter``, 26 and 19.45 dB),
+       although its alignment had not moved.
+     - Medium
+     - A closed-eye, error-energy or burst drop of a marker-locked lane
+       with CDR lock puts it in quality hold instead. The lane keeps its
+       marker lock and alignment and stays erased until the first good
+       marker at its locked position written with CDR lock and no check
+       firing, whose beat is written good. A dead input, any drop without
+       CDR lock and any drop of a lane that is not marker-locked still
+       restart the hunt. A lane in the hold is not a master candidate and
+       its beats do not count towards recovery. A slip during the transient
+       moves the next marker off the locked position, so the hold ends only
+       after the marker lock has found it again.
+     - ``health``, ``health_k8`` (hold kept, ended and restarted, against
+       the model in every cycle), ``lane_p32_quality_hold`` (marker lock
+       kept through three noise bursts, good state as the text gives it in
+       every beat, no wrong beat left good), ``top_phase_step_quarter``
+       (2,565 and 2,050 beats erased, no marker lock drop) and
+       ``_low_snr`` (561 and 4,142 beats), ``top_phase_jump``,
+       ``top_loss_of_signal``, ``top_relock``. The long runs of the step on
+       the four-lane and shipped builds were not run on this RTL: open
+   * - H8
+     - With quality hold, a lane whose signal has degraded for good (at
+       17.5 dB, for example) keeps its CDR lock and marker lock and is held
+       erased for ever, with no failure, so no repair starts.
+     - Medium
+     - The monitor counts the cycles in quality hold with CDR lock and
+       fails the lane in the cycle after the one that takes the count to
+       ``QUALITY_LIMIT`` (0x068, 12,288 by default, zero turns it off),
+       with ``LANE_STATUS.QUALITY_TIMEOUT`` beside ``FAILED``. The count
+       clears only after the lane has been good from one good marker at
+       its locked position to the next, so a lane that falls back into the
+       hold keeps its count.
+     - ``health``, ``health_k8`` (the exact cycle, a kept count, a cleared
+       count, beats without CDR lock, an acquiring lane, a zero limit,
+       recovery), ``lane_p32_quality_limit`` (failed exactly 300 cycles after
+       the hold began, recovery after the hold), ``csr_header`` (register,
+       reset value, field and status bit). No top-level run of a repair
+       started by the limit was made here
+   * - H9
+     - Writing ``CLOSED_THRESH`` from zero fired the closed-eye check for
+       one beat on any traffic: the check's enable took the new value a
+       cycle before its limit register, which still held the zero product.
+     - Low
+     - The enable is registered with the limit, so the check uses the old
+       threshold up to cycle c + 1 and the new one from c + 2 after a
+       write with ``pready`` in cycle c. Every other check compares with
+       the threshold of its own cycle, new from c + 1, and the burst check
+       judges each beat against its own cycle's threshold.
+     - ``health``, ``health_k8`` (every threshold written to and from zero
+       and to another value under quiet traffic with no drop or failure,
+       and the model checks ``quality_ok`` in every cycle; on a copy with
+       the old enable the write from zero to 20 fails, as do the
+       closed-eye and error-energy cases)

@@ -245,18 +245,19 @@ Each physical lane searches for the marker header at all P symbol offsets. A
 good marker has the sync word, a good CRC, the expected sequence count (one
 more than the last good marker's) and, where the lane manager has set an
 expected ID, that ID. A lane locks after two good markers exactly
-MARKER_PERIOD beats apart at the same symbol offset. A locked lane checks the
-marker position every MARKER_PERIOD beats and drops lock after four bad
-markers in a row. A locked lane that sees a marker with good sync and CRC but
-another lane ID drops lock at once and hunts again. A lane also drops lock at
-once when its signal detect falls, when its phase watch fires, when its
-fast quality detector finds a dead input or fires while ``CDR_LOCK`` is
+MARKER_PERIOD beats apart at the same symbol offset. A locked lane checks
+the marker position every MARKER_PERIOD beats and drops lock after four bad
+markers in a row. A locked lane that sees a marker with good sync and CRC
+but another lane ID drops lock at once and hunts again. A lane also drops
+lock at once when its signal detect falls, when its phase watch fires, when
+its fast quality detector finds a dead input or fires while ``CDR_LOCK`` is
 low, and when it is reset. A closed eye, an error-energy or a burst event
-while ``CDR_LOCK`` is set keeps the marker lock and puts the lane in
-quality hold instead ("Bonded output"). Because signal detect is registered in the lane, a fall of
-``adc_valid`` in cycle c takes the marker lock down from cycle c + 2. The
-lane manager can restart a lane's hunt with an expected
-ID, after which only markers with that ID count as good.
+while ``CDR_LOCK`` is set keeps the marker lock and puts the lane in quality
+hold instead ("Bonded output"). A lane that is still hunting or confirming
+its first marker restarts its hunt on any check. Because signal detect is
+registered in the lane, a fall of ``adc_valid`` in cycle c takes the marker
+lock down from cycle c + 2. The lane manager can restart a lane's hunt with
+an expected ID, after which only markers with that ID count as good.
 
 A locked lane keeps searching every other symbol offset and beat. A sync word
 on outer levels found anywhere but at the locked position clears the good tag
@@ -399,21 +400,31 @@ the 1 means that it is low in the cycle after the first word with
 
 What follows the event depends on the check and on the CDR lock:
 
-* The phase watch and the dead-input check, and any check that fires while
-  ``CDR_LOCK`` is low, restart the lane's marker hunt, so the lane stays
-  erased until it has locked again on two good markers and rejoined at the
-  group's marker read.
-* A closed eye, an error-energy or a burst event while ``CDR_LOCK`` is set
-  puts the lane in quality hold. The lane keeps its marker lock, its
-  alignment and its place in the deskew buffer, and its good state stays
-  low. The lane leaves quality hold at the first good marker at its locked
-  position whose beat is written while ``CDR_LOCK`` is set and no quality
-  check fires. That marker's beat is written good, so the lane is good
-  again from the first payload beat after it. A further event during the
-  hold only extends it. A marker away from the locked position, or the run
-  of bad markers, takes the marker lock down as in "Marker lock", and a
-  fall of ``CDR_LOCK`` during the hold leaves the lane to the rule below
-  on confirmed alignment.
+* The phase watch and the dead-input check, any check that fires while
+  ``CDR_LOCK`` is low, and any check of a lane that is not marker-locked
+  restart the lane's marker hunt, so the lane stays erased until it has
+  locked again on two good markers and rejoined at the group's marker read.
+* A closed eye, an error-energy or a burst event of a marker-locked lane
+  while ``CDR_LOCK`` is set puts the lane in quality hold. The lane keeps
+  its marker lock, its alignment and its place in the deskew buffer, and
+  its good state stays low. The lane leaves quality hold at the first good
+  marker at its locked position whose beat is written while ``CDR_LOCK`` is
+  set and no check of the fast quality detector holds the good state low
+  in that cycle. That marker's beat is written good, so the lane is good
+  again from the first payload beat after it. A further event during the hold only extends it, and a
+  marker whose beat is written during an event leaves the lane held until
+  the next one. A marker away from the locked position, or the run of bad
+  markers, takes the marker lock down as in "Marker lock". The hold then
+  ends at the marker on which the lane locks again, under the same
+  conditions. A fall of ``CDR_LOCK`` during the hold does not end it, and
+  the rule below on confirmed alignment ends at the same marker.
+
+The hold starts in the cycle in which the event lowers the good state, and
+its last cycle is the one before the cycle that writes the ending marker.
+For the check that a test can see at the ports: a lane in quality hold is
+not good (``LANE_STATUS.GOOD`` and the erasure of its beats by rule 5 above),
+``LANE_STATUS.MARKER_LOCK`` and ``ALIGNED`` stay set, and
+``LANE_STATUS.QUALITY_ALARM`` is set from the event.
 
 A lane that rides a transient with its CDR lock kept (a fractional step of
 the partner's phase, for example) is therefore erased from the event until
@@ -426,23 +437,41 @@ MARKER_PERIOD + 256 payload beats. ``LANE_STATUS.PHASE_ALARM`` and
 
 A lane that stays in quality hold for long is declared failed, so that a
 lane whose signal has degraded for good is repaired rather than held erased
-forever. The lane counts the beats that it spends in quality hold with
-``CDR_LOCK`` set. The count is cleared by ``rst_n``, by the lane's soft
-reset, and when the lane has been good from one good marker at its locked
-position to the next. When it reaches ``QUALITY_LIMIT`` the lane is declared
-failed in the next cycle, as by the health monitor's other causes (interrupt
-6, ``LANE_STATUS.FAILED``), and ``LANE_STATUS.QUALITY_TIMEOUT`` rises with the
-failure. A mapped lane so failed is repaired when ``REPAIR_EN`` is set, like
-any failed lane ("Repair"). A beat in quality hold does not count as healthy
-towards the lane's recovery, so the lane recovers only after it has left the
-hold and then passed a whole window of good health. The default,
-12,288 beats (three marker periods), is longer than any transient that a
-lane rides with its CDR lock kept, and a zero ``QUALITY_LIMIT`` turns the
-check off.
+forever. The lane counts the cycles that it spends in quality hold with
+``CDR_LOCK`` set, up to 65,535. The count is cleared by ``rst_n``, by the
+lane's soft reset, and when the lane has been good from one good marker at
+its locked position to the next, both marker beats included (it clears in
+the cycle that writes the second). It is not cleared when the hold ends or
+when the lane fails or recovers. In the cycle after the hold cycle with
+``CDR_LOCK`` that takes the count to ``QUALITY_LIMIT``, the lane is declared
+failed, as by the health monitor's other causes (interrupt 6,
+``LANE_STATUS.FAILED``), and ``LANE_STATUS.QUALITY_TIMEOUT`` rises with the
+failure. For example, a lane whose count is zero and whose hold starts in
+cycle n with ``CDR_LOCK`` set throughout is failed from cycle n +
+``QUALITY_LIMIT``. The limit fails a lane that is up or still acquiring,
+mapped or not, and a lane already failed stays so without a new
+``failed_event``. A count left at or above the limit by an earlier hold
+fails the lane in the first cycle of its next hold with ``CDR_LOCK``. A
+mapped lane so failed is repaired when ``REPAIR_EN`` is set, like any failed
+lane ("Repair"). A beat in quality hold does not count as healthy towards
+the lane's recovery, so the lane recovers only after it has left the hold
+and then passed a whole window of good health. The default, 12,288 beats
+(three marker periods), is longer than any transient that a lane rides with
+its CDR lock kept, and a zero ``QUALITY_LIMIT`` turns the check off.
 
 No register write fires a check by itself. Each check compares against
 either the threshold before a write or the one after it, in every beat,
-never against a value between them.
+never against a value between them. Let the write of ``HEALTH_MSE``,
+``HEALTH_CFG``, ``ACQ_TIMEOUT``, ``HEALTH_ENERGY`` or ``QUALITY_LIMIT`` have
+``pready`` high in cycle c. Every compare up to cycle c uses the old value
+and every compare from cycle c + 1 the new one, except the closed-eye
+check, which forms its limit a cycle ahead and uses the new
+``CLOSED_THRESH`` from cycle c + 2. The burst check compares each beat's
+count with the threshold of that beat's own cycle, so a run of four beats
+across a write of ``BURST_THRESH`` is judged beat by beat against old and
+new values. A write that takes a threshold from zero (the check off) to a
+value therefore fires the check only when the traffic after the write
+meets the new value.
 
 A lane is good only while its alignment has been confirmed since its CDR
 lock last rose. After ``rst_n``, after its soft reset and whenever its
@@ -514,8 +543,8 @@ reference channel, from 17.5 to 26 dB (the detector's operating point, SER
 P = 32 build) and with ±200 ppm and 0.2 UIpp of 2 MHz jitter, the ratio has
 stayed at or below 3.75 times the average over about 4·10^6 lane-beats,
 against the default threshold of 5, and no false alarm has been seen. A
-false alarm would cost the lane one restarted hunt, up to two marker periods
-of erased beats, and never a wrong beat. The phase watch's sum has stayed
+false alarm of a locked lane with CDR lock would cost it a quality hold, up
+to one marker period of erased beats, and never a wrong beat. The phase watch's sum has stayed
 within 20 codes under the same conditions, against its limit of 32.
 
 The error-energy limit is absolute, so its false-alarm rate does depend on
@@ -671,8 +700,9 @@ block, not by any lane. An elected master lane moves a fraction of its own
 integrator into F each beat, and the same amount is taken in the same beat
 from the integrator of every tracking lane, so no lane's total frequency
 changes. The master is elected among the healthy lanes (CDR locked, not
-failed, not in reset, and not taken down by its fast quality detector since
-it last locked or last left quality hold, see ``LANE_STATUS.QUALITY_ALARM``): it keeps the role while it stays healthy and is
+failed, not in reset, not in quality hold, and not taken down by its fast
+quality detector since it last locked or last left quality hold, see
+``LANE_STATUS.QUALITY_ALARM``): it keeps the role while it stays healthy and is
 replaced by ``FREQ_CTRL.PREF_MASTER`` if that lane is healthy, or else by the
 lowest-numbered healthy lane. When the master's health drops the transfer
 stops in the next beat, F holds, and the transfer resumes from the new
@@ -929,7 +959,8 @@ lane manager see the good state of their own cycle ("Bonded output").
   lock rises again, and cleared by the lane's soft reset.
 * [17] quality alarm: the fast quality detector dropped (closed eye, error
   energy, burst or dead input) while the lane was marker-locked. It is set
-  from the drop until the lane leaves quality hold or its marker lock rises
+  from the drop until the lane leaves quality hold (it reads clear from the
+  cycle after the marker that ends the hold) or its marker lock rises
   again, and cleared by the lane's soft reset. While it is set the lane is not healthy for the master election
   ("Frequency sharing").
 * [18] acquisition timeout: the lane was declared failed because it was

@@ -15,8 +15,9 @@ Health monitor
 
 The monitor takes the timing branch's K positions per beat and the lane's
 status bits, and produces the MSE, the ``failed`` state, the fast
-``quality_ok`` flag and two flags for software, ``quality_alarm`` and
-``acq_failed``. Beside it in every lane, the phase watch
+``quality_ok`` flag with ``quality_restart`` and ``quality_hold``, which
+tell the lane what a drop does to it, and three flags for software,
+``quality_alarm``, ``acq_failed`` and ``quality_timeout``. Beside it in every lane, the phase watch
 (``ajr_phase_watch``, below) compares the lane's phase with the common
 phase.
 
@@ -48,7 +49,7 @@ settled yet. The one failure of an acquiring lane is the acquisition timeout
 described after the table. A lane goes from acquiring or failed to up at the end of a
 window in which every beat was healthy and whose MSE is not above
 ``mse_thresh``. A beat is healthy when ``pd_valid``, signal detect and CDR
-lock are high and the lane is marker-locked. An unmapped lane needs no
+lock are high, the lane is marker-locked and it is not in quality hold. An unmapped lane needs no
 marker lock, because the partner may send nothing on it, and it could
 otherwise never become a spare again.
 
@@ -97,6 +98,35 @@ cold-lock bound of the requirements: ``top_lock_time`` measures cold lock of
 every lane at +200 ppm in 5,133 beats on the shipped build (the run of this
 change), so a lane still unlocked after 30,000 beats is dead.
 
+Quality limit
+~~~~~~~~~~~~~
+
+A lane in quality hold (below) keeps its marker lock and CDR lock, so none
+of the causes above fails it, and a lane whose signal has degraded for good
+would stay erased without a repair. The monitor counts the cycles in quality
+hold with ``cdr_lock`` high, saturating at 65,535, and declares the lane
+failed, with ``failed_event``, in the cycle after the hold cycle that takes
+the count to ``quality_limit``. ``quality_timeout`` rises with that failure,
+and clears on recovery, ``rst_n`` and the soft reset, as ``acq_failed``
+does. The limit fails an up lane and an acquiring one (a lane that never
+left the hold has never passed a healthy window), mapped or not.
+
+The count is cleared by ``rst_n``, the soft reset, and a good marker at the
+locked position written while the lane is good, when the lane has stayed
+good since the previous such marker. The monitor takes the lane's good
+state as ``good`` for this, and keeps a flag that is set at a good marker of
+a good lane and cleared by any beat that is not good. Leaving the hold does
+not clear the count. A lane that drops into the hold again before it has
+passed a whole marker period of good beats therefore goes on from its old
+count, which is what a lane that falls in and out of the hold at a poor SNR
+does. The default of 12,288 cycles is three marker periods: a transient that
+the lane rides with its clock recovery locked ends well inside one period,
+and then the hold ends at the next marker. A zero limit turns the check
+off. For example, with a limit of 300 the lane test below lowers the
+error-energy limit under the lane's own noise right after a marker, the
+hold starts 2 cycles later, and the lane is failed exactly 300 cycles after
+the first cycle of the hold.
+
 Fast quality detector
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -115,17 +145,71 @@ Fast quality detector
   A dead input that swings between the inner levels would otherwise look
   like a locked lane with a small error.
 
-The lane wrapper uses the flag to restart the marker hunt and to clear the
-lane's good state, so a lane whose flag drops stays erased until it is
-marker-locked again. ``quality_alarm`` rises with a drop that takes a
-marker-locked lane down and holds until the marker lock rises again (or
-``rst_n`` or the soft reset), so software sees why the lane went down. It
+The lane clears its good state in every cycle in which the flag is low.
+What else the drop does depends on the check and on the lane (see "Quality
+hold" below): a dead input, or any drop of a lane without CDR lock or
+without marker lock, raises ``quality_restart`` with the drop, and the lane
+restarts its marker hunt, so it stays erased until it is marker-locked
+again. Any other drop puts the lane in quality hold. ``quality_alarm``
+rises with a drop that takes a marker-locked lane down and holds until the
+lane leaves quality hold or the marker lock rises again (or ``rst_n`` or
+the soft reset), so software sees why the lane went down. On a relock it
 reads clear from the cycle in which the lock rises, not the cycle after,
-because the marker unit gives the lock one cycle ahead (``locked_next``). Drops
-during acquisition, before the lane has locked, do not set it. The lane
-wrapper also takes a lane with ``quality_alarm`` out of the healthy lanes
-that frequency sharing elects its master from, so a master whose input dies
-stops leading the common phase within a few beats (see "Phase watch").
+because the marker unit gives the lock one cycle ahead (``locked_next``).
+At the end of a hold it reads clear from the cycle after the ending marker.
+Drops during acquisition, before the lane has locked, do not set it. The
+lane wrapper also takes a lane with ``quality_alarm`` or in quality hold
+out of the healthy lanes that frequency sharing elects its master from, so
+a master whose input dies stops leading the common phase within a few beats
+(see "Phase watch").
+
+Quality hold
+^^^^^^^^^^^^
+
+A quarter-UI step of the partner's phase, or a short burst of noise, closes
+the eye of a lane for a few beats while its clock recovery stays locked.
+The symbols of those beats can be wrong, but the lane's alignment has not
+moved. Restarting the hunt erased such a lane for two marker periods or
+more (4,656 to 8,238 beats per quarter-UI step on the design before the
+hold), so the lane now keeps its lock and is only held erased:
+
+* A closed-eye, error-energy or burst drop of a lane that is marker-locked
+  and has CDR lock, both in the cycle of the check, starts the hold. The
+  hold is up (``quality_hold``) from the cycle in which ``quality_ok`` is
+  low, and the lane's good state stays low while it is up.
+* The hold ends in the cycle of ``good_marker`` with ``marker_lock``,
+  ``cdr_lock`` and ``quality_ok`` all high, that is at the first good
+  marker at the locked position written with CDR lock and no check firing.
+  ``quality_hold`` is low in that cycle already, so the marker beat is
+  written good and the deskew unit reads the lane from there.
+* A drop during the hold extends it. If the marker lock falls during the
+  hold (a stray marker, the bad-marker run, or a restart by the phase watch
+  or a dead input), the hold ends at the marker that confirms the new lock,
+  under the same conditions. A fall of ``cdr_lock`` does not end it, and
+  the lane's confirmed-alignment rule (see "Phase watch") ends at that same
+  marker.
+
+A slip that happens during the transient moves the lane's next marker away
+from the locked position, so that marker is not a good one at the locked
+position. The marker unit then drops the lock (stray marker) or counts a
+bad marker, and the hold goes on, so no shifted beat leaves good. For
+example, ``top_phase_step_quarter`` (26 dB, seed 52) now erases the stepped
+lane for 2,565 beats on the +0.25 UI step and 2,050 beats on the step back,
+with no marker lock drop, where it took the lock down for 4,656 to 8,238
+beats before.
+
+Threshold writes
+^^^^^^^^^^^^^^^^
+
+Every threshold reaches the monitor through one register in the lane, so a
+write whose ``pready`` is high in cycle c gives the new value to the monitor
+from cycle c + 1. Each check compares with the threshold of its own cycle,
+except the closed-eye check, whose product ``closed_thresh``·W·A is
+registered. Its enable (``closed_thresh`` not zero) is registered with the
+product, so it takes the new threshold from cycle c + 2 for the enable and
+the limit alike. Before this, the enable took the new value a cycle before
+the product, and a write from zero compared the energy with a zero limit for
+one cycle, which fired the check on any traffic.
 
 Closed eye
 ^^^^^^^^^^
@@ -148,9 +232,10 @@ at K = 16, and 2 beats or 64 positions at K = 32 in the shipped build):
 Beats without ``pd_valid`` add zero. The squares and the beat sum are the
 registers that the MSE uses, so the check sees a beat two cycles after it is
 presented, and the product ``closed_thresh``·W·A is registered from the
-average of the cycle before. After ``rst_n`` and the soft reset the average
-restarts from zero (the floor), and the product holds all ones until its
-first cycle, so the check cannot fire in that cycle. A ``closed_thresh`` of 0
+average of the cycle before, with the check's enable beside it. After
+``rst_n`` and the soft reset the average restarts from zero (the floor), and
+the product holds all ones until its first cycle, so the check cannot fire
+in that cycle. A ``closed_thresh`` of 0
 turns the check off. The reset value, 20, asks for 5 times the average.
 
 Comparing the lane with its own average makes the check independent of the
@@ -189,9 +274,9 @@ about ten times its average, because the slicer folds every error into half
 a spacing. On the clock recovery before the fixes of cases V6 and V8, normal
 tracking at 26 dB with jitter reached 5.75 to 6.75 in episodes of a partly
 closed eye, the higher ones carrying wrong symbols, so the margin depends on
-the clock recovery holding its lane near the eye centre. A false alarm costs
-the lane one restarted hunt, up to two marker periods of erased beats, but
-never lets a wrong beat through. The shipped build (K = 32) compares two
+the clock recovery holding its lane near the eye centre. A false alarm of a
+locked lane costs it a quality hold, up to one marker period of erased
+beats, but never lets a wrong beat through. The shipped build (K = 32) compares two
 beats, 64 positions, whose tail is lower than that of 32 positions; it has
 no jump test, and its jitter run (``top_jitter``, 30,000 beats by hand) is
 given under "Verification".
@@ -279,8 +364,9 @@ down and relock over and over, which its erasure counter shows. In
 ``phase_step`` by hand (seed 52), the lane without a step was not erased at
 18.5 dB, and at 17.5 dB it was erased for 11,454 beats, against 5,181 on the
 design without the check. As with the
-closed eye, a false alarm costs the lane a restarted hunt and up to two
-marker periods of erased beats, never a wrong beat.
+closed eye, a false alarm of a locked lane costs it a quality hold of up to
+one marker period of erased beats, never a wrong beat. A lane that falls
+into the hold over and over is failed by the quality limit.
 
 Synthesized alone at the shipped size (``make synth SYNTH_TOP=ajr_health
 SYNTH_KEEP=``), the monitor went from 4,642 cells (647 registers) to 7,276
@@ -782,11 +868,22 @@ ajr_health     closed_thresh      in   Closed-eye limit in quarters of the
                                        lane's average (0 turns it off)
 ajr_health     acq_timeout        in   Beats an acquiring mapped lane may
                                        go without CDR lock (0 turns it off)
+ajr_health     quality_limit      in   Cycles of quality hold with CDR lock
+                                       before the lane fails (0 turns it
+                                       off)
+ajr_health     good               in   The lane's good state, which clears
+                                       the quality-hold count
+ajr_health     quality_restart    out  With a drop: the drop restarts the
+                                       marker hunt
+ajr_health     quality_hold       out  The lane is in quality hold
 ajr_health     quality_alarm      out  A fast-detector drop took the locked
-                                       lane down; held until it relocks
+                                       lane down; held until it leaves the
+                                       hold or relocks
 ajr_health     acq_failed         out  Failed by the acquisition timeout
+ajr_health     quality_timeout    out  Failed by the quality limit
 ajr_lane       closed_thresh,     in   Passed to the health monitor from
-               acq_timeout             the register block
+               acq_timeout,            the register block
+               quality_limit
 ajr_lane       watch_armed        out  The phase watch is armed
 ajr_freq_share watch_armed        in   Per lane, the phase watch is armed
 ajr_lane       lane_reset         out  The lane's registered soft reset, to
@@ -840,9 +937,20 @@ health           ci    MSE against a reference sum over windows of 1 to 64
                        lock rises), the acquisition timeout (the exact beat,
                        an unmapped lane that is mapped later, CDR lock that
                        restarts the count, a zero timeout, recovery clearing
-                       ``acq_failed``), and 400,000 random beats against the
-                       model, with dark runs and changing thresholds and
-                       timeouts, in the default build (K = 32)
+                       ``acq_failed``), quality hold (kept through quiet
+                       beats, a hunt's candidate, a bad marker and a marker
+                       written during a drop, ended by a good marker at the
+                       locked position, and a restart instead for a dead
+                       input or a drop without marker or CDR lock), the
+                       quality limit (the exact cycle, a count kept without
+                       a good run between markers and cleared by one, beats
+                       without CDR lock not counted, an acquiring lane, a zero
+                       limit, recovery clearing ``quality_timeout``), every
+                       threshold written to and from zero and to another
+                       value under quiet traffic without a drop or a failure,
+                       and 400,000 random beats against the model, with dark
+                       runs and changing thresholds, timeouts and limits, in
+                       the default build (K = 32)
 health_k8        ci    The same in the P = 32 builds (K = 8, a 4-beat
                        closed-eye window)
 phase_watch      ci    A steady walk alarming in the exact beat, the common
@@ -907,6 +1015,19 @@ bench's lanes lock within 40 beats and align 10 beats later instead of
 two marker periods, and they stand in for the health monitor, the marker
 unit and the deskew unit, so the timing of a whole repair is measured only
 by the top-level tests.
+
+Two tests of the lane harness (``dv/lane``, P = 32, 25 dB) check the quality
+hold in a whole lane. ``lane_p32_quality_hold`` adds three noise bursts of
+12 beats at 10 dB to a locked lane, the last just after the ADC word of a
+marker, so that the marker is written while a check fires. The lane must
+keep its marker and CDR lock, its good state must follow the hold of the
+interface specification in every beat (low from the drop, high again from
+the first good marker written with no check firing), and no wrong beat may
+leave good. ``lane_p32_quality_limit`` lowers the error-energy limit under
+the lane's own noise right after a marker. The lane must be failed exactly
+``QUALITY_LIMIT`` (300) cycles after the first cycle of the hold, with
+``QUALITY_TIMEOUT``, and once the limit is restored the hold must end at
+the next marker and the lane recover.
 
 Line and branch coverage comes from the runner's coverage build
 (``COVERAGE=1 dv/run_tests.sh ci``), counted as ``make coverage`` counts it
