@@ -1031,10 +1031,12 @@ the next marker and the lane recover.
 
 Line and branch coverage comes from the runner's coverage build
 (``COVERAGE=1 dv/run_tests.sh ci``), counted as ``make coverage`` counts it
-(DA lines, and BRDA branches other than blocks). The health monitor and
-phase watch rows are from the health, health_k8 and phase_watch tests, run
-after the closed-eye check, the acquisition timeout and the phase watch were
-added. The frequency sharing row is from its own tests, run before the
+(DA lines, and BRDA branches other than blocks). The health monitor's row
+is from the health and health_k8 tests, run after quality hold, the quality
+limit and the registered closed-eye enable were added (the one line missed
+is the state machine's ``default`` arm). The phase watch row is from the
+phase_watch test, run after the closed-eye check, the acquisition timeout and
+the phase watch were added. The frequency sharing row is from its own tests, run before the
 latest lane-manager changes. The lane manager's rows are from the lane_mgr test
 alone, run after the hold-off, the cancel on a cleared ``REPAIR_EN``, the
 soft-reset rule and ``group_lanes`` were added. The lines missed are the
@@ -1046,7 +1048,7 @@ of these runs.
 ====================== ============ ==============
 File                   Lines        Branches
 ====================== ============ ==============
-ajr_health.sv          154 / 155    50 / 51
+ajr_health.sv          224 / 225    80 / 82
 ajr_phase_watch.sv     37 / 37      11 / 11
 ajr_freq_share.sv      78 / 78      31 / 31
 ajr_lane_mgr.sv        95 / 95      33 / 34

@@ -408,7 +408,7 @@ module ajr_lane #(
   // Marker lock and alignment
   logic force_unlock;
 
-  // A quality drop in quality hold keeps the lock, see the health monitor
+  // A quality drop that puts the lane in quality hold keeps the lock
   assign force_unlock = soft_reset || !signal_q || quality_restart || phase_alarm;
 
   ajr_marker #(
