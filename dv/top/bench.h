@@ -57,7 +57,7 @@ constexpr uint16_t ID = 0x000, BUILD = 0x004, CTRL = 0x008, MAP_SHADOW = 0x00C,
                    MASTER_STATUS = 0x034, REPAIR_STATUS = 0x038, REPAIR_TIMEOUT = 0x03C,
                    RSP_DROPPED = 0x048, REPAIR_RELEASE = 0x04C, HEALTH_MSE = 0x040, HEALTH_CFG = 0x044, EYE_CTRL = 0x050,
                    EYE_WINDOW = 0x054, EYE_STATUS = 0x058, REPAIR_HOLDOFF = 0x05C, ACQ_TIMEOUT = 0x060, HEALTH_ENERGY = 0x064,
-                   EYE_BIN = 0x100;
+                   QUALITY_LIMIT = 0x068, EYE_BIN = 0x100;
 constexpr uint16_t LANE_CTRL = 0x000, LANE_STATUS = 0x004, FE_OFFSET = 0x008, FE_TRIM = 0x00C,
                    AGC_CFG = 0x010, AGC_GAIN = 0x014, CDR_CFG = 0x018, CDR_STATUS = 0x01C,
                    BANK_CTRL = 0x024, SHADOW_ALPHA = 0x028, SHADOW_LEVELS = 0x02C,
@@ -71,7 +71,7 @@ inline uint16_t lane(int phys, uint16_t offset) { return uint16_t(0x1000 + 0x200
 constexpr uint32_t ST_SD = 1u << 0, ST_CDR = 1u << 1, ST_MARKER = 1u << 2, ST_ALIGNED = 1u << 3,
                    ST_FAILED = 1u << 4, ST_MASTER = 1u << 5, ST_GOOD = 1u << 6, ST_SKEW = 1u << 7,
                    ST_RESERVED = 1u << 8, ST_PHASE_ALARM = 1u << 16, ST_QUALITY_ALARM = 1u << 17,
-                   ST_ACQ_TIMEOUT = 1u << 18;
+                   ST_ACQ_TIMEOUT = 1u << 18, ST_QUALITY_TIMEOUT = 1u << 19;
 inline int status_id(uint32_t status) { return int((status >> 12) & 0xF); }
 }  // namespace reg
 
@@ -112,6 +112,7 @@ class Bench {
     if (options.random_phase)
       for (int p = 0; p < cfg.phys(); ++p) channel_->set_skew(p, 0, double(rng_() % 1000) / 1000.0);
     must_erase_.assign(cfg.lanes, false);
+    wrong_allowed_.assign(cfg.lanes, -1);
     streak_.assign(cfg.lanes, 0);
     clean_.assign(cfg.lanes, 0);
     erased_.assign(cfg.lanes, 0);
@@ -171,6 +172,9 @@ class Bench {
   // marker read, so wrong beats of this lane are only counted until then
   void set_active_count(int count) { active_count_ = count; }
   void set_strict(bool strict) { options_.strict = strict; }
+  // Wrong symbols that one logical lane's unflagged word may carry, whatever
+  // the scoreboard, or -1 for the scoreboard's own rule
+  void set_wrong_allowed(int logical, int symbols) { wrong_allowed_[logical] = symbols; }
   bool strict() const { return options_.strict; }
   void allow_group_down(bool allow) { allow_group_down_ = allow; }
   // After a partner restart the group keeps its old read phase, with every
@@ -664,7 +668,8 @@ class Bench {
       lane_errors_[l] += wrong;
       if (wrong) {
         streak_[l] = 0;
-        if (options_.strict || wrong > cfg_.p / 4)
+        int allowed = wrong_allowed_[l] >= 0 ? wrong_allowed_[l] : options_.strict ? 0 : cfg_.p / 4;
+        if (wrong > allowed)
           fail("lane %d: unflagged beat %lld has %d of %d symbols wrong", l, (long long)next_beat_, wrong,
                cfg_.p);
       } else {
@@ -744,6 +749,7 @@ class Bench {
   int64_t marker_reads_ = 0;
   int active_count_ = 0;
   std::vector<bool> must_erase_;
+  std::vector<int> wrong_allowed_;
   int64_t since_reset_ = 0;
   std::vector<int64_t> streak_, clean_, erased_, lane_errors_;
   int64_t symbol_errors_ = 0, symbols_checked_ = 0;

@@ -880,9 +880,13 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs& args) {
     int plus4 = 0, minus4 = 0, largest = 0;
     int64_t last_erased = -1, erased = 0;
     int cdr_drops = 0, marker_drops = 0;
+    int64_t first_beat = -1, last_beat = -1, window_errors = 0;
   };
   Window windows[2];
   int current = -1;
+  int64_t step_at = 0;
+  const int64_t error_window = 256 + 41 + delay + 2 + 8;
+  int64_t errors_seen = bench.lane_symbol_errors(logical);
   int64_t last_phase = bench.pi_phase(lane);
   int64_t erased_seen = bench.erased_beats(logical);
   LaneStatus last_status = bench.status(lane);
@@ -901,11 +905,15 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs& args) {
       if (bench.erased_beats(logical) != erased_seen) {
         w.erased += bench.erased_beats(logical) - erased_seen;
         w.last_erased = bench.cycle();
+        w.last_beat = bench.next_output_beat() - 1;
+        if (w.first_beat < 0) w.first_beat = w.last_beat;
       }
       if (last_status.cdr_lock && !s.cdr_lock) ++w.cdr_drops;
       if (last_status.marker_lock && !s.marker_lock) ++w.marker_drops;
+      if (bench.cycle() < step_at + error_window) w.window_errors += bench.lane_symbol_errors(logical) - errors_seen;
     }
     erased_seen = bench.erased_beats(logical);
+    errors_seen = bench.lane_symbol_errors(logical);
     last_status = s;
   });
 
@@ -940,18 +948,51 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs& args) {
       fault.jump_ui += step_ui[1];
     }
     current = i;
+    step_at = at;
     bench.run(2000);
+    uint32_t riding = bench.read(reg::lane(lane, reg::LANE_STATUS));
     double after = mean_phase(512);
-    bench.run(period - 2512 - 1000);
+    bench.run(period - 2515 - 1000);
     int64_t erased_late = bench.erased_beats(logical);
     bench.run(1000);
+    uint32_t settled = bench.read(reg::lane(lane, reg::LANE_STATUS));
     const Window& w = windows[i];
     double moved = after - before;
+
+    // Erased payload span of the step, the marker beats inside it left out
+    int64_t span = 0;
+    if (w.first_beat >= 0)
+      for (int64_t b = w.first_beat; b <= w.last_beat; ++b) span += bench.partner().is_marker(b) ? 0 : 1;
     bench.note("step %+.2f UI at beat %lld: phase moved %+.2f codes (expected %+d), %d steps of +4 and %d of -4 "
                "codes while CDR-locked, largest step %d, %lld beats erased, last erased %lld beats after the step, "
-               "%d CDR lock drops, %d marker lock drops",
+               "erased payload span %lld beats (%lld to %lld), %d CDR lock drops, %d marker lock drops, %lld wrong "
+               "symbols within %lld beats of the step, LANE_STATUS 0x%05X 2,000 beats on and 0x%05X at the end",
                step_ui[i], (long long)at, moved, want_codes[i], w.plus4, w.minus4, w.largest, (long long)w.erased,
-               (long long)(w.last_erased < 0 ? -1 : w.last_erased - at), w.cdr_drops, w.marker_drops);
+               (long long)(w.last_erased < 0 ? -1 : w.last_erased - at), (long long)span, (long long)w.first_beat,
+               (long long)w.last_beat, w.cdr_drops, w.marker_drops, (long long)w.window_errors,
+               (long long)error_window, riding, settled);
+
+    // A quarter-UI step is ridden in quality hold: marker lock kept and the
+    // lane erased for at most one marker period plus a 256-beat transient
+    const int64_t span_limit = cfg.marker_period + 256;
+    if (w.marker_drops)
+      bench.fail("step %+.2f UI: lane %d lost its marker lock %d times on lm_status", step_ui[i], lane, w.marker_drops);
+    if ((riding & (reg::ST_CDR | reg::ST_MARKER)) != (reg::ST_CDR | reg::ST_MARKER))
+      bench.fail("step %+.2f UI: LANE_STATUS 0x%05X of lane %d 2,000 beats after the step, expected CDR and marker "
+                 "lock",
+                 step_ui[i], riding, lane);
+    const uint32_t up = reg::ST_CDR | reg::ST_MARKER | reg::ST_ALIGNED | reg::ST_GOOD;
+    const uint32_t down = reg::ST_FAILED | reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM;
+    if ((settled & up) != up || (settled & down))
+      bench.fail("step %+.2f UI: LANE_STATUS 0x%05X of lane %d at the end of the step, expected locked, aligned and "
+                 "good without an alarm",
+                 step_ui[i], settled, lane);
+    if (span > span_limit)
+      bench.fail("step %+.2f UI: logical lane %d erased over %lld payload beats, beyond MARKER_PERIOD + 256 = %lld",
+                 step_ui[i], logical, (long long)span, (long long)span_limit);
+    if (!strict && w.window_errors > 32)
+      bench.fail("step %+.2f UI: %lld wrong symbols left unflagged on logical lane %d within %lld beats of the step",
+                 step_ui[i], (long long)w.window_errors, logical, (long long)error_window);
     if (std::fabs(moved - want_codes[i]) > 4.0)
       bench.fail("step %+.2f UI: lane %d phase moved %+.2f codes, expected %+d within 4", step_ui[i], lane, moved,
                  want_codes[i]);
@@ -2573,6 +2614,7 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
 
 #include "step_tests.h"
 #include "pulse_tests.h"
+#include "health_tests.h"
 
 namespace ajr {
 
@@ -2643,6 +2685,10 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"pulse_marker", test_pulse_marker<Dut>},
       {"pulse_repeat", test_pulse_repeat<Dut>},
       {"pulse_random", test_pulse_random<Dut>},
+      {"quality_limit", test_quality_limit<Dut>},
+      {"glitch_repair", test_glitch_repair<Dut>},
+      {"threshold_writes", test_threshold_writes<Dut>},
+      {"signal_detect", test_signal_detect<Dut>},
   };
   auto it = tests.find(args.name);
   if (it == tests.end()) {
