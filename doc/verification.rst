@@ -133,7 +133,9 @@ samples. It checks in every cycle:
 In strict mode every unflagged wrong symbol fails the test, with no
 exception for slips. The SER test
 counts symbol errors instead and fails only on a word with more than a
-quarter of its symbols wrong, which is a misaligned or foreign word.
+quarter of its symbols wrong, which is a misaligned or foreign word. A test
+can also give one logical lane its own limit on the wrong symbols of an
+unflagged word while the other lanes keep the scoreboard's rule.
 
 A test can add its own check in every cycle (a lane kept failed, a lane
 kept aligned). The bench also records the cycle of every rise of a lane's
@@ -274,10 +276,19 @@ _low_snr_l4, _low_snr_shipped                   (``_low_snr``) on the 2 + 1, fou
                                                 stepped lane is clean again within 2 marker periods
                                                 plus its delay plus 61 beats (K = 8) or 59 (K = 16 or
                                                 32) of each step and unerased over the last 1,000
-                                                beats of each. The low-SNR runs are brought up at 26
-                                                dB and count symbol errors, failing a word with more
-                                                than a quarter of its symbols wrong, and the 26 dB
-                                                runs are strict
+                                                beats of each. The lane rides each step in quality
+                                                hold, so it must keep its marker lock on
+                                                ``lm_status`` in every cycle, read CDR and marker
+                                                lock in ``LANE_STATUS`` 2,000 beats after the step
+                                                and locked, aligned and good without an alarm at
+                                                its end, and its erased payload beats, from the
+                                                first to the last with the marker beats left out,
+                                                must span at most MARKER_PERIOD + 256. The low-SNR
+                                                runs are brought up at 26 dB and count symbol
+                                                errors, failing a word with more than a quarter of
+                                                its symbols wrong or more than 32 wrong symbols in
+                                                the 256 beats plus the path after a step, and the
+                                                26 dB runs are strict
 top_phase_clamp                 ci              Brought up at 0 ppm, the partner sweeps to +2,148 ppm
                                                 (4.4 codes a beat at P = 32, past the 4-code clamp)
                                                 over 1,000 beats, holds 24 beats and sweeps back, and
@@ -694,6 +705,103 @@ buffered (rule 5 of "Bonded output"). A glitch of one cycle costs the lane
 up to about three marker periods of erased beats and a health failure. A
 soft reset counts no lock loss in ``CNT_LOCK_LOSS``, and a glitch counts
 one.
+
+Quality hold, the quality limit and threshold writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the rules of "Bonded output" for a lane whose fast
+quality check fires while its CDR lock is kept, the ``QUALITY_LIMIT`` that
+fails a lane held too long, the rule that no register write fires a check
+by itself, and the timing of signal detect on ``lm_status``. Each runs on
+the 2 + 1 build at 26 dB with the strict scoreboard unless the table says
+otherwise.
+
+``top_quality_limit`` cannot see the lane's hold count, so it keeps two
+bounds of it from ``LANE_STATUS``, read back to back (one read every three
+cycles) from the moment the lane's SNR drops. A read with CDR lock, marker
+lock and the quality alarm set counts as held. The upper bound adds every
+interval between reads that touches a held read and is cleared only after
+the good bit has been seen set for two marker periods, which surely holds
+a whole period from one marker to the next. The lower bound adds only the
+intervals between two held reads and is cleared whenever the good bit has
+been set for nearly one marker period. The lane must fail with
+``FAILED`` and ``QUALITY_TIMEOUT`` set together once the lower bound is past
+``QUALITY_LIMIT``, and it must not fail before the upper bound has reached
+it. Both allow 8 beats for each hold seen and each marker period passed,
+for the reads and the status register.
+
+=============================== ======= ========================================================
+Test                            Suite   What it does and checks
+=============================== ======= ========================================================
+top_quality_limit,              ci      With ``REPAIR_EN`` set, a mapped lane that is not the
+top_quality_limit_17db                  master drops to 16 dB with the default
+                                        ``QUALITY_LIMIT`` (12,288), or to 17.5 dB with
+                                        ``QUALITY_LIMIT`` at 1,024 (``_17db``), while the other
+                                        lanes stay at 26 dB. The lane must be seen in quality
+                                        hold, keep its CDR and marker lock on ``lm_status``
+                                        until it fails, and fail by the bounds above, with
+                                        interrupt 6. Then the request (l, p, spare) must go out
+                                        within 2,000 beats, the logical lane must move onto the
+                                        spare and leave clean within 10,000 beats of the
+                                        failure, with interrupt 2 and no repair outstanding,
+                                        and after the partner leaves the noisy lane every lane
+                                        must stay clean for 2,000 beats with one request in
+                                        all. The noisy lane fails a word with half its symbols
+                                        wrong or more (a shifted or foreign word has about
+                                        three quarters wrong), because the channel alone
+                                        leaves some wrong symbols at these SNRs, and the other
+                                        lanes are strict
+top_glitch_repair,              ci,     With ``REPAIR_EN`` set, ``adc_valid`` low for one cycle
+top_glitch_repair_l4            long    at a random beat phase on a payload lane that is not
+                                (l4)    the master, then on the master (or logical lane 0 when
+                                        the spare is the master), then on the first shot's
+                                        logical lane on its new lane. For each: the lane shows
+                                        failed on ``lm_status`` and stays so until the map has
+                                        moved, exactly one request (l, p, spare), the logical
+                                        lane erased in every beat from 59 beats after the
+                                        glitch until the map read shows it on the spare (11
+                                        beats allowed for the read and the output), clean from
+                                        the spare within 10,000 beats of the glitch, interrupts
+                                        2 and 6, no repair outstanding, no other logical lane
+                                        erased and no other lane's lock lost. After each
+                                        repair the partner sends the idle stream on the failed
+                                        lane, which must lock on ID 15 and recover as the next
+                                        spare
+top_threshold_writes_mse,       ci      Writes under traffic, each 200 to 1,500 beats after the
+top_threshold_writes_burst,             last, four rounds of: ``HEALTH_MSE`` between 0x400, 0x800
+top_threshold_writes_window,            and 0xFFFF (``_mse``), ``BURST_THRESH`` between 0, 4, 8
+top_threshold_writes_closed,            and 15 and the bad-marker threshold between 0, 1, 4 and
+                                        15 (``_burst``), the MSE window between 6, 8 and
+top_threshold_writes_energy,            10 (``_window``), ``CLOSED_THRESH`` from 0 to 20, 255
+top_threshold_writes_acq,               and back and from 20 to 40 and 255 (``_closed``),
+top_threshold_writes_quality            ``HEALTH_ENERGY`` between 0, 48, 96 and 255
+                                        (``_energy``), ``ACQ_TIMEOUT`` between 0, 1, 0xFFFF and
+                                        30,000 (``_acq``) and ``QUALITY_LIMIT`` between 0, 1,
+                                        0xFFFF and 12,288 (``_quality``), as whole words and by
+                                        byte strobes. Every value leaves a healthy lane alone.
+                                        No logical lane may be erased, no lane may lose a lock
+                                        or its alignment or fail on ``lm_status``, every lane's
+                                        ``LANE_STATUS``, read before each write and over the 64
+                                        beats after it, must show the lane up and good with no
+                                        failure, alarm or timeout, and ``IRQ_STATUS`` must end
+                                        without lane failed, alignment drop, lock loss or group
+                                        down
+top_signal_detect               ci      With repair off, ``adc_valid`` low for 1, 2, 3, 7, 1
+                                        and 1 cycles on a payload lane, the master, the spare,
+                                        the payload lane, the master and the spare, each once
+                                        every lane is up again. ``lm_status`` signal detect of
+                                        the lane is compared in every cycle from 4 before the
+                                        fall to 6 after the rise: low from two cycles after the
+                                        first cycle with ``adc_valid`` low up to two cycles
+                                        after the last, because the lane registers
+                                        ``adc_valid`` once and the lane manager registers the
+                                        lane's status once more
+=============================== ======= ========================================================
+
+The writes of ``_window`` change the MSE window under traffic, which the
+lane management chapter says should go with a lane soft reset. The
+interface chapter still asks that no write fire a check, so the test holds
+the design to that.
 
 Measured figures
 ----------------
