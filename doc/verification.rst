@@ -746,11 +746,14 @@ top_quality_limit_17db                  master drops to 16 dB with the default
                                         failure, with interrupt 2 and no repair outstanding,
                                         and after the partner leaves the noisy lane every lane
                                         must stay clean for 2,000 beats with one request in
-                                        all. The noisy lane fails a word with half its symbols
-                                        wrong or more (a shifted or foreign word has about
-                                        three quarters wrong), because the channel alone
-                                        leaves some wrong symbols at these SNRs, and the other
-                                        lanes are strict
+                                        all. With its noise back at 26 dB the failed lane must
+                                        recover within six marker periods, and
+                                        ``QUALITY_TIMEOUT`` must never read set without
+                                        ``FAILED``. The noisy lane fails a word with half its
+                                        symbols wrong or more (a shifted or foreign word has
+                                        about three quarters wrong), because the channel
+                                        alone leaves some wrong symbols at these SNRs, and the
+                                        other lanes are strict
 top_glitch_repair,              ci,     With ``REPAIR_EN`` set, ``adc_valid`` low for one cycle
 top_glitch_repair_l4            long    at a random beat phase on a payload lane that is not
                                 (l4)    the master, then on the master (or logical lane 0 when

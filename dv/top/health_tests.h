@@ -203,6 +203,26 @@ void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
   if (lm.requests().size() != 1) bench.fail("%zu requests, expected 1", lm.requests().size());
   bench.note("noisy logical lane %d: %lld wrong symbols counted before the repair", logical,
              (long long)(bench.lane_symbol_errors(logical) - errors_before));
+
+  // Its signal clean again, the lane recovers as the spare, and
+  // QUALITY_TIMEOUT is set only while FAILED is and clears with it
+  bench.channel().fault(lane).noise_scale = 1.0;
+  const int64_t cleaned = bench.cycle();
+  int64_t recovered = -1;
+  bool reported = false;
+  while (recovered < 0 && bench.cycle() < cleaned + 6 * period) {
+    status = bench.read(reg::lane(lane, reg::LANE_STATUS));
+    if ((status & reg::ST_QUALITY_TIMEOUT) && !(status & reg::ST_FAILED) && !reported) {
+      bench.fail("LANE_STATUS 0x%05X of lane %d: QUALITY_TIMEOUT without FAILED", status, lane);
+      reported = true;
+    }
+    if (!(status & (reg::ST_FAILED | reg::ST_QUALITY_TIMEOUT))) recovered = bench.cycle();
+  }
+  if (recovered < 0)
+    bench.fail("lane %d still failed %lld beats after its signal came back (LANE_STATUS 0x%05X)", lane,
+               (long long)(6 * period), status);
+  else
+    bench.note("lane %d recovered %lld beats after its signal came back", lane, (long long)(recovered - cleaned));
 }
 
 // One cycle of adc_valid low on a mapped lane with REPAIR_EN set. The health
