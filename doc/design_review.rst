@@ -1073,21 +1073,28 @@ so.
      - A closed-eye, error-energy or burst drop of a marker-locked lane
        with CDR lock puts it in quality hold instead. The lane keeps its
        marker lock and alignment and stays erased until the first good
-       marker at its locked position written with CDR lock and no check
-       firing, whose beat is written good. A dead input, any drop without
-       CDR lock and any drop of a lane that is not marker-locked still
-       restart the hunt. A lane in the hold is not a master candidate and
-       its beats do not count towards recovery. A slip during the transient
-       moves the next marker off the locked position, so the hold ends only
-       after the marker lock has found it again.
-     - ``health``, ``health_k8`` (hold kept, ended and restarted, against
-       the model in every cycle), ``lane_p32_quality_hold`` (marker lock
-       kept through three noise bursts, good state as the text gives it in
-       every beat, no wrong beat left good), ``top_phase_step_quarter``
-       (2,565 and 2,050 beats erased, no marker lock drop) and
-       ``_low_snr`` (561 and 4,142 beats), ``top_phase_jump``,
-       ``top_loss_of_signal``, ``top_relock``. The long runs of the step on
-       the four-lane and shipped builds were not run on this RTL: open
+       marker at its locked position written with CDR lock, 128 cycles or
+       more after ``quality_ok`` was last low, whose beat is written good.
+       The wait covers the 41 to 44 cycles from an ADC word to the deskew
+       write: the first version ended the hold at any marker written with
+       ``quality_ok`` high, and in ``top_step_marker`` a marker two ADC
+       words after a +0.25 UI step let 14 beats with up to 14 wrong symbols
+       out unflagged. A fall of the marker lock ends the hold, so that a
+       restarted hunt does not count towards the quality limit
+       (``top_step_sweep`` failed a lane that way). A dead input, any drop
+       without CDR lock and any drop of a lane that is not marker-locked
+       still restart the hunt. A lane in the hold is not a master
+       candidate, and its beats do not count towards recovery.
+     - ``health``, ``health_k8`` (hold kept, ended at the 128th quiet cycle
+       and not before, ended by a lock fall, and restarted, against the
+       model in every cycle), ``lane_p32_quality_hold`` (marker lock kept
+       through five noise bursts, one marker written during a drop and one
+       117 cycles after it, good state as the text gives it in every beat,
+       no wrong beat left good), ``top_step_marker``, ``top_step_sweep``,
+       ``top_phase_step_quarter`` and ``_low_snr`` and the other ci tests of
+       the 2 + 1 build. Before the wait was added, the step runs on the
+       four-lane and shipped builds passed (shipped, 26 dB: 2,566 and 2,052
+       beats erased, no marker lock drop): they were not run again
    * - H8
      - With quality hold, a lane whose signal has degraded for good (at
        17.5 dB, for example) keeps its CDR lock and marker lock and is held

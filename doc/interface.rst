@@ -409,18 +409,26 @@ What follows the event depends on the check and on the CDR lock:
   its marker lock, its alignment and its place in the deskew buffer, and
   its good state stays low. The lane leaves quality hold at the first good
   marker at its locked position whose beat is written while ``CDR_LOCK`` is
-  set and no check of the fast quality detector holds the good state low
-  in that cycle. That marker's beat is written good, so the lane is good
-  again from the first payload beat after it. A further event during the hold only extends it, and a
-  marker whose beat is written during an event leaves the lane held until
-  the next one. A marker away from the locked position, or the run of bad
-  markers, takes the marker lock down as in "Marker lock". The hold then
-  ends at the marker on which the lane locks again, under the same
-  conditions. A fall of ``CDR_LOCK`` during the hold does not end it, and
-  the rule below on confirmed alignment ends at the same marker.
+  set, 128 cycles or more after the last cycle in which a check of the
+  fast quality detector held the good state low. That marker's beat is
+  written good, so the lane is good again from the first payload beat after
+  it. The payload beats written after the marker hold symbols of ADC words
+  from 41 cycles and more before it, so the wait keeps every word that a
+  check flagged, and at least 80 words of the transient's tail after it,
+  in beats written before the marker. A further event during the hold only
+  extends it, and a marker written during an event or less than 128 cycles
+  after one leaves the lane held until the next marker. A fall of
+  ``CDR_LOCK`` during the hold does not end it, and the rule below on
+  confirmed alignment ends at the same marker. A marker away from the
+  locked position, the run of bad markers, or any other cause takes the
+  marker lock down as in "Marker lock", and the hold ends in the cycle in
+  which the marker lock falls. The lane is then erased until it has locked
+  again, as after a restart, and its hunt does not count towards
+  ``QUALITY_LIMIT``.
 
 The hold starts in the cycle in which the event lowers the good state, and
-its last cycle is the one before the cycle that writes the ending marker.
+its last cycle is the one before the cycle that writes the ending marker or
+the one before the first cycle without marker lock.
 For the check that a test can see at the ports: a lane in quality hold is
 not good (``LANE_STATUS.GOOD`` and the erasure of its beats by rule 5 above),
 ``LANE_STATUS.MARKER_LOCK`` and ``ALIGNED`` stay set, and
@@ -428,11 +436,12 @@ not good (``LANE_STATUS.GOOD`` and the erasure of its beats by rule 5 above),
 
 A lane that rides a transient with its CDR lock kept (a fractional step of
 the partner's phase, for example) is therefore erased from the event until
-the first good marker after the transient, which is at most one marker
-period plus the transient, and never leaves a beat unflagged that the
-transient changed. The quarter-UI step tests take the transient as at most
-256 beats, so every step they make may erase the stepped lane for at most
-MARKER_PERIOD + 256 payload beats. ``LANE_STATUS.PHASE_ALARM`` and
+the first good marker at least 128 cycles after the last check that fired
+in the transient, which is at most one marker period plus the transient and
+those 128 cycles, and leaves no beat unflagged that holds a word a check
+flagged. The quarter-UI step tests take the transient as at most 256 beats,
+so every step they make may erase the stepped lane for at most
+MARKER_PERIOD + 384 payload beats. ``LANE_STATUS.PHASE_ALARM`` and
 ``QUALITY_ALARM`` show which check took the lane down.
 
 A lane that stays in quality hold for long is declared failed, so that a

@@ -177,26 +177,45 @@ hold), so the lane now keeps its lock and is only held erased:
   and has CDR lock, both in the cycle of the check, starts the hold. The
   hold is up (``quality_hold``) from the cycle in which ``quality_ok`` is
   low, and the lane's good state stays low while it is up.
-* The hold ends in the cycle of ``good_marker`` with ``marker_lock``,
-  ``cdr_lock`` and ``quality_ok`` all high, that is at the first good
-  marker at the locked position written with CDR lock and no check firing.
-  ``quality_hold`` is low in that cycle already, so the marker beat is
-  written good and the deskew unit reads the lane from there.
-* A drop during the hold extends it. If the marker lock falls during the
-  hold (a stray marker, the bad-marker run, or a restart by the phase watch
-  or a dead input), the hold ends at the marker that confirms the new lock,
-  under the same conditions. A fall of ``cdr_lock`` does not end it, and
-  the lane's confirmed-alignment rule (see "Phase watch") ends at that same
-  marker.
+* The hold ends in the cycle of ``good_marker`` with ``marker_lock`` and
+  ``cdr_lock`` high and ``quality_ok`` high in that cycle and the 127
+  before it (``HOLD_QUIET``, a counter of the cycles since ``quality_ok``
+  was last low). ``quality_hold`` is low in that cycle already, so the
+  marker beat is written good and the deskew unit reads the lane from
+  there.
+* A drop during the hold extends it. A fall of ``cdr_lock`` does not end
+  it, and the lane's confirmed-alignment rule (see "Phase watch") ends at
+  the same marker. A fall of the marker lock (a stray marker, the
+  bad-marker run, or a restart by the phase watch or a dead input) ends it
+  in the cycle of the fall, and the lane relocks as after any restart.
+  ``quality_alarm`` then holds until the lock rises again.
+
+The 128 cycles are there because the lane's data path is long. The beats
+written after the ending marker carry ADC words from 41 to about 44 cycles
+before it, and a check drops ``quality_ok`` up to 7 cycles after the last
+word of its window, so a marker written soon after a drop lets out, good,
+beats whose words the check has just flagged. The first version of the
+hold ended at any marker written with ``quality_ok`` high, and in
+``top_step_marker`` (seed 54) a +0.25 UI step two ADC words after a
+marker's word was followed by that marker with ``quality_ok`` already back
+up, and 14 beats with up to 14 of their 32 symbols wrong left unflagged.
+With the wait, beats written after the marker start at least 80 words
+after the last word a check flagged. Ending the hold on a fall of the
+marker lock came from ``top_step_sweep`` (seed 52): a -0.375 UI step put
+the lane in the hold, its phase watch then restarted the hunt, and the
+hunt's beats counted towards the quality limit, which, with the count of
+the step before, failed the lane, so it joined one marker period after it
+had locked again.
 
 A slip that happens during the transient moves the lane's next marker away
 from the locked position, so that marker is not a good one at the locked
-position. The marker unit then drops the lock (stray marker) or counts a
-bad marker, and the hold goes on, so no shifted beat leaves good. For
-example, ``top_phase_step_quarter`` (26 dB, seed 52) now erases the stepped
-lane for 2,565 beats on the +0.25 UI step and 2,050 beats on the step back,
-with no marker lock drop, where it took the lock down for 4,656 to 8,238
-beats before.
+position. The marker unit then counts a bad marker, and the hold goes on,
+or drops the lock (stray marker), and the lane relocks, so no shifted beat
+leaves good. For
+example, ``top_phase_step_quarter`` (26 dB, seed 52) erased the stepped
+lane for 2,565 beats on the +0.25 UI step and 2,050 beats on the step back
+with the first version of the hold, with no marker lock drop, where it took
+the lock down for 4,656 to 8,238 beats before.
 
 Threshold writes
 ^^^^^^^^^^^^^^^^

@@ -62,6 +62,9 @@ module ajr_health #(
   localparam int unsigned WINDOW_CNT_W = MAX_WINDOW_LOG2;
   localparam int unsigned POS_CNT_W = $clog2(CFG.K + 1);
   localparam int unsigned BURST_BEATS = 4;
+  // Cycles of quality_ok, the marker's own included, before a marker may end quality hold
+  localparam int unsigned HOLD_QUIET = 128;
+  localparam int unsigned HOLD_QUIET_W = $clog2(HOLD_QUIET);
   localparam int unsigned DEAD_BEATS = 3;
 
   // Closed eye: the squared errors of the last CLOSED_BEATS beats (at least 32 timing
@@ -172,12 +175,29 @@ module ajr_health #(
 
   // Quality hold
   // The hold starts with the drop and ends in the cycle that writes the next good marker at the
-  // locked position with CDR lock and quality_ok, so that marker's beat leaves good.
-  logic held;
-  logic hold_end;
+  // locked position with CDR lock, so that marker's beat leaves good. The beats written after
+  // the marker hold ADC words from 41 cycles and more before it, so the marker must also come at
+  // least HOLD_QUIET cycles after quality_ok was last low. A shorter wait let the tail of a
+  // quarter-UI step, which the checks had flagged, out unflagged behind a marker that closely
+  // followed the step. A fall of the marker lock ends the hold too: the lane then relocks as after
+  // a restart, and its hunt must not count towards the quality limit.
+  logic [HOLD_QUIET_W-1:0] quiet_run;
+  logic                    held;
+  logic                    hold_end;
 
-  assign hold_end = good_marker && marker_lock && cdr_lock && quality_ok;
-  assign quality_hold = held && !hold_end;
+  assign hold_end = good_marker && marker_lock && cdr_lock && quality_ok &&
+                    (quiet_run == HOLD_QUIET_W'(HOLD_QUIET - 1));
+  assign quality_hold = held && marker_lock && !hold_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_run <= '0;
+    end else if (hold || !quality_ok) begin
+      quiet_run <= '0;
+    end else if (quiet_run != HOLD_QUIET_W'(HOLD_QUIET - 1)) begin
+      quiet_run <= quiet_run + HOLD_QUIET_W'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -634,7 +654,11 @@ module ajr_health #(
                    held);
 
   a_hold_leaves_at_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(held) |-> $past(hold_end || hold));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      held
+  ) |-> $past(
+      hold_end || hold || !marker_lock
+  ));
 
   a_acq_failed_is_failed :
   assert property (@(posedge clk) disable iff (!rst_n) acq_failed |-> failed);

@@ -158,6 +158,7 @@ module tb_health #(
   // counted towards the quality limit and the run of good state since a good marker
   bit model_restart;
   bit model_held;
+  int model_quiet;
   int model_quality_count;
   bit model_good_run;
   bit model_quality_timeout;
@@ -204,15 +205,20 @@ module tb_health #(
     model_acq_failed = 0;
     model_restart = 0;
     model_held = 0;
+    model_quiet = 0;
     model_quality_count = 0;
     model_good_run = 0;
     model_quality_timeout = 0;
   endfunction
 
   // The hold as the monitor shows it in the cycle before an edge: it ends in the cycle of a good
-  // marker at the locked position with CDR lock and quality_ok
+  // marker at the locked position with CDR lock, in the 128th cycle or later of quality_ok, or in
+  // the first cycle without marker lock
+  localparam int HOLD_QUIET = 128;
+
   function automatic bit model_hold_now();
-    return model_held && !(good_marker && marker_lock && cdr_lock && model_quality);
+    return model_held && marker_lock && !(good_marker && cdr_lock && model_quality &&
+                                          model_quiet >= HOLD_QUIET - 1);
   endfunction
 
   function automatic void model_step();
@@ -260,9 +266,11 @@ module tb_health #(
     model_burst_run = burst ? model_burst_run + 1 : 0;
     model_dead_run = dead ? model_dead_run + 1 : 0;
 
-    // Quality hold as it stands before this edge
+    // Quality hold as it stands before this edge, and the run of quality_ok before the next
     in_hold = model_hold_now();
-    hold_end = model_held && !in_hold;
+    hold_end = model_held && marker_lock && !in_hold;
+    if (!model_quality) model_quiet = 0;
+    else if (model_quiet < HOLD_QUIET - 1) model_quiet++;
 
     // Closed eye, from the energy, limit and enable of the previous edge: no threshold write
     // may compare the energy with a limit formed from a value between the old and the new one
@@ -442,12 +450,13 @@ module tb_health #(
     rst_n = 1;
   endtask
 
-  // Run quiet traffic until the lane is up. A marker every 16 beats ends a quality hold.
+  // Run quiet traffic until the lane is up. A marker every 16 beats ends a quality hold once
+  // quality_ok has been up for 128 cycles.
   task automatic bring_up();
     int guard;
     healthy_inputs();
     guard = 0;
-    while (!(dut.state == 2'd1) && guard < 4 * (1 << mse_window_log2) + 40) begin
+    while (!(dut.state == 2'd1) && guard < 4 * (1 << mse_window_log2) + 200) begin
       quiet_beat(6);
       good_marker = (guard % 16) == 0;
       tick();
@@ -1051,20 +1060,12 @@ module tb_health #(
     if (!quality_hold) fail("a burst with CDR lock and marker lock did not start quality hold");
     if (!quality_alarm) fail("quality_alarm not set by a drop into quality hold");
 
-    // The hold outlasts the drop, and only a good marker at the locked position, written with
-    // CDR lock and quality_ok, ends it
+    // The hold outlasts the drop, and a bad marker does not end it
     for (int b = 0; b < 30; b++) begin
       quiet_beat(6);
       tick();
     end
     if (!quality_ok || !quality_hold) fail("quality hold did not outlast the drop");
-    marker_lock = 0;
-    good_marker = 1;
-    #1;
-    if (!quality_hold) fail("the hunt's candidate marker ended quality hold");
-    tick();
-    marker_lock = 1;
-    good_marker = 0;
     bad_marker = 1;
     #1;
     if (!quality_hold) fail("a bad marker ended quality hold");
@@ -1072,6 +1073,20 @@ module tb_health #(
     bad_marker = 0;
     quiet_beat(6);
     tick(3);
+
+    // A fall of the marker lock ends it, and the lane relocks as after a restart
+    marker_lock = 0;
+    #1;
+    if (quality_hold) fail("quality hold went on without marker lock");
+    tick();
+    marker_lock = 1;
+    #1;
+    if (quality_hold) fail("quality hold came back with the marker lock");
+    tick();
+    if (quality_alarm) fail("quality_alarm still set after the marker lock rose again");
+    tick(2);
+    drop_by_burst();
+    if (!quality_hold) fail("a burst with CDR lock and marker lock did not start quality hold");
 
     // A marker in the cycle of a further drop leaves the lane held
     for (int b = 0; b < 4; b++) begin
@@ -1082,17 +1097,22 @@ module tb_health #(
       quiet_beat(6);
       tick();
     end
+    quiet_beat(6);
     good_marker = 1;
     #1;
     if (!quality_hold) fail("a marker written while quality_ok was low ended quality hold");
     tick();
     good_marker = 0;
-    quiet_beat(6);
-    tick(2);
 
+    // Only a marker 128 cycles or more after quality_ok was last low ends it
+    quiet_beat(6);
+    tick(126);
     good_marker = 1;
     #1;
-    if (quality_hold) fail("a good marker at the locked position did not end quality hold");
+    if (!quality_hold) fail("a marker 127 cycles after the last drop ended quality hold");
+    tick();
+    #1;
+    if (quality_hold) fail("a good marker 128 cycles after the last drop did not end quality hold");
     if (!quality_alarm) fail("quality_alarm fell before the marker that ends the hold");
     tick();
     good_marker = 0;
@@ -1167,14 +1187,14 @@ module tb_health #(
     energy_limit = 8'd0;
     burst_thresh = 8'd4;
     acq_timeout = 16'd0;
-    quality_limit = 16'd40;
+    quality_limit = 16'd400;
     do_reset();
     bring_up();
 
-    // From a clear count, the lane is failed exactly 40 cycles after the hold's first cycle
+    // From a clear count, the lane is failed exactly 400 cycles after the hold's first cycle
     hold_until_failed(0, beats);
-    $display("  quality limit 40: failed %0d cycles after the hold began", beats);
-    if (beats != 40) fail($sformatf("quality limit 40 failed the lane after %0d hold beats", beats));
+    $display("  quality limit 400: failed %0d cycles after the hold began", beats);
+    if (beats != 400) fail($sformatf("quality limit 400 failed the lane after %0d hold beats", beats));
     if (!failed_event) fail("no failed_event with the quality-limit failure");
     if (!quality_timeout) fail("quality_timeout not set with the quality-limit failure");
     if (acq_failed) fail("acq_failed set by the quality limit");
@@ -1191,11 +1211,11 @@ module tb_health #(
     marker_beat();
     tick(20);
     marker_beat();
-    hold_until_failed(25, beats);
-    if (failed) fail("25 hold beats failed the lane under a limit of 40");
+    hold_until_failed(250, beats);
+    if (failed) fail("250 hold beats failed the lane under a limit of 400");
 
     // The marker that ended that hold starts a good run, and a beat without the good state
-    // breaks it, so the next marker keeps the count and 15 more beats fail the lane
+    // breaks it, so the next marker keeps the count and 150 more beats fail the lane
     good_other = 0;
     quiet_beat(6);
     tick();
@@ -1203,7 +1223,7 @@ module tb_health #(
     tick(10);
     marker_beat();
     hold_until_failed(0, beats);
-    if (beats != 15) fail($sformatf("count of 25 not kept: failed after %0d more hold beats", beats));
+    if (beats != 150) fail($sformatf("count of 250 not kept: failed after %0d more hold beats", beats));
     marker_beat();
     bring_up();
 
@@ -1228,13 +1248,13 @@ module tb_health #(
     if (failed) fail("hold beats without CDR lock counted towards the quality limit");
     cdr_lock = 1;
     beats = 0;
-    while (!failed && beats < 100) begin
+    while (!failed && beats < 1000) begin
       quiet_beat(6);
       tick();
       beats++;
     end
-    if (beats != 30) fail($sformatf("acquiring lane failed %0d beats after CDR lock returned, expected 30",
-                                    beats));
+    if (beats != 390) fail($sformatf("acquiring lane failed %0d beats after CDR lock returned, expected 390",
+                                     beats));
     if (!quality_timeout) fail("quality_timeout not set on an acquiring lane");
 
     // A zero limit turns the check off
@@ -1242,7 +1262,7 @@ module tb_health #(
     do_reset();
     bring_up();
     drop_by_burst();
-    for (int b = 0; b < 300; b++) begin
+    for (int b = 0; b < 1000; b++) begin
       quiet_beat(6);
       tick();
     end

@@ -488,7 +488,8 @@ int run(VerilatedContext* ctx, const Options& o) {
 
   // Quality hold as the interface specification gives it: a drop of a CDR-locked lane holds it
   // erased, keeping its marker lock, until the first good marker at its locked position written
-  // with CDR lock and no check firing, which is written good
+  // with CDR lock 128 cycles or more after the last cycle with a check firing, which is written
+  // good
   const bool hold_mode = o.quality == "hold";
   const bool limit_mode = o.quality == "limit";
   if (!o.quality.empty() && !hold_mode && !limit_mode) {
@@ -496,10 +497,16 @@ int run(VerilatedContext* ctx, const Options& o) {
     return 1;
   }
   // Noise bursts after the first aligned marker, in ADC words: one inside the period, one late in
-  // the next, and one after the ADC word of the third marker but before that marker leaves the
-  // lane, so that the marker is written while the check fires and the hold runs on to the next
+  // the next, one after the ADC word of the third marker but before that marker leaves the lane,
+  // so that the marker is written while the check fires, one that ends about 110 cycles before
+  // a marker is written, which is too soon, and one that ends about 170 cycles before
   const std::vector<int64_t> noise_offsets = {1000, lane::kMarkerPeriod + 2600,
-                                              3 * lane::kMarkerPeriod - 20};
+                                              3 * lane::kMarkerPeriod - 20,
+                                              5 * lane::kMarkerPeriod - 140,
+                                              7 * lane::kMarkerPeriod - 200};
+  constexpr int64_t kHoldQuiet = 128;
+  int64_t last_low = INT64_MIN / 2;
+  int64_t markers_too_soon = 0;
   int64_t first_marker_out = -1;
   int markers_out = 0;
   bool held = false;
@@ -628,7 +635,16 @@ int run(VerilatedContext* ctx, const Options& o) {
     // The hold of the text against the lane's good state, and no wrong beat left good
     if (!d.cdr_lock) cdr_losses++;
     bool expect_good;
+    bool marker_ends = held && d.beat_valid && d.beat_marker && marker_out_good && wrong == 0 &&
+                       d.cdr_lock && d.quality_ok;
+    if (marker_ends && now - last_low < kHoldQuiet) {
+      markers_too_soon++;
+      std::printf("good marker written at beat %lld, %lld cycles after the last drop\n", (long long)now,
+                  (long long)(now - last_low));
+      marker_ends = false;
+    }
     if (!d.quality_ok) {
+      last_low = now;
       if (d.beat_valid && d.beat_marker && marker_out_good && wrong == 0) {
         markers_in_drop++;
         std::printf("good marker written at beat %lld while a check fires\n", (long long)now);
@@ -640,10 +656,11 @@ int run(VerilatedContext* ctx, const Options& o) {
       }
       held = true;
       expect_good = false;
-    } else if (held && d.beat_valid && d.beat_marker && marker_out_good && wrong == 0 && d.cdr_lock) {
+    } else if (marker_ends) {
       held = false;
       holds_ended++;
-      std::printf("quality hold ends at the marker of beat %lld\n", (long long)now);
+      std::printf("quality hold ends at the marker of beat %lld, %lld cycles after the last drop\n",
+                  (long long)now, (long long)(now - last_low));
       if (restore_at >= 0 && released_at < 0) released_at = now;
       expect_good = true;
     } else {
@@ -706,6 +723,7 @@ int run(VerilatedContext* ctx, const Options& o) {
     }
     if (failed_at >= 0) fail("noise bursts failed the lane");
     if (markers_in_drop == 0) fail("no good marker was written while a check fired");
+    if (markers_too_soon == 0) fail("no good marker came less than %lld cycles after a drop", (long long)kHoldQuiet);
     // Every hold lasts at most one marker period and the burst
     int64_t bound = static_cast<int64_t>(noise_offsets.size()) *
                     (lane::kMarkerPeriod + o.noise_beats + 64);
