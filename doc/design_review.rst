@@ -13,8 +13,8 @@ to T18. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
-the merged design. H7 to H9 come from the quarter-UI step runs, which erased
-the stepped lane for two marker periods or more, and from a register write
+the merged design. H7 to H10 come from the quarter-UI step runs, which erased
+the stepped lane for two marker periods or more, and from register writes
 that fired a check. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
@@ -1128,3 +1128,20 @@ so.
        and the model checks ``quality_ok`` in every cycle; on a copy with
        the old enable the write from zero to 20 fails, as do the
        closed-eye and error-energy cases)
+   * - H10
+     - A change of the MSE window under traffic failed every lane: the
+       running window went on with the new length, so a window shortened
+       from 4,096 beats to 16 ended at once and its whole sum, divided by
+       the new length, was compared with ``HEALTH_MSE``
+       (``top_threshold_writes_window_tight``, seed 81, on this branch and
+       on main).
+     - Medium
+     - A change of ``mse_window_log2`` restarts the window as the soft
+       reset does: the running window is dropped without a compare, the
+       next cycle starts the first new window, and that window does not
+       count towards recovery. The MSE output keeps its last value until
+       the new window ends.
+     - ``health``, ``health_k8`` (the model restarts the window on every
+       change, and a case changes it between 4, 1,024 and 16 beats in mid
+       window under traffic with ``HEALTH_MSE`` at 64, with no failure;
+       the RTL without the restart fails the model at the first change)

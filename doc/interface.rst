@@ -480,7 +480,12 @@ count with the threshold of that beat's own cycle, so a run of four beats
 across a write of ``BURST_THRESH`` is judged beat by beat against old and
 new values. A write that takes a threshold from zero (the check off) to a
 value therefore fires the check only when the traffic after the write
-meets the new value.
+meets the new value. A write that changes the MSE window
+(``HEALTH_CFG[3:0]``) drops the running window without a compare in cycle
+c + 1, and the first window of the new length starts in cycle c + 2, so
+its MSE is published and compared with ``HEALTH_MSE`` from cycle
+c + 2 + 2^window. That first window does not count towards a failed lane's
+recovery.
 
 A lane is good only while its alignment has been confirmed since its CDR
 lock last rose. After ``rst_n``, after its soft reset and whenever its

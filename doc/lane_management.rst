@@ -35,9 +35,14 @@ beats behind the input. Counting the first cycle after a reset as cycle 0,
 the window that ends in cycle n (where n + 1 is a multiple of the window
 length) covers the beats presented in cycles n - 1 - 2^w to n - 2, and its
 MSE is on the output from cycle n + 1. Beats without ``pd_valid`` add zero
-but still count towards the window. A change of ``mse_window_log2`` should
-be made together with a lane soft reset, because the running window is not
-restarted by the change.
+but still count towards the window. A change of ``mse_window_log2`` restarts
+the window as the soft reset does. In the first cycle with the new value
+the running window is dropped without a compare, and the cycle after it
+counts as cycle 0 of the first new window, which is never counted towards
+recovery, as after a reset. The MSE output keeps the last published value
+until that window ends. Before this, the running window went on with the
+new length, so a window shortened under traffic ended at once with the sum
+of the long one and failed the lane on its MSE.
 
 Failure and recovery
 ~~~~~~~~~~~~~~~~~~~~

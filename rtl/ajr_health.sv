@@ -404,7 +404,13 @@ module ajr_health #(
   end
 
   // Window accumulation
+  // A change of the window length restarts the window as the soft reset does, and the window
+  // that was running is dropped without a compare. Its total would otherwise be divided by the
+  // new length, which failed every lane when the window was shortened under traffic.
 
+  logic [             3:0] window_log2_q;
+  logic                    window_log2_known;
+  logic                    window_restart;
   logic [WINDOW_CNT_W-1:0] window_count;
   logic [WINDOW_CNT_W-1:0] window_last;
   logic                    window_end;
@@ -416,10 +422,21 @@ module ajr_health #(
   logic [       ACC_W-1:0] mean_shifted;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign window_last  = WINDOW_CNT_W'((32'd1 << mse_window_log2) - 32'd1);
-  assign window_end   = (window_count >= window_last);
+  assign window_last = WINDOW_CNT_W'((32'd1 << mse_window_log2) - 32'd1);
+  assign window_restart = window_log2_known && (mse_window_log2 != window_log2_q);
+  assign window_end = !window_restart && (window_count >= window_last);
   assign window_total = accumulator + ACC_W'(beat_sum);
   assign mean_shifted = window_total >> (K_LOG2 + 32'(mse_window_log2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_log2_q     <= '0;
+      window_log2_known <= 1'b0;
+    end else begin
+      window_log2_q     <= mse_window_log2;
+      window_log2_known <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,6 +449,10 @@ module ajr_health #(
       accumulator  <= '0;
       window_done  <= 1'b0;
       mse          <= '0;
+    end else if (window_restart) begin
+      window_count <= '0;
+      accumulator  <= '0;
+      window_done  <= 1'b0;
     end else begin
       window_done <= window_end;
       if (window_end) begin
@@ -466,6 +487,8 @@ module ajr_health #(
     end else if (hold) begin
       window_healthy <= 1'b0;
       window_clean   <= 1'b0;
+    end else if (window_restart) begin
+      window_healthy <= 1'b0;
     end else begin
       if (window_end) begin
         window_clean   <= window_healthy && !spoil;

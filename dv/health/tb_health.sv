@@ -162,6 +162,12 @@ module tb_health #(
   int model_quality_count;
   bit model_good_run;
   bit model_quality_timeout;
+  // The MSE window: the count within it, its end in the cycle before, and the length of the
+  // cycle before, whose change restarts it
+  int model_wcount;
+  bit model_done_q;
+  bit model_log2_known;
+  int model_log2_q;
 
   // Beat sum of squares presented at step index i, zero outside the run
   function automatic longint beat_at(longint i);
@@ -209,6 +215,8 @@ module tb_health #(
     model_quality_count = 0;
     model_good_run = 0;
     model_quality_timeout = 0;
+    model_wcount = 0;
+    model_done_q = 0;
   endfunction
 
   // The hold as the monitor shows it in the cycle before an edge: it ends in the cycle of a good
@@ -230,6 +238,7 @@ module tb_health #(
     longint unsigned window;
     bit window_end;
     bit window_done;
+    bit window_restart;
     bit healthy;
     bit cause;
     bit declare;
@@ -307,8 +316,9 @@ module tb_health #(
     model_average = model_average + beat_at(longint'(since_reset) - 2) - (model_average >>> 8);
     model_energy = 0;
     for (int b = 1; b <= int'(CLOSED_BEATS); b++) model_energy += beat_at(longint'(since_reset) - b);
-    window_end = ((since_reset + 1) % length) == 0;
-    window_done = since_reset > 0 && (since_reset % length) == 0;
+    window_restart = model_log2_known && int'(mse_window_log2) != model_log2_q;
+    window_end = !window_restart && model_wcount >= int'(length) - 1;
+    window_done = model_done_q;
 
     // Failure rules, using the MSE that was published in the previous cycle
     model_mse_high = window_done && model_mse > mse_thresh;
@@ -346,7 +356,9 @@ module tb_health #(
       model_quality_timeout = 0;
     end
 
-    if (window_end) begin
+    if (window_restart) begin
+      model_window_healthy = 0;
+    end else if (window_end) begin
       model_window_clean   = model_window_healthy && healthy && !declare;
       model_window_healthy = 1;
     end else if (!healthy || declare) begin
@@ -365,6 +377,10 @@ module tb_health #(
       end
       model_mse = int'(window >> (K_LOG2 + mse_window_log2));
     end
+    model_done_q = window_end;
+    model_wcount = (window_end || window_restart) ? 0 : model_wcount + 1;
+    model_log2_q = int'(mse_window_log2);
+    model_log2_known = 1;
     since_reset++;
   endfunction
 
@@ -384,8 +400,13 @@ module tb_health #(
     if (model_on) begin
       if (rst_n && quality_hold !== model_hold_now())
         fail($sformatf("quality_hold %b, model %b", quality_hold, model_hold_now()));
-      if (!rst_n || soft_reset) begin
+      if (!rst_n) begin
         model_reset();
+        model_log2_known = 0;
+      end else if (soft_reset) begin
+        model_reset();
+        model_log2_q = int'(mse_window_log2);
+        model_log2_known = 1;
       end else begin
         model_step();
       end
@@ -1323,6 +1344,37 @@ module tb_health #(
     bad_marker_thresh = 4'd3;
   endtask
 
+  // A change of the MSE window under traffic drops the running window and starts a new one,
+  // so a lane whose MSE is well below the threshold never fails on it
+  task automatic case_window_change();
+    int published;
+    $display("case: MSE window changed under traffic");
+    closed_thresh = 8'd28;
+    energy_limit = 8'd48;
+    burst_thresh = 8'd4;
+    mse_thresh = 16'd64;
+    mse_window_log2 = 4'd4;
+    do_reset();
+    bring_up();
+    for (int w = 0; w < 6; w++) begin
+      // Long, then short in mid-window, then back, a few beats apart or a whole window
+      mse_window_log2 = (w % 3 == 0) ? 4'd10 : (w % 3 == 1) ? 4'd2 : 4'd4;
+      published = 0;
+      for (int b = 0; b < ((w % 2) ? 37 : 1100); b++) begin
+        quiet_beat(6);
+        tick();
+        if (failed) begin
+          fail($sformatf("window change %0d failed the lane", w));
+          break;
+        end
+      end
+    end
+    if (mse == 0 || mse > 64) fail($sformatf("MSE %0d after the window changes, expected that of the traffic", mse));
+    mse_window_log2 = 4'd4;
+    tick(40);
+    if (failed) fail("the last window change failed the lane");
+  endtask
+
   task automatic case_random();
     int dark_left;
     $display("case: random traffic, %0d beats", RANDOM_BEATS);
@@ -1403,6 +1455,7 @@ module tb_health #(
     case_quality_hold();
     case_quality_limit();
     case_threshold_writes();
+    case_window_change();
     case_random();
     tick(5);
     if (errors == 0) begin
