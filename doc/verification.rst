@@ -734,20 +734,26 @@ for the reads and the status register.
 Test                            Suite   What it does and checks
 =============================== ======= ========================================================
 top_quality_limit,              ci      With ``REPAIR_EN`` set, a mapped lane that is not the
-top_quality_limit_17db                  master drops to 16 dB with the default
-                                        ``QUALITY_LIMIT`` (12,288), or to 17.5 dB with
-                                        ``QUALITY_LIMIT`` at 1,024 (``_17db``), while the other
-                                        lanes stay at 26 dB. The lane must be seen in quality
+top_quality_limit_17db,                 master drops to 16 dB with the default
+top_quality_limit_master,               ``QUALITY_LIMIT`` (12,288), or to 17.5 dB with
+top_quality_limit_spare                 ``QUALITY_LIMIT`` at 1,024 (``_17db``), while the other
+                                        lanes stay at 26 dB. In ``_master`` the lane is the
+                                        master (moved first onto logical lane 0 if the spare
+                                        holds the role), and in ``_spare`` it is the idle
+                                        spare, both at 16 dB. The lane must be seen in quality
                                         hold, keep its CDR and marker lock on ``lm_status``
-                                        until it fails, and fail by the bounds above, with
-                                        interrupt 6. Then the request (l, p, spare) must go out
+                                        until it fails, must not be the master 200 beats into
+                                        its first hold, and must fail by the bounds above, with
+                                        interrupt 6. The failed spare must raise no request.
+                                        For a mapped lane the request (l, p, spare) must go out
                                         within 2,000 beats, the logical lane must move onto the
                                         spare and leave clean within 10,000 beats of the
                                         failure, with interrupt 2 and no repair outstanding,
                                         and after the partner leaves the noisy lane every lane
                                         must stay clean for 2,000 beats with one request in
-                                        all. With its noise back at 26 dB the failed lane must
-                                        recover within six marker periods, and
+                                        all. No other logical lane may be erased. With its
+                                        noise back at 26 dB the failed lane must have
+                                        recovered within six marker periods, and
                                         ``QUALITY_TIMEOUT`` must never read set without
                                         ``FAILED``. The noisy lane fails a word with half its
                                         symbols wrong or more (a shifted or foreign word has

@@ -38,31 +38,38 @@ bool wait_lanes_up(Bench<Dut>& bench, int64_t max_beats) {
       max_beats);
 }
 
-// A mapped lane that is not the master drops from 26 dB to a low SNR, where
-// its error energy puts it in quality hold again and again with its CDR lock
-// kept. LANE_STATUS is polled all the while, and a hold count kept from the
-// polls bounds the design's own count: the upper bound counts every poll
-// interval that touches the hold and is cleared only by a good run long
-// enough to hold a whole marker period, the lower bound counts the intervals
-// inside the hold and is cleared by any good run that could span one. The
-// lane must be failed with QUALITY_TIMEOUT once the lower bound reaches
-// QUALITY_LIMIT, and never before the upper bound has. With REPAIR_EN set the
-// logical lane must then move onto the spare and leave clean. The other
-// lanes stay at 26 dB on the strict scoreboard. The noisy lane fails a word
-// with half its symbols wrong or more, as a shifted or foreign word has about
-// three quarters wrong, because the channel alone leaves a few wrong there.
-// At 16 dB the energy check fires often enough for the default
-// QUALITY_LIMIT. At 17.5 dB (variant 17db) it fires only now and then, so
-// QUALITY_LIMIT is set to 1,024, a quarter of a marker period, which one
-// hold can reach.
+// A lane drops from 26 dB to a low SNR, where its error energy puts it in
+// quality hold again and again with its CDR lock kept. LANE_STATUS is polled
+// all the while, and a hold count kept from the polls bounds the design's
+// own count: the upper bound counts every poll interval that touches the
+// hold and is cleared only by a good run long enough to hold a whole marker
+// period, the lower bound counts the intervals inside the hold and is
+// cleared by any good run that could span one. The lane must be failed with
+// QUALITY_TIMEOUT once the lower bound reaches QUALITY_LIMIT, and never
+// before the upper bound has, and it must not be the master 200 beats into
+// its first hold. With REPAIR_EN set a mapped lane's logical lane must then
+// move onto the spare and leave clean, and an idle spare must fail with no
+// request. Once its signal is clean again the lane must recover. The other
+// lanes stay at 26 dB on the strict scoreboard and are never erased. The
+// noisy lane fails a word with half its symbols wrong or more, as a shifted
+// or foreign word has about three quarters wrong, because the channel alone
+// leaves a few wrong there.
+//
+// The lane is a payload lane that is not the master at 16 dB, where the
+// energy check fires often enough for the default QUALITY_LIMIT. Variant
+// 17db takes 17.5 dB, where it fires only now and then, with QUALITY_LIMIT
+// at 1,024, a quarter of a marker period, which one hold can reach. Variant
+// master degrades the master, moved first onto logical lane 0 when it is the
+// spare, and variant spare degrades the idle spare, both at 16 dB.
 template <class Dut>
 void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
   const BuildConfig& cfg = bench.cfg();
   const int64_t period = cfg.marker_period;
+  const std::string& variant = args.variant;
   if (!link_up(bench, 60000)) return;
   LinkManager& lm = bench.link_manager();
   lm.set_policy(LinkManager::Policy::accept, 40);
-  const bool rare = args.variant == "17db";
+  const bool rare = variant == "17db";
   const double noisy_snr = rare ? 17.5 : 16.0;
   const uint32_t limit = rare ? 1024 : 0x3000;
   if (limit != 0x3000) bench.write(reg::QUALITY_LIMIT, limit);
@@ -70,23 +77,34 @@ void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
   if (limit_read != limit) bench.fail("QUALITY_LIMIT reads 0x%08X, expected 0x%04X", limit_read, limit);
   bench.write(reg::IRQ_ENABLE, 0x7FFF);
   bench.write(reg::CTRL, 0x7);
-  bench.write(reg::IRQ_STATUS, 0x7FFF);
 
+  // The lane to degrade, and the spare that a repair takes
   uint32_t map = bench.read(reg::MAP_ACTIVE);
-  const int logical = payload_logical(bench, map);
-  const int lane = mapped_phys(map, logical);
+  int logical = payload_logical(bench, map);
+  if (variant == "master") {
+    logical = mapped_logical(map, cfg.lanes, master_lane(bench.read(reg::MASTER_STATUS)));
+    if (logical < 0) {
+      logical = 0;
+      if (!move_master(bench, mapped_phys(map, 0))) return;
+    }
+  }
+  int lane = mapped_phys(map, logical);
   const int spare = unmapped_lane(bench, map);
+  if (variant == "spare") {
+    lane = spare;
+    logical = -1;
+  }
+  bench.write(reg::IRQ_STATUS, 0x7FFF);
   std::vector<int64_t> erased_before;
   for (int l = 0; l < cfg.lanes; ++l) erased_before.push_back(bench.erased_beats(l));
-  int64_t errors_before = bench.lane_symbol_errors(logical);
+  int64_t errors_before = logical >= 0 ? bench.lane_symbol_errors(logical) : 0;
 
-  // 17.5 dB on one lane against the bench's 26 dB
   const double scale = std::pow(10.0, (args.snr_db - noisy_snr) / 20.0);
-  bench.set_wrong_allowed(logical, cfg.p / 2 - 1);
+  if (logical >= 0) bench.set_wrong_allowed(logical, cfg.p / 2 - 1);
   bench.channel().fault(lane).noise_scale = scale;
   const int64_t degraded = bench.cycle();
-  bench.note("physical lane %d (logical %d) down to %.1f dB (noise x%.3f), spare %d, QUALITY_LIMIT %u", lane, logical,
-             noisy_snr, scale, spare, limit);
+  bench.note("physical lane %d (logical %d%s) down to %.1f dB (noise x%.3f), spare %d, QUALITY_LIMIT %u", lane, logical,
+             lane == master_lane(bench.read(reg::MASTER_STATUS)) ? ", master" : "", noisy_snr, scale, spare, limit);
 
   // Locks on lm_status from the drop to the failure
   int cdr_falls = 0, marker_falls = 0;
@@ -105,8 +123,8 @@ void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
   // Hold count bounds from the polls
   const int64_t slack_per_hold = 8;
   int64_t count_high = 0, count_low = 0, holds = 0, held_beats = 0;
-  int64_t good_since = -1, poll_at = bench.cycle();
-  bool was_held = false, reported_late = false;
+  int64_t good_since = -1, poll_at = bench.cycle(), first_hold = -1;
+  bool was_held = false, reported_late = false, master_checked = false;
   uint32_t status = 0, failed_status = 0;
   const int64_t give_up = degraded + 4 * int64_t(limit) + 16 * period;
   while (failed_at < 0 && bench.cycle() < give_up) {
@@ -120,6 +138,7 @@ void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
     const uint32_t hold_bits = reg::ST_CDR | reg::ST_MARKER | reg::ST_QUALITY_ALARM;
     bool held = (status & hold_bits) == hold_bits;
     if (held && !was_held) ++holds;
+    if (held && first_hold < 0) first_hold = now;
     if (held || was_held) count_high += interval;
     if (held && was_held) {
       count_low += interval;
@@ -140,6 +159,16 @@ void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
                  lane, (long long)count_low, limit);
       reported_late = true;
     }
+
+    // A lane in quality hold is no master candidate
+    if (held && !master_checked && first_hold >= 0 && now >= first_hold + 200) {
+      master_checked = true;
+      uint32_t master_status = bench.read(reg::MASTER_STATUS);
+      bench.note("MASTER_STATUS 0x%08X %lld beats into the first hold", master_status,
+                 (long long)(bench.cycle() - first_hold));
+      if (master_lane(master_status) == lane || !(master_status & 0x20))
+        bench.fail("MASTER_STATUS 0x%08X with lane %d in quality hold", master_status, lane);
+    }
   }
   if (failed_at < 0) bench.run(4);
   bench.note("lane %d: %lld holds seen, about %lld beats held, failed on lm_status %lld beats after the drop with the "
@@ -147,6 +176,7 @@ void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
              lane, (long long)holds, (long long)held_beats, (long long)(failed_at < 0 ? -1 : failed_at - degraded),
              (long long)count_low, (long long)count_high, cdr_falls, marker_falls);
   if (holds == 0) bench.fail("lane %d never seen in quality hold at %.1f dB", lane, noisy_snr);
+  if (!master_checked) bench.note("the master was not read, as no hold lasted 200 beats");
   if (cdr_falls)
     bench.fail("lane %d lost CDR lock %d times at %.1f dB, so the hold rule never applied", lane, cdr_falls, noisy_snr);
   if (marker_falls)
@@ -167,45 +197,53 @@ void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
   uint32_t irq = bench.read(reg::IRQ_STATUS);
   if (!(irq & (1u << 6))) bench.fail("IRQ_STATUS 0x%04X without lane failed", irq);
 
-  // The repair onto the spare
-  if (!bench.wait_until([&] { return !lm.requests().empty(); }, 2000)) {
-    bench.fail("no remap request within 2,000 beats of the failure");
-    return;
-  }
-  RemapRequest req = lm.requests().front();
-  if (req.logical != logical || req.failed != lane || req.spare != spare)
-    bench.fail("request (%d, %d, %d), expected (%d, %d, %d)", req.logical, req.failed, req.spare, logical, lane, spare);
-  bool moved = bench.wait_until([&] { return mapped_phys(bench.read(reg::MAP_ACTIVE), logical) == spare; }, 20000);
-  bench.set_wrong_allowed(logical, -1);
-  if (!moved) {
-    bench.fail("logical lane %d not moved onto spare %d", logical, spare);
-    return;
-  }
-  const int64_t moved_at = bench.cycle();
-  bool clean = bench.wait_until([&] { return bench.clean_streak(logical) > 0; }, 4 * period);
-  int64_t restored = bench.cycle() - failed_at;
-  bench.note("logical lane %d moved onto lane %d %lld beats after the failure and clean %lld beats after it", logical,
-             spare, (long long)(moved_at - failed_at), (long long)restored);
-  if (!clean) bench.fail("logical lane %d not clean from spare %d", logical, spare);
-  if (restored > 10000) bench.fail("repair took %lld beats from the failure, target 10,000", (long long)restored);
-  irq = bench.read(reg::IRQ_STATUS);
-  if (!(irq & (1u << 2))) bench.fail("IRQ_STATUS 0x%04X without repair done", irq);
-  if (bench.read(reg::REPAIR_STATUS) & 1) bench.fail("repair still outstanding after the map moved");
+  if (logical < 0) {
+    // An idle spare is failed but not repaired
+    bench.run(3000);
+    if (!lm.requests().empty()) bench.fail("%zu requests for the failed idle spare", lm.requests().size());
+    if (!bench.status(lane).failed) bench.fail("idle spare %d not failed on lm_status 3,000 beats on", lane);
+  } else {
+    // The repair onto the spare
+    if (!bench.wait_until([&] { return !lm.requests().empty(); }, 2000)) {
+      bench.fail("no remap request within 2,000 beats of the failure");
+      return;
+    }
+    RemapRequest req = lm.requests().front();
+    if (req.logical != logical || req.failed != lane || req.spare != spare)
+      bench.fail("request (%d, %d, %d), expected (%d, %d, %d)", req.logical, req.failed, req.spare, logical, lane,
+                 spare);
+    bool moved = bench.wait_until([&] { return mapped_phys(bench.read(reg::MAP_ACTIVE), logical) == spare; }, 20000);
+    bench.set_wrong_allowed(logical, -1);
+    if (!moved) {
+      bench.fail("logical lane %d not moved onto spare %d", logical, spare);
+      return;
+    }
+    const int64_t moved_at = bench.cycle();
+    bool clean = bench.wait_until([&] { return bench.clean_streak(logical) > 0; }, 4 * period);
+    int64_t restored = bench.cycle() - failed_at;
+    bench.note("logical lane %d moved onto lane %d %lld beats after the failure and clean %lld beats after it",
+               logical, spare, (long long)(moved_at - failed_at), (long long)restored);
+    if (!clean) bench.fail("logical lane %d not clean from spare %d", logical, spare);
+    if (restored > 10000) bench.fail("repair took %lld beats from the failure, target 10,000", (long long)restored);
+    irq = bench.read(reg::IRQ_STATUS);
+    if (!(irq & (1u << 2))) bench.fail("IRQ_STATUS 0x%04X without repair done", irq);
+    if (bench.read(reg::REPAIR_STATUS) & 1) bench.fail("repair still outstanding after the map moved");
 
-  // The partner leaves the noisy lane, and the output stays clean
-  bench.partner().send(lane, -1, bench.cycle() + 8);
-  bench.run(3000);
+    // The partner leaves the noisy lane
+    bench.partner().send(lane, -1, bench.cycle() + 8);
+    bench.run(3000);
+    if (lm.requests().size() != 1) bench.fail("%zu requests, expected 1", lm.requests().size());
+    bench.note("noisy logical lane %d: %lld wrong symbols counted before the repair", logical,
+               (long long)(bench.lane_symbol_errors(logical) - errors_before));
+  }
   for (int l = 0; l < cfg.lanes; ++l) {
     if (bench.clean_streak(l) < 2000) bench.fail("logical lane %d not clean over the last 2,000 beats", l);
     if (l != logical && bench.erased_beats(l) != erased_before[l])
       bench.fail("logical lane %d erased %lld beats", l, (long long)(bench.erased_beats(l) - erased_before[l]));
   }
-  if (lm.requests().size() != 1) bench.fail("%zu requests, expected 1", lm.requests().size());
-  bench.note("noisy logical lane %d: %lld wrong symbols counted before the repair", logical,
-             (long long)(bench.lane_symbol_errors(logical) - errors_before));
 
-  // Its signal clean again, the lane recovers as the spare, and
-  // QUALITY_TIMEOUT is set only while FAILED is and clears with it
+  // Its signal clean again, the lane recovers, and QUALITY_TIMEOUT is set
+  // only while FAILED is and clears with it
   bench.channel().fault(lane).noise_scale = 1.0;
   const int64_t cleaned = bench.cycle();
   int64_t recovered = -1;
