@@ -802,9 +802,10 @@ top_signal_detect               ci      With repair off, ``adc_valid`` low for 1
                                         the lane is compared in every cycle from 4 before the
                                         fall to 6 after the rise: low from two cycles after the
                                         first cycle with ``adc_valid`` low up to two cycles
-                                        after the last, because the lane registers
-                                        ``adc_valid`` once and the lane manager registers the
-                                        lane's status once more
+                                        after the last, as the interface chapter gives it
+                                        ("Link-manager port"). The lane's marker lock on
+                                        ``lm_status`` must be high up to two cycles after the
+                                        fall and low from the third
 =============================== ======= ========================================================
 
 The writes of ``_window`` change the MSE window under traffic, which the

@@ -525,11 +525,11 @@ void test_threshold_writes(Bench<Dut>& bench, const TestArgs& args) {
 }
 
 // adc_valid low for 1, 2, 3 and 7 cycles on a payload lane, the master and
-// the spare, with repair off. The lane registers adc_valid once and the lane
-// manager registers the lane's status once more for lm_status, so a fall of
-// adc_valid in cycle c must show on lm_status as signal detect low from cycle
-// c + 2, and the rise as high again two cycles after the first cycle with
-// adc_valid high. Each lane is let recover before the next shot.
+// the spare, with repair off. The lane manager drives lm_status from its
+// register of the lane's own register of adc_valid, so a fall of adc_valid in
+// cycle c must show as signal detect low on lm_status from cycle c + 2, a
+// rise likewise two cycles on, and the marker lock that the fall takes down
+// must be low from cycle c + 3. Each lane is let recover before the next shot.
 template <class Dut>
 void test_signal_detect(Bench<Dut>& bench, const TestArgs&) {
   const BuildConfig& cfg = bench.cfg();
@@ -559,25 +559,33 @@ void test_signal_detect(Bench<Dut>& bench, const TestArgs&) {
     // Signal detect on lm_status from four cycles before the fall
     const int64_t fall = bench.cycle() + 4;
     const int64_t rise = fall + shot.cycles;
-    std::string seen, want;
-    int wrong = 0;
+    std::string seen, want, locks, locks_want;
+    int wrong = 0, wrong_locks = 0;
     for (int64_t c = fall - 4; c < rise + delay + 4; ++c) {
       // lm_status comes from flops, so before the edge it shows cycle c
-      bool detect = bench.status(lane).signal_detect;
+      LaneStatus s = bench.status(lane);
       bench.force_signal_detect(lane, c >= fall && c < rise ? 0 : -1);
       bench.step();
       bool expected = !(c >= fall + delay && c < rise + delay);
-      seen += detect ? '1' : '0';
+      bool locked = c < fall + delay + 1;
+      seen += s.signal_detect ? '1' : '0';
       want += expected ? '1' : '0';
-      wrong += detect != expected;
+      locks += s.marker_lock ? '1' : '0';
+      locks_want += locked ? '1' : '0';
+      wrong += s.signal_detect != expected;
+      wrong_locks += s.marker_lock != locked;
     }
     bench.force_signal_detect(lane, -1);
-    bench.note("adc_valid low for %d cycles from cycle %lld on lane %d (%s): lm_status signal detect %s from cycle "
-               "%lld, expected %s",
-               shot.cycles, (long long)fall, lane, shot.role, seen.c_str(), (long long)(fall - 4), want.c_str());
+    bench.note("adc_valid low for %d cycles from cycle %lld on lane %d (%s), lm_status from cycle %lld: signal "
+               "detect %s (expected %s), marker lock %s (expected %s)",
+               shot.cycles, (long long)fall, lane, shot.role, (long long)(fall - 4), seen.c_str(), want.c_str(),
+               locks.c_str(), locks_want.c_str());
     if (wrong)
       bench.fail("lane %d: lm_status signal detect wrong in %d cycles around adc_valid low for %d cycles", lane, wrong,
                  shot.cycles);
+    if (wrong_locks)
+      bench.fail("lane %d: lm_status marker lock wrong in %d cycles around adc_valid low for %d cycles", lane,
+                 wrong_locks, shot.cycles);
   }
   if (!wait_lanes_up(bench, 4 * period)) bench.fail("lanes not all up after the last shot");
 }
