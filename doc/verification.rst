@@ -711,7 +711,7 @@ Quality hold, the quality limit and threshold writes
 
 These tests check the rules of "Bonded output" for a lane whose fast
 quality check fires while its CDR lock is kept, the ``QUALITY_LIMIT`` that
-fails a lane held too long, the rule that no register write fires a check
+fails a lane held too long, the     rule that no register write fires a check
 by itself, and the timing of signal detect on ``lm_status``. Each runs on
 the 2 + 1 build at 26 dB with the strict scoreboard unless the table says
 otherwise.
@@ -730,88 +730,91 @@ been set for nearly one marker period. The lane must fail with
 it. Both allow 8 beats for each hold seen and each marker period passed,
 for the reads and the status register.
 
-=============================== ======= ========================================================
-Test                            Suite   What it does and checks
-=============================== ======= ========================================================
-top_quality_limit,              ci      With ``REPAIR_EN`` set, a mapped lane that is not the
-top_quality_limit_17db,                 master drops to 16 dB with the default
-top_quality_limit_master,               ``QUALITY_LIMIT`` (12,288), or to 17.5 dB with
-top_quality_limit_spare                 ``QUALITY_LIMIT`` at 1,024 (``_17db``), while the other
-                                        lanes stay at 26 dB. In ``_master`` the lane is the
-                                        master (moved first onto logical lane 0 if the spare
-                                        holds the role), and in ``_spare`` it is the idle
-                                        spare, both at 16 dB. The lane must be seen in quality
-                                        hold, keep its CDR and marker lock on ``lm_status``
-                                        until it fails, must not be the master 200 beats into
-                                        its first hold, and must fail by the bounds above, with
-                                        interrupt 6. The failed spare must raise no request.
-                                        For a mapped lane the request (l, p, spare) must go out
-                                        within 2,000 beats, the logical lane must move onto the
-                                        spare and leave clean within 10,000 beats of the
-                                        failure, with interrupt 2 and no repair outstanding,
-                                        and after the partner leaves the noisy lane every lane
-                                        must stay clean for 2,000 beats with one request in
-                                        all. No other logical lane may be erased. With its
-                                        noise back at 26 dB the failed lane must have
-                                        recovered within six marker periods, and
-                                        ``QUALITY_TIMEOUT`` must never read set without
-                                        ``FAILED``. The noisy lane fails a word with half its
-                                        symbols wrong or more (a shifted or foreign word has
-                                        about three quarters wrong), because the channel
-                                        alone leaves some wrong symbols at these SNRs, and the
-                                        other lanes are strict
-top_glitch_repair,              ci,     With ``REPAIR_EN`` set, ``adc_valid`` low for one cycle
-top_glitch_repair_l4            long    at a random beat phase on a payload lane that is not
-                                (l4)    the master, then on the master (or logical lane 0 when
-                                        the spare is the master), then on the first shot's
-                                        logical lane on its new lane. For each: the lane shows
-                                        failed on ``lm_status`` and stays so until the map has
-                                        moved, exactly one request (l, p, spare), the logical
-                                        lane erased in every beat from 59 beats after the
-                                        glitch until the map read shows it on the spare (11
-                                        beats allowed for the read and the output), clean from
-                                        the spare within 10,000 beats of the glitch, interrupts
-                                        2 and 6, no repair outstanding, no other logical lane
-                                        erased and no other lane's lock lost. After each
-                                        repair the partner sends the idle stream on the failed
-                                        lane, which must lock on ID 15 and recover as the next
-                                        spare
-top_threshold_writes_mse,       ci      Writes under traffic, each 200 to 1,500 beats after the
-top_threshold_writes_burst,             last, four rounds of: ``HEALTH_MSE`` between 0x400, 0x800
-top_threshold_writes_window,            and 0xFFFF (``_mse``), ``BURST_THRESH`` between 0, 4, 8
-top_threshold_writes_closed,            and 15 and the bad-marker threshold between 0, 1, 4 and
-                                        15 (``_burst``), the MSE window between 6, 8 and
-top_threshold_writes_energy,            10 (``_window``), ``CLOSED_THRESH`` from 0 to 20, 255
-top_threshold_writes_acq,               and back and from 20 to 40 and 255 (``_closed``),
-top_threshold_writes_quality            ``HEALTH_ENERGY`` between 0, 48, 96 and 255
-                                        (``_energy``), ``ACQ_TIMEOUT`` between 0, 1, 0xFFFF and
-                                        30,000 (``_acq``) and ``QUALITY_LIMIT`` between 0, 1,
-                                        0xFFFF and 12,288 (``_quality``), as whole words and by
-                                        byte strobes. Every value leaves a healthy lane alone.
-                                        No logical lane may be erased, no lane may lose a lock
-                                        or its alignment or fail on ``lm_status``, every lane's
-                                        ``LANE_STATUS``, read before each write and over the 64
-                                        beats after it, must show the lane up and good with no
-                                        failure, alarm or timeout, and ``IRQ_STATUS`` must end
-                                        without lane failed, alignment drop, lock loss or group
-                                        down
-top_signal_detect               ci      With repair off, ``adc_valid`` low for 1, 2, 3, 7, 1
-                                        and 1 cycles on a payload lane, the master, the spare,
-                                        the payload lane, the master and the spare, each once
-                                        every lane is up again. ``lm_status`` signal detect of
-                                        the lane is compared in every cycle from 4 before the
-                                        fall to 6 after the rise: low from two cycles after the
-                                        first cycle with ``adc_valid`` low up to two cycles
-                                        after the last, as the interface chapter gives it
-                                        ("Link-manager port"). The lane's marker lock on
-                                        ``lm_status`` must be high up to two cycles after the
-                                        fall and low from the third
-=============================== ======= ========================================================
+=================================== ======= ========================================================
+Test                                Suite   What it does and checks
+=================================== ======= ========================================================
+top_quality_limit,                  ci      With ``REPAIR_EN`` set, a mapped lane that is not the
+top_quality_limit_17db,                     master drops to 16 dB with the default
+top_quality_limit_master,                   ``QUALITY_LIMIT`` (12,288), or to 17.5 dB with
+top_quality_limit_spare                     ``QUALITY_LIMIT`` at 1,024 (``_17db``), while the other
+                                            lanes stay at 26 dB. In ``_master`` the lane is the
+                                            master (moved first onto logical lane 0 if the spare
+                                            holds the role), and in ``_spare`` it is the idle
+                                            spare, both at 16 dB. The lane must be seen in quality
+                                            hold, keep its CDR and marker lock on ``lm_status``
+                                            until it fails, must not be the master 200 beats into
+                                            its first hold, and must fail by the bounds above, with
+                                            interrupt 6. The failed spare must raise no request.
+                                            For a mapped lane the request (l, p, spare) must go out
+                                            within 2,000 beats, the logical lane must move onto the
+                                            spare and leave clean within 10,000 beats of the
+                                            failure, with interrupt 2 and no repair outstanding,
+                                            and after the partner leaves the noisy lane every lane
+                                            must stay clean for 2,000 beats with one request in
+                                            all. No other logical lane may be erased. With its
+                                            noise back at 26 dB the failed lane must have
+                                            recovered within six marker periods, and
+                                            ``QUALITY_TIMEOUT`` must never read set without
+                                            ``FAILED``. The noisy lane fails a word with half its
+                                            symbols wrong or more (a shifted or foreign word has
+                                            about three quarters wrong), because the channel
+                                            alone leaves some wrong symbols at these SNRs, and the
+                                            other lanes are strict
+top_glitch_repair,                  ci,     With ``REPAIR_EN`` set, ``adc_valid`` low for one cycle
+top_glitch_repair_l4                long    at a random beat phase on a payload lane that is not
+                                    (l4)    the master, then on the master (or logical lane 0 when
+                                            the spare is the master), then on the first shot's
+                                            logical lane on its new lane. For each: the lane shows
+                                            failed on ``lm_status`` and stays so until the map has
+                                            moved, exactly one request (l, p, spare), the logical
+                                            lane erased in every beat from 59 beats after the
+                                            glitch until the map read shows it on the spare (11
+                                            beats allowed for the read and the output), clean from
+                                            the spare within 10,000 beats of the glitch, interrupts
+                                            2 and 6, no repair outstanding, no other logical lane
+                                            erased and no other lane's lock lost. After each
+                                            repair the partner sends the idle stream on the failed
+                                            lane, which must lock on ID 15 and recover as the next
+                                            spare
+top_threshold_writes_mse,           ci      Writes under traffic, each 200 to 1,500 beats after the
+top_threshold_writes_burst,                 last, four rounds of: ``HEALTH_MSE`` between 0x400,
+top_threshold_writes_window,                0x800 and 0xFFFF (``_mse``), ``BURST_THRESH`` between
+top_threshold_writes_window_tight,          0, 4, 8 and 15 and the bad-marker threshold between 0,
+top_threshold_writes_closed,                1, 4 and 15 (``_burst``), the MSE window between 6, 8
+top_threshold_writes_energy,                and 10 (``_window``), the MSE window between 4, 6, 8,
+top_threshold_writes_acq,                   10 and 12 with ``HEALTH_MSE`` at 0x20, about four
+top_threshold_writes_quality                times the lanes' MSE at 26 dB (``_window_tight``),
+                                            ``CLOSED_THRESH`` from 0 to 20 and 255 and back and
+                                            from 20 to 40 and 255 (``_closed``), ``HEALTH_ENERGY``
+                                            between 0, 48, 96 and 255 (``_energy``),
+                                            ``ACQ_TIMEOUT`` between 0, 1, 0xFFFF and 30,000
+                                            (``_acq``) and ``QUALITY_LIMIT`` between 0, 1, 0xFFFF
+                                            and 12,288 (``_quality``), as whole words and by byte
+                                            strobes. Every value leaves a healthy lane alone. No
+                                            logical lane may be erased, no lane may lose a lock or
+                                            its alignment or fail on ``lm_status``, every lane's
+                                            ``LANE_STATUS``, read before each write and over the 64
+                                            beats after it, must show the lane up and good with no
+                                            failure, alarm or timeout, and ``IRQ_STATUS`` must end
+                                            without lane failed, alignment drop, lock loss or group
+                                            down
+top_signal_detect                   ci      With repair off, ``adc_valid`` low for 1, 2, 3, 7, 1
+                                            and 1 cycles on a payload lane, the master, the spare,
+                                            the payload lane, the master and the spare, each once
+                                            every lane is up again. ``lm_status`` signal detect of
+                                            the lane is compared in every cycle from 4 before the
+                                            fall to 6 after the rise: low from two cycles after the
+                                            first cycle with ``adc_valid`` low up to two cycles
+                                            after the last, as the interface chapter gives it
+                                            ("Link-manager port"). The lane's marker lock on
+                                            ``lm_status`` must be high up to two cycles after the
+                                            fall and low from the third
+=================================== ======= ========================================================
 
-The writes of ``_window`` change the MSE window under traffic, which the
-lane management chapter says should go with a lane soft reset. The
-interface chapter still asks that no write fire a check, so the test holds
-the design to that.
+The writes of ``_window`` and ``_window_tight`` change the MSE window under
+traffic, which the lane management chapter says should go with a lane soft
+reset. The interface chapter still asks that no write fire a check, so the
+tests hold the design to that.
 
 Measured figures
 ----------------
