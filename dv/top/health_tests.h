@@ -528,6 +528,104 @@ void test_threshold_writes(Bench<Dut>& bench, const TestArgs& args) {
              args.variant.c_str(), rounds, erased.c_str(), irq);
 }
 
+// Quarter-UI steps of a payload lane that is not the master, each aimed at
+// an ADC word counted from the word that carries the first symbol of one of
+// the lane's markers, and each taken back by the next shot. The lane rides
+// them in quality hold. The hold must not end at a marker whose beat is
+// written after the event but whose word came before the step, so the
+// offsets run from just before the marker's word to past the data path of
+// 41 beats. Each shot: marker lock kept on lm_status, the erased payload
+// span at most MARKER_PERIOD + 256 beats, the lane good again within three
+// marker periods, the strict scoreboard throughout and no other lane erased.
+template <class Dut>
+void test_quarter_step_aimed(Bench<Dut>& bench, const TestArgs&) {
+  const BuildConfig& cfg = bench.cfg();
+  const int64_t period = cfg.marker_period;
+  if (!link_up(bench, 60000)) return;
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  const int logical = payload_logical(bench, map);
+  const int lane = mapped_phys(map, logical);
+  LaneFault& fault = bench.channel().fault(lane);
+  fault.jump_beat = 0;
+  fault.jump_ramp_beats = 0;
+  std::vector<int64_t> erased_before;
+  for (int l = 0; l < cfg.lanes; ++l) erased_before.push_back(bench.erased_beats(l));
+
+  // Per cycle from the step: marker lock, and the erased beats of the lane
+  bool active = false;
+  int marker_falls = 0;
+  int64_t first_beat = -1, last_beat = -1, erased = 0, erased_seen = bench.erased_beats(logical);
+  LaneStatus last = bench.status(lane);
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    LaneStatus s = bench.status(lane);
+    if (active) {
+      if (last.marker_lock && !s.marker_lock) ++marker_falls;
+      if (bench.erased_beats(logical) != erased_seen) {
+        ++erased;
+        last_beat = bench.next_output_beat() - 1;
+        if (first_beat < 0) first_beat = last_beat;
+      }
+    }
+    erased_seen = bench.erased_beats(logical);
+    last = s;
+  });
+
+  const int offsets[] = {-2, 0, 2, 8, 20, 36, 44, 52, 80, -1, 1, 4, 30, 40, 48, 64};
+  double ui = 0.25;
+  int shots = 0, failed_shots = 0;
+  for (int offset : offsets) {
+    const int errors_before = bench.errors();
+    int64_t marker = bench.partner().marker_at_or_before(bench.cycle()) + period;
+    int index = 0;
+    int64_t word = adc_word_of_symbol(bench, lane, marker * cfg.p, &index) + offset;
+    while (word < bench.cycle() + 1500) {
+      marker += period;
+      word = adc_word_of_symbol(bench, lane, marker * cfg.p, &index) + offset;
+    }
+    while (bench.cycle() < word) bench.step();
+    first_beat = last_beat = -1;
+    erased = 0;
+    marker_falls = 0;
+    active = true;
+    fault.jump_ui += ui;
+    bench.run(3 * period - 1000);
+    uint32_t status = bench.read(reg::lane(lane, reg::LANE_STATUS));
+    bench.run(1000);
+    active = false;
+
+    int64_t span = 0;
+    if (first_beat >= 0)
+      for (int64_t b = first_beat; b <= last_beat; ++b) span += bench.partner().is_marker(b) ? 0 : 1;
+    bench.note("step %+.2f UI at word %lld, %+d from the word of marker beat %lld (first symbol at %d): %lld beats "
+               "erased over a payload span of %lld (beats %lld to %lld), %d marker lock falls, LANE_STATUS 0x%05X "
+               "2 marker periods on",
+               ui, (long long)word, offset, (long long)marker, index, (long long)erased, (long long)span,
+               (long long)first_beat, (long long)last_beat, marker_falls, status);
+    const int64_t span_limit = period + 256;
+    if (marker_falls)
+      bench.fail("step %+.2f UI at %+d: lane %d lost its marker lock %d times", ui, offset, lane, marker_falls);
+    if (span > span_limit)
+      bench.fail("step %+.2f UI at %+d: logical lane %d erased over %lld payload beats, beyond MARKER_PERIOD + 256 = "
+                 "%lld",
+                 ui, offset, logical, (long long)span, (long long)span_limit);
+    const uint32_t up = reg::ST_CDR | reg::ST_MARKER | reg::ST_ALIGNED | reg::ST_GOOD;
+    if ((status & up) != up || (status & (reg::ST_FAILED | reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM)))
+      bench.fail("step %+.2f UI at %+d: LANE_STATUS 0x%05X of lane %d two marker periods after the step", ui, offset,
+                 status, lane);
+    if (bench.clean_streak(logical) < 900)
+      bench.fail("step %+.2f UI at %+d: logical lane %d not clean at the end of the shot", ui, offset, logical);
+    ++shots;
+    if (bench.errors() != errors_before) ++failed_shots;
+    ui = -ui;
+  }
+  for (int l = 0; l < cfg.lanes; ++l) {
+    if (l == logical) continue;
+    int64_t delta = bench.erased_beats(l) - erased_before[l];
+    if (delta) bench.fail("logical lane %d erased %lld beats by another lane's steps", l, (long long)delta);
+  }
+  bench.note("%d shots on lane %d (logical %d), %d with a failed check", shots, lane, logical, failed_shots);
+}
+
 // adc_valid low for 1, 2, 3 and 7 cycles on a payload lane, the master and
 // the spare, with repair off. The lane manager drives lm_status from its
 // register of the lane's own register of adc_valid, so a fall of adc_valid in

@@ -2689,6 +2689,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"glitch_repair", test_glitch_repair<Dut>},
       {"threshold_writes", test_threshold_writes<Dut>},
       {"signal_detect", test_signal_detect<Dut>},
+      {"quarter_step_aimed", test_quarter_step_aimed<Dut>},
   };
   auto it = tests.find(args.name);
   if (it == tests.end()) {
