@@ -263,6 +263,138 @@ void test_quality_limit(Bench<Dut>& bench, const TestArgs& args) {
     bench.note("lane %d recovered %lld beats after its signal came back", lane, (long long)(recovered - cleaned));
 }
 
+// The hold count across a failure, with repair off: a payload lane at 16 dB
+// with QUALITY_LIMIT at 2,048 is failed by the limit, recovers once its
+// signal is clean, and is degraded again as soon as it reads recovered. Its
+// count is not cleared by the failure or the recovery, only by a good run
+// from one good marker to the next, so unless the lane has been good for a
+// whole marker period by then, it must fail in the first cycle of its next
+// hold. Variant off writes QUALITY_LIMIT as zero, and the lane must then stay
+// marker-locked and never fail through more than twice the default limit of
+// hold.
+template <class Dut>
+void test_quality_count(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  const int64_t period = cfg.marker_period;
+  const bool off = args.variant == "off";
+  if (!link_up(bench, 60000)) return;
+  const uint32_t limit = off ? 0 : 2048;
+  bench.write(reg::QUALITY_LIMIT, limit);
+  bench.write(reg::CTRL, 0x5);
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  const int logical = payload_logical(bench, map);
+  const int lane = mapped_phys(map, logical);
+  const double scale = std::pow(10.0, (args.snr_db - 16.0) / 20.0);
+  const uint32_t hold_bits = reg::ST_CDR | reg::ST_MARKER | reg::ST_QUALITY_ALARM;
+  bench.set_wrong_allowed(logical, cfg.p / 2 - 1);
+
+  int64_t failed_at = -1;
+  int marker_falls = 0;
+  LaneStatus last = bench.status(lane);
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    LaneStatus s = bench.status(lane);
+    if (failed_at < 0 && s.failed) failed_at = bench.cycle();
+    if (last.marker_lock && !s.marker_lock) ++marker_falls;
+    last = s;
+  });
+
+  // Polls until the lane reads failed or the deadline, with the beats held
+  auto hold_until_failed = [&](int64_t deadline, int64_t* first_hold, int64_t* held) {
+    uint32_t status = 0;
+    int64_t poll_at = bench.cycle();
+    bool was_held = false;
+    *first_hold = -1;
+    *held = 0;
+    while (bench.cycle() < deadline) {
+      status = bench.read(reg::lane(lane, reg::LANE_STATUS));
+      const int64_t now = bench.cycle();
+      bool is_held = (status & hold_bits) == hold_bits;
+      if (status & reg::ST_FAILED) {
+        if (is_held && *first_hold < 0) *first_hold = now;
+        break;
+      }
+      if (is_held && *first_hold < 0) *first_hold = now;
+      if (is_held && was_held) *held += now - poll_at;
+      was_held = is_held;
+      poll_at = now;
+    }
+    return status;
+  };
+
+  bench.channel().fault(lane).noise_scale = scale;
+  const int64_t degraded = bench.cycle();
+  int64_t first_hold = -1, held = 0;
+  if (off) {
+    uint32_t status = hold_until_failed(degraded + 2 * 0x3000 + 2 * period, &first_hold, &held);
+    bench.note("QUALITY_LIMIT 0: lane %d held about %lld beats in %lld, LANE_STATUS 0x%05X", lane, (long long)held,
+               (long long)(bench.cycle() - degraded), status);
+    if (status & reg::ST_FAILED) bench.fail("lane %d failed with QUALITY_LIMIT at zero", lane);
+    if (held < 2 * 0x3000)
+      bench.fail("lane %d held only %lld beats, too few to test the zero limit", lane, (long long)held);
+    if (marker_falls) bench.fail("lane %d lost its marker lock %d times in quality hold", lane, marker_falls);
+    bench.channel().fault(lane).noise_scale = 1.0;
+    bench.set_wrong_allowed(logical, -1);
+    if (!bench.wait_all_clean(1000, 3 * period))
+      bench.fail("logical lane %d not clean once its signal came back", logical);
+    return;
+  }
+
+  // The first failure and the recovery
+  uint32_t status = hold_until_failed(degraded + 4 * int64_t(limit) + 8 * period, &first_hold, &held);
+  if (!(status & reg::ST_FAILED) || !(status & reg::ST_QUALITY_TIMEOUT)) {
+    bench.fail("lane %d not failed by the quality limit (LANE_STATUS 0x%05X, about %lld beats held)", lane, status,
+               (long long)held);
+    return;
+  }
+  bench.note("lane %d failed by the quality limit %lld beats after the drop, about %lld beats held", lane,
+             (long long)(bench.cycle() - degraded), (long long)held);
+  bench.channel().fault(lane).noise_scale = 1.0;
+  const int64_t cleaned = bench.cycle();
+  int64_t good_since = -1, recovered = -1;
+  while (bench.cycle() < cleaned + 6 * period) {
+    status = bench.read(reg::lane(lane, reg::LANE_STATUS));
+    if (!(status & reg::ST_GOOD)) good_since = -1;
+    if ((status & reg::ST_GOOD) && good_since < 0) good_since = bench.cycle();
+    if (!(status & (reg::ST_FAILED | reg::ST_QUALITY_TIMEOUT))) {
+      recovered = bench.cycle();
+      break;
+    }
+  }
+  if (recovered < 0) {
+    bench.fail("lane %d still failed %lld beats after its signal came back (LANE_STATUS 0x%05X)", lane,
+               (long long)(6 * period), status);
+    return;
+  }
+
+  // Degraded again at once: the kept count fails it in its first hold
+  failed_at = -1;
+  bench.channel().fault(lane).noise_scale = scale;
+  const int64_t again = bench.cycle();
+  status = hold_until_failed(again + 4 * int64_t(limit) + 8 * period, &first_hold, &held);
+  while (failed_at < 0 && bench.cycle() < again + 4 * int64_t(limit) + 8 * period) bench.step();
+  const int64_t good_run = good_since < 0 ? 0 : again - good_since;
+  bench.note("lane %d recovered %lld beats after its signal came back, good for %lld beats, degraded again: first "
+             "hold read %lld beats on, failed on lm_status %lld beats on",
+             lane, (long long)(recovered - cleaned), (long long)good_run,
+             (long long)(first_hold < 0 ? -1 : first_hold - again),
+             (long long)(failed_at < 0 ? -1 : failed_at - again));
+  if (failed_at < 0 || first_hold < 0) {
+    bench.fail("lane %d not held and failed again after it was degraded again", lane);
+    return;
+  }
+  if (good_run >= period - 8)
+    bench.note("the lane was good for a whole marker period before the second drop, so its count may have cleared");
+  else if (failed_at > first_hold + 8)
+    bench.fail("lane %d failed %lld beats after its first hold was read, with its count left at the limit", lane,
+               (long long)(failed_at - first_hold));
+  status = bench.read(reg::lane(lane, reg::LANE_STATUS));
+  if ((status & (reg::ST_FAILED | reg::ST_QUALITY_TIMEOUT)) != (reg::ST_FAILED | reg::ST_QUALITY_TIMEOUT))
+    bench.fail("LANE_STATUS 0x%05X of lane %d after the second failure, expected FAILED and QUALITY_TIMEOUT", status,
+               lane);
+  for (int l = 0; l < cfg.lanes; ++l)
+    if (l != logical && bench.clean_streak(l) < 2000) bench.fail("logical lane %d not clean", l);
+}
+
 // One cycle of adc_valid low on a mapped lane with REPAIR_EN set. The health
 // monitor fails the lane, the lane manager asks for the spare, and the
 // repair must run to the end however soon the glitched lane relocks: the

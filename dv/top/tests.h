@@ -2686,6 +2686,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"pulse_repeat", test_pulse_repeat<Dut>},
       {"pulse_random", test_pulse_random<Dut>},
       {"quality_limit", test_quality_limit<Dut>},
+      {"quality_count", test_quality_count<Dut>},
       {"glitch_repair", test_glitch_repair<Dut>},
       {"threshold_writes", test_threshold_writes<Dut>},
       {"signal_detect", test_signal_detect<Dut>},
