@@ -132,6 +132,15 @@ error-energy limit under the lane's own noise right after a marker, the
 hold starts 2 cycles later, and the lane is failed exactly 300 cycles after
 the first cycle of the hold.
 
+The limit catches a lane that the hold keeps erased most of the time, not
+one that falls into it now and then. In ``top_quality_limit`` a lane of
+the 2 + 1 build at 16 dB is failed after about 12,282 held cycles and
+repaired onto the spare. At 17.5 dB the error-energy check fires only now
+and then: in a run by hand of 167,500 beats with the default limit the
+lane read not good in 17% of its ``LANE_STATUS`` reads and was never
+failed, and, as "Error energy" says of a lane below the operating SNR, it
+left single wrong symbols unflagged in between.
+
 Fast quality detector
 ~~~~~~~~~~~~~~~~~~~~~
 
