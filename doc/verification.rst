@@ -760,6 +760,19 @@ top_quality_limit_spare                     ``QUALITY_LIMIT`` at 1,024 (``_17db`
                                             about three quarters wrong), because the channel
                                             alone leaves some wrong symbols at these SNRs, and the
                                             other lanes are strict
+top_quality_count,                  ci      With repair off and ``QUALITY_LIMIT`` at 2,048, a
+top_quality_count_off                       payload lane that is not the master drops to 16 dB,
+                                            must be failed by the limit with ``QUALITY_TIMEOUT``,
+                                            and must read recovered within six marker periods of
+                                            its noise going back to 26 dB. It is then degraded
+                                            again at once. Its count survives the failure and the
+                                            recovery, so unless it has read good for a whole
+                                            marker period by then, ``lm_status`` must show it
+                                            failed within 8 cycles of the first read that shows
+                                            the new hold. In ``_off`` ``QUALITY_LIMIT`` is zero and
+                                            the lane at 16 dB must never fail or lose its marker
+                                            lock while it is held for more than twice the default
+                                            limit, and must leave clean once its noise is back
 top_glitch_repair,                  ci,     With ``REPAIR_EN`` set, ``adc_valid`` low for one cycle
 top_glitch_repair_l4                long    at a random beat phase on a payload lane that is not
                                     (l4)    the master, then on the master (or logical lane 0 when
