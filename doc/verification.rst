@@ -813,18 +813,18 @@ top_threshold_writes_quality                times the lanes' MSE at 26 dB (``_wi
                                             down
 top_quarter_step_aimed              ci      Quarter-UI steps of a payload lane that is not the
                                             master, alternately +0.25 and -0.25 UI, each with its
-                                            first stepped ADC word at -2, 0, 2, 8, 20, 36, 44, 52,
-                                            80, -1, 1, 4, 30, 40, 48 and 64 words from the word
-                                            that carries the first symbol of one of the lane's
-                                            markers, three marker periods apart. The offsets span
-                                            the 41 beats from an ADC word to its beat in the deskew
+                                            first stepped ADC word at -2, 0, 2, 8, 20, 44, -1, 1,
+                                            4, 30, 40 and 64 words from the word that carries the
+                                            first symbol of one of the lane's markers, and each
+                                            shot three marker periods long. The offsets span the
+                                            41 beats from an ADC word to its beat in the deskew
                                             buffer, so a hold that ended at the marker before the
                                             step would let stepped beats through. Each shot: marker
                                             lock kept on ``lm_status``, the erased payload span at
                                             most MARKER_PERIOD + 256 beats, ``LANE_STATUS`` locked,
-                                            aligned and good without an alarm two marker periods
-                                            on, a clean lane at the end, the strict scoreboard
-                                            throughout, and no other lane erased
+                                            aligned and good without an alarm 1,000 beats before
+                                            the shot ends, a clean lane at the end, the strict
+                                            scoreboard throughout, and no other lane erased
 top_signal_detect                   ci      With repair off, ``adc_valid`` low for 1, 2, 3, 7, 1
                                             and 1 cycles on a payload lane, the master, the spare,
                                             the payload lane, the master and the spare, each once
