@@ -833,7 +833,8 @@ void test_skew_drift(Bench<Dut>& bench, const TestArgs& args) {
 }
 
 // Fractional phase step of +0.25 UI on one payload lane, and -0.25 UI three
-// marker periods later, on a locked lane. Below 25 dB the channel alone
+// marker periods later, on a locked lane. The lane rides each step in
+// quality hold, with its marker lock kept. Below 25 dB the channel alone
 // leaves wrong symbols, so the scoreboard then fails only shifted or foreign
 // words, and the lane's phase and CDR lock show a slip.
 template <class Dut>
