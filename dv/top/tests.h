@@ -2573,6 +2573,7 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
 
 #include "step_tests.h"
 #include "pulse_tests.h"
+#include "handoff_tests.h"
 
 namespace ajr {
 
@@ -2643,6 +2644,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"pulse_marker", test_pulse_marker<Dut>},
       {"pulse_repeat", test_pulse_repeat<Dut>},
       {"pulse_random", test_pulse_random<Dut>},
+      {"master_handoff", test_master_handoff<Dut>},
   };
   auto it = tests.find(args.name);
   if (it == tests.end()) {

@@ -1,0 +1,497 @@
+// CDR master handoffs across a frequency step, with every change of F checked
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "bench.h"
+
+namespace ajr {
+
+// FREQ_STATUS [21:0], signed, in 2^-16 code per beat
+inline int64_t freq_field(uint32_t value) {
+  int64_t f = int64_t(value & 0x3FFFFF);
+  return f >= (int64_t(1) << 21) ? f - (int64_t(1) << 22) : f;
+}
+
+// F that carries a partner offset alone: every phase moves by P·δ UI per
+// beat, downward for a fast partner
+inline double freq_for_ppm(const BuildConfig& cfg, double ppm) { return -ppm * 1e-6 * cfg.p * 64.0 * 65536.0; }
+
+// Master failure points against the step
+enum class HandoffTiming { start, middle, settled, second };
+
+struct HandoffCase {
+  HandoffTiming timing = HandoffTiming::start;
+  const char* label = "start";
+  double step_ppm = 100.0;
+};
+
+// +variant=TIMING:PPM, for example middle:-100
+inline bool parse_handoff_case(const std::string& variant, HandoffCase& out) {
+  std::string timing = variant.substr(0, variant.find(':'));
+  const std::pair<const char*, HandoffTiming> names[] = {{"start", HandoffTiming::start},
+                                                         {"middle", HandoffTiming::middle},
+                                                         {"settled", HandoffTiming::settled},
+                                                         {"second", HandoffTiming::second}};
+  bool known = false;
+  for (const auto& name : names)
+    if (timing == name.first) {
+      out.timing = name.second;
+      out.label = name.first;
+      known = true;
+    }
+  if (!known || variant.find(':') == std::string::npos) return false;
+  char* end = nullptr;
+  std::string ppm = variant.substr(variant.find(':') + 1);
+  out.step_ppm = std::strtod(ppm.c_str(), &end);
+  return end && *end == '\0' && out.step_ppm != 0.0;
+}
+
+template <class Dut>
+class HandoffRig {
+ public:
+  static constexpr int64_t kClamp = 256;  // 1/256 code per beat
+  static constexpr int64_t kHold = 64;
+  // Cycles allowed at each end of the hold for the status and read registers
+  static constexpr int64_t kEdge = 4;
+
+  HandoffRig(Bench<Dut>& bench, uint32_t map, int pref)
+      : bench_(bench), cfg_(bench.cfg()), map_(map), pref_(pref) {
+    down_.assign(cfg_.phys(), false);
+    bad_.assign(cfg_.phys(), false);
+    erased_.assign(cfg_.lanes, 0);
+    master_ = current_master();
+    bench.set_monitor([this] { watch(); });
+  }
+  ~HandoffRig() { bench_.set_monitor(nullptr); }
+  HandoffRig(const HandoffRig&) = delete;
+  HandoffRig& operator=(const HandoffRig&) = delete;
+
+  // Lane checks and the master's moves, every cycle from `from`
+  void arm(int64_t from) { watch_from_ = from; }
+
+  // The lane loses its signal at beat `at`, with signal detect 50 beats late
+  void take_down(int phys, int64_t at) {
+    down_[phys] = true;
+    bench_.channel().fault(phys).loss_from = at;
+    bench_.channel().fault(phys).detect_delay = 50;
+  }
+  // Takes `phys` down 16 beats after it becomes master
+  void take_down_when_master(int phys) { next_victim_ = phys; }
+
+  // Register reads back to back, FREQ_STATUS seven times in eight
+  void poll_for(int64_t beats) {
+    poll_until([] { return false; }, beats);
+  }
+  bool poll_until(const std::function<bool()>& done, int64_t max_beats) {
+    int64_t begin = bench_.cycle();
+    while (bench_.cycle() - begin < max_beats) {
+      if (done()) return true;
+      poll_once();
+    }
+    return done();
+  }
+
+  int64_t freq() const { return reads_.empty() ? 0 : reads_.back().value; }
+  int64_t freq_cycle() const { return reads_.empty() ? -1 : reads_.back().cycle; }
+  size_t handoffs() const { return moves_.size(); }
+  int master() const { return master_; }
+  int64_t erased(int logical) const { return erased_[logical]; }
+  bool surviving(int phys) const { return !down_[phys]; }
+
+  struct Move {
+    int64_t cycle;
+    int from, to;
+  };
+  struct Read {
+    int64_t cycle, value;
+  };
+  const std::vector<Move>& moves() const { return moves_; }
+  const std::vector<Read>& reads() const { return reads_; }
+
+  // F must hold from the first master's drop until 64 beats after the last
+  // drop of a chain of handoffs each within 64 beats of the one before, and
+  // must move again once the new master transfers, where `resume` asks it.
+  // Returns the hold seen, in beats, from the first move of the chain.
+  int64_t check_hold(bool resume, int64_t* resumed_after) {
+    *resumed_after = -1;
+    if (moves_.empty()) return -1;
+    int64_t first = moves_.front().cycle, last = first;
+    for (const Move& move : moves_)
+      if (move.cycle <= last + kHold) last = move.cycle;
+    int64_t from = first + kEdge, to = last + kHold - kEdge;
+
+    const Read* held = nullptr;
+    int moved = 0;
+    for (const Read& r : reads_) {
+      if (r.cycle < from || r.cycle > to) continue;
+      if (!held) {
+        held = &r;
+        continue;
+      }
+      if (r.value != held->value && moved++ < 5)
+        bench_.fail("F moved from %lld to %lld at cycle %lld, %lld beats after the first master drop at %lld and %lld "
+                    "after the last at %lld, inside the hold of %lld beats",
+                    (long long)held->value, (long long)r.value, (long long)r.cycle, (long long)(r.cycle - first),
+                    (long long)first, (long long)(r.cycle - last), (long long)last, (long long)kHold);
+    }
+    if (!held) {
+      bench_.fail("no FREQ_STATUS read fell inside the hold after the handoff at cycle %lld", (long long)first);
+      return -1;
+    }
+
+    // Extent of the held value around the window, as seen by the reads
+    int64_t seen_to = held->cycle;
+    for (const Read& r : reads_) {
+      if (r.cycle < held->cycle) continue;
+      if (r.value != held->value) {
+        if (*resumed_after < 0) *resumed_after = r.cycle - last;
+        break;
+      }
+      seen_to = r.cycle;
+    }
+    if (resume && (*resumed_after < 0 || *resumed_after > kHold + 64))
+      bench_.fail("F did not move again within %lld beats of the last master drop at cycle %lld (moved after %lld)",
+                  (long long)(kHold + 64), (long long)last, (long long)*resumed_after);
+    return seen_to - first;
+  }
+
+  int64_t widest_step() const { return widest_step_; }
+  int64_t widest_rate_x100() const { return widest_rate_x100_; }
+  int64_t bad_cycles() const { return bad_cycles_; }
+
+ private:
+  int current_master() const {
+    int found = -1, count = 0;
+    for (int p = 0; p < cfg_.phys(); ++p)
+      if (bench_.status(p).master) {
+        found = p;
+        ++count;
+      }
+    return count > 1 ? -2 : found;
+  }
+
+  // Healthy in the election's sense, as far as lm_status shows it
+  bool candidate(int p) const {
+    LaneStatus s = bench_.status(p);
+    return !down_[p] && s.signal_detect && s.cdr_lock && !s.failed;
+  }
+
+  void watch() {
+    const int64_t now = bench_.cycle();
+    if (watch_from_ < 0 || now < watch_from_) return;
+    Dut& dut = bench_.dut();
+
+    // Master moves against the election rule
+    int master = current_master();
+    if (master == -2) {
+      if (!two_masters_) bench_.fail("more than one lane shows the master flag on lm_status");
+      two_masters_ = true;
+    } else if (master != master_) {
+      moves_.push_back({now, master_, master});
+      bench_.note("master moved from physical lane %d to %d", master_, master);
+      if (master_ >= 0 && !down_[master_])
+        bench_.fail("master moved off lane %d, which the test did not take down", master_);
+      int expected = -1;
+      if (pref_ >= 0 && pref_ < cfg_.phys() && candidate(pref_)) {
+        expected = pref_;
+      } else {
+        for (int p = 0; p < cfg_.phys() && expected < 0; ++p)
+          if (candidate(p)) expected = p;
+      }
+      if (master != expected)
+        bench_.fail("master moved to lane %d where the election gives lane %d (PREF_MASTER %d)", master, expected,
+                    pref_);
+      master_ = master;
+      if (master == next_victim_ && !down_[master]) take_down(master, now + 16);
+    }
+
+    // Surviving lanes stay up and mapped ones aligned
+    for (int p = 0; p < cfg_.phys(); ++p) {
+      if (down_[p]) continue;
+      LaneStatus s = bench_.status(p);
+      bool mapped = mapped_logical(map_, cfg_.lanes, p) >= 0;
+      bool up = s.signal_detect && s.cdr_lock && s.marker_lock && !s.failed && (!mapped || s.aligned);
+      if (up) continue;
+      ++bad_cycles_;
+      if (!bad_[p])
+        bench_.fail("surviving lane %d down on lm_status: signal %d cdr %d marker %d aligned %d failed %d", p,
+                    s.signal_detect, s.cdr_lock, s.marker_lock, s.aligned, s.failed);
+      bad_[p] = true;
+    }
+
+    // No erased beat on a surviving lane
+    if (dut.m_axis_tvalid) {
+      for (int l = 0; l < cfg_.lanes; ++l) {
+        int p = mapped_phys(map_, l);
+        if (p >= cfg_.phys() || down_[p]) continue;
+        if (!get_bits(dut.m_axis_tuser, l, 1)) continue;
+        if (erased_[l]++ == 0)
+          bench_.fail("logical lane %d (physical %d) erased although its lane survives", l, p);
+      }
+    }
+  }
+
+  void poll_once() {
+    ++polls_;
+    if (polls_ % 8 != 0) {
+      uint32_t value = bench_.read(reg::FREQ_STATUS);
+      take_freq(bench_.cycle(), freq_field(value));
+      return;
+    }
+    if ((polls_ / 8) % 2 == 1) {
+      uint32_t status = bench_.read(reg::MASTER_STATUS);
+      if (!(status & 0x20) && !f_invalid_) {
+        bench_.fail("F not valid while lanes are healthy (MASTER_STATUS 0x%08X)", status);
+        f_invalid_ = true;
+      }
+      if (!(status & 0x10) && !no_master_) {
+        bench_.fail("no master while lanes are healthy (MASTER_STATUS 0x%08X)", status);
+        no_master_ = true;
+      }
+      return;
+    }
+
+    // One surviving lane in turn, for the alarms that lm_status lacks
+    for (int tries = 0; tries < cfg_.phys(); ++tries) {
+      lane_turn_ = (lane_turn_ + 1) % cfg_.phys();
+      if (!down_[lane_turn_]) break;
+    }
+    int p = lane_turn_;
+    if (down_[p]) return;
+    uint32_t status = bench_.read(reg::lane(p, reg::LANE_STATUS));
+    if (watch_from_ >= 0 && bench_.cycle() >= watch_from_ && !down_[p] &&
+        (status & (reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM | reg::ST_FAILED)) && !bad_[p]) {
+      bench_.fail("surviving lane %d shows an alarm or failure (LANE_STATUS 0x%08X)", p, status);
+      bad_[p] = true;
+    }
+  }
+
+  void take_freq(int64_t cycle, int64_t value) {
+    if (!reads_.empty()) {
+      const Read& last = reads_.back();
+      int64_t beats = cycle - last.cycle;
+      int64_t change = std::llabs(value - last.value);
+      widest_step_ = std::max(widest_step_, change);
+      if (beats > 0) widest_rate_x100_ = std::max(widest_rate_x100_, 100 * change / beats);
+      if (change > kClamp * beats && clamp_failures_++ < 5)
+        bench_.fail("F moved by %lld in %lld beats, beyond 256 a beat (%lld to %lld)", (long long)change,
+                    (long long)beats, (long long)last.value, (long long)value);
+    }
+    if (std::llabs(value) > 4 * 65536 && !beyond_)
+      bench_.fail("F is %lld, beyond the 4 codes a beat that it is kept within", (long long)value);
+    beyond_ |= std::llabs(value) > 4 * 65536;
+    reads_.push_back({cycle, value});
+  }
+
+  Bench<Dut>& bench_;
+  const BuildConfig& cfg_;
+  uint32_t map_;
+  int pref_;
+  int master_ = -1;
+  int next_victim_ = -1;
+  int64_t watch_from_ = -1;
+  std::vector<bool> down_, bad_;
+  std::vector<int64_t> erased_;
+  std::vector<Move> moves_;
+  std::vector<Read> reads_;
+  int64_t polls_ = 0;
+  int lane_turn_ = 0;
+  int64_t widest_step_ = 0, widest_rate_x100_ = 0, bad_cycles_ = 0;
+  int clamp_failures_ = 0;
+  bool two_masters_ = false, f_invalid_ = false, no_master_ = false, beyond_ = false;
+};
+
+// Waits until every lane is CDR- and marker-locked and no logical lane has
+// been erased for `quiet` beats
+template <class Dut>
+bool settle_lanes(Bench<Dut>& bench, int64_t quiet, int64_t max_beats) {
+  const BuildConfig& cfg = bench.cfg();
+  auto erased = [&] {
+    int64_t sum = 0;
+    for (int l = 0; l < cfg.lanes; ++l) sum += bench.erased_beats(l);
+    return sum;
+  };
+  int64_t seen = erased(), quiet_from = bench.cycle();
+  return bench.wait_until(
+      [&] {
+        bool locked = true;
+        for (int p = 0; p < cfg.phys(); ++p) locked &= bench.status(p).cdr_lock && bench.status(p).marker_lock;
+        if (erased() != seen || !locked) {
+          seen = erased();
+          quiet_from = bench.cycle();
+        }
+        return bench.group_seen() && bench.cycle() - quiet_from >= quiet;
+      },
+      max_beats);
+}
+
+// The CDR master loses its signal at one point of a frequency step of the
+// partner: in the step's first beat, once F has made half its way, or once F
+// has settled. In the fourth case the master falls in the step's first beat
+// and the lane that takes over falls 16 beats after it does. The link comes
+// up at 26 dB and then drops to the test's SNR. Every surviving lane must stay
+// up with no erased beat from the step to the end, and at 19.45 dB no word may
+// have more than a quarter of its symbols wrong. F is read over APB about
+// every three beats and held to the clamp, the hold of 64 beats and the new
+// master's transfer.
+template <class Dut>
+void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  HandoffCase hc;
+  if (!parse_handoff_case(args.variant, hc)) {
+    bench.fail("variant '%s' is not TIMING:PPM with TIMING start, middle, settled or second", args.variant.c_str());
+    return;
+  }
+
+  bench.channel().set_snr(26.0);
+  if (!link_up(bench, 30000)) return;
+  bench.set_strict(args.snr_db >= 25.0);
+  bench.channel().set_snr(args.snr_db);
+  bench.run(2000);
+  int master = master_lane(bench.read(reg::MASTER_STATUS));
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  if (master < 0) {
+    bench.fail("no CDR master elected with the link up");
+    return;
+  }
+  if (mapped_logical(map, cfg.lanes, master) < 0) {
+    master = move_master_off_spare(bench, master, map);
+    if (master < 0) return;
+  }
+  if (!settle_lanes(bench, 2000, 6 * int64_t(cfg.marker_period))) {
+    bench.fail("lanes not all locked and unerased for 2,000 beats before the step");
+    return;
+  }
+
+  // The lane that takes over and falls in turn: the spare in the 2 + 1 build,
+  // where no other payload lane would be left, else the highest other payload lane
+  int second = -1;
+  if (hc.timing == HandoffTiming::second) {
+    if (cfg.lanes <= 2) {
+      second = cfg.lanes;
+    } else {
+      for (int l = cfg.lanes - 1; l >= 0 && second < 0; --l)
+        if (mapped_phys(map, l) != master) second = mapped_phys(map, l);
+    }
+    bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(second));
+  }
+  int now_master = master_lane(bench.read(reg::MASTER_STATUS));
+  if (now_master != master) {
+    bench.fail("master moved from lane %d to %d before the step", master, now_master);
+    return;
+  }
+
+  HandoffRig<Dut> rig(bench, map, second);
+  rig.poll_for(256);
+  const double f_start = double(rig.freq());
+  const double f_target = freq_for_ppm(cfg, args.ppm + hc.step_ppm);
+  const double span = f_target - f_start;
+  auto progress = [&] { return (double(rig.freq()) - f_start) / span; };
+  std::vector<int64_t> errors0(cfg.lanes);
+  for (int l = 0; l < cfg.lanes; ++l) errors0[l] = bench.lane_symbol_errors(l);
+  int64_t all_checked0 = bench.symbols_checked();
+
+  const int64_t step_at = bench.cycle() + 20;
+  bench.channel().set_frequency(args.ppm + hc.step_ppm, step_at);
+  rig.arm(step_at);
+  bench.note("master lane %d, %s case, %+.0f ppm step at beat %lld, F %.0f towards %.0f", master, hc.label,
+             hc.step_ppm, (long long)step_at, f_start, f_target);
+
+  // The master's failure
+  int64_t fail_at = -1;
+  double fail_progress = 0.0;
+  switch (hc.timing) {
+    case HandoffTiming::start:
+    case HandoffTiming::second:
+      fail_at = step_at;
+      if (second >= 0) rig.take_down_when_master(second);
+      break;
+    case HandoffTiming::middle:
+      if (!rig.poll_until([&] { return progress() >= 0.5; }, 8000)) {
+        bench.fail("F made %.2f of its way in 8,000 beats after the step", progress());
+        return;
+      }
+      fail_at = bench.cycle() + 1;
+      break;
+    case HandoffTiming::settled: {
+      // Within 5% of the way for 2,048 beats in a row. F wanders by about
+      // 1.5% of a 100 ppm step at P = 32 once settled, so 2% is too tight.
+      int64_t inside_from = -1;
+      bool settled = rig.poll_until(
+          [&] {
+            if (std::fabs(double(rig.freq()) - f_target) > 0.05 * std::fabs(span)) {
+              inside_from = -1;
+            } else if (inside_from < 0) {
+              inside_from = bench.cycle();
+            }
+            return inside_from >= 0 && bench.cycle() - inside_from >= 2048;
+          },
+          30000);
+      if (!settled) {
+        bench.fail("F did not settle within 5%% of %.0f in 30,000 beats (F %lld)", f_target, (long long)rig.freq());
+        return;
+      }
+      fail_at = bench.cycle() + 1;
+      break;
+    }
+  }
+  fail_progress = progress();
+  rig.take_down(master, fail_at);
+
+  // Every handoff, then two marker periods
+  size_t expected_moves = hc.timing == HandoffTiming::second ? 2 : 1;
+  if (!rig.poll_until([&] { return rig.handoffs() >= expected_moves; }, 2000)) {
+    bench.fail("%zu master handoffs seen where %zu were expected", rig.handoffs(), expected_moves);
+    return;
+  }
+  rig.poll_for(2 * int64_t(cfg.marker_period));
+
+  int64_t resumed = -1;
+  bool resume = hc.timing != HandoffTiming::settled;
+  int64_t held = rig.check_hold(resume, &resumed);
+  double f_end = double(rig.freq());
+  if (std::fabs(f_end - f_target) > 0.05 * std::fabs(span) + 512)
+    bench.fail("F ended at %.0f, not within 5%% of the step's way of %.0f", f_end, f_target);
+
+  // Report
+  std::string moves;
+  for (const auto& move : rig.moves())
+    moves += " " + std::to_string(move.from) + "->" + std::to_string(move.to) + " at +" +
+             std::to_string(move.cycle - fail_at);
+  int64_t wrong = 0, checked = bench.symbols_checked() - all_checked0;
+  std::string lanes;
+  for (int l = 0; l < cfg.lanes; ++l) {
+    int p = mapped_phys(map, l);
+    if (p >= cfg.phys() || !rig.surviving(p)) continue;
+    wrong += bench.lane_symbol_errors(l) - errors0[l];
+    lanes += " " + std::to_string(l);
+  }
+  std::printf("handoff %s %+.0f ppm at %.2f dB: master %d fell at beat %lld (step at %lld, F %.2f of its way), "
+              "moves:%s\n",
+              hc.label, hc.step_ppm, args.snr_db, master, (long long)fail_at, (long long)step_at, fail_progress,
+              moves.c_str());
+  std::printf("F: held %lld beats from the first drop (hold 64 from the last drop), moved again %lld beats after "
+              "the last drop, widest change %lld between reads (%.2f a beat, clamp 256), %zu reads, end %.0f "
+              "against %.0f\n",
+              (long long)held, (long long)resumed, (long long)rig.widest_step(), rig.widest_rate_x100() / 100.0,
+              rig.reads().size(), f_end, f_target);
+  std::printf("surviving logical lanes%s: %lld erased beats, %lld beats down on lm_status, %lld symbol errors "
+              "among %lld payload symbols checked on every lane, %d check failures\n",
+              lanes.c_str(), (long long)[&] {
+                int64_t sum = 0;
+                for (int l = 0; l < cfg.lanes; ++l) sum += rig.erased(l);
+                return sum;
+              }(),
+              (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, bench.errors());
+}
+
+}  // namespace ajr
