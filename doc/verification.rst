@@ -338,6 +338,17 @@ _shipped                        (shipped)       build, brought up at 26 dB: the 
                                                 a logical lane, master handed over, no surviving
                                                 lane erased, no word with more than a quarter of
                                                 its symbols wrong
+top_handoff_start,              ci, long        The CDR master, on a payload lane, loses its signal
+top_handoff_middle,             (``_shipped``)  during a step of +100 ppm or -100 ppm (``_minus``):
+top_handoff_settled,                            in the step's first beat, once F has made half its
+top_handoff_second, each also                   way, or once F has settled. In ``_second`` the lane
+``_minus``, ``_low_snr`` and                    that takes over loses its signal 16 beats after it
+``_shipped``                                    does. 2 + 1 and shipped builds, 26 and 19.45 dB
+                                                (``_low_snr``). Surviving lanes stay up and are
+                                                never erased, every move of the master follows the
+                                                election, and F, read about every three beats,
+                                                keeps the clamp, the hold of 64 beats and the new
+                                                master's transfer (see below)
 top_marker_on_swap,             ci              Three software bank swaps on lane 0, one per marker
 top_marker_on_swap_late                         period, aimed by the specified count so that the
                                                 first word on the new bank is the word before the
@@ -544,6 +555,47 @@ wrong, so the scoreboard counts symbol errors there and fails a word with
 more than a quarter of its symbols wrong (a shifted or foreign word), as in
 ``top_ser``. The test prints the SNR beside each figure, with the symbol
 error count and the erased beats of every lane.
+
+The handoff tests (``top_handoff_*``) bring the link up at 26 dB, move the
+master off the spare as ``top_master_fail_step`` does, drop to the test's
+SNR and wait until every lane is locked and no logical lane has been erased
+for 2,000 beats. The partner's frequency then steps by 100 ppm and the
+master loses its signal, with signal detect held for 50 more beats. The
+middle case takes the master down in the beat after F has first been read
+half way from its value before the step to the value of the new offset,
+and the settled case once F has stayed within 5 % of that way from it for
+2,048 beats. At P = 32 F wanders by about 1.5 % of the way once settled,
+so a tighter bound would not be met. In ``_second``, ``PREF_MASTER`` names
+the lane that is to take over, and that lane loses its signal 16 beats
+after it shows the master flag, well inside the first hold. It is the spare
+in the 2 + 1 build, where no other payload lane would be left, and the
+highest other payload lane in the shipped build.
+
+From the step to the end, two marker periods after the last handoff, the
+test checks in every cycle that each surviving lane shows signal detect,
+CDR lock and marker lock on ``lm_status`` and is not failed (a mapped lane
+must also be aligned), and that no surviving logical lane is erased. Every
+move of the master flag must leave a lane that the test took down, for the
+lane that the election gives: ``PREF_MASTER`` if it is healthy, or else the
+lowest-numbered healthy lane. The scoreboard is strict at 26 dB and counts
+symbol errors at 19.45 dB, as in the jitter tests.
+
+F is read from ``FREQ_STATUS`` in back-to-back APB reads, one every three
+beats. Every eighth read is ``MASTER_STATUS`` instead, which must show F
+valid and a master, or ``LANE_STATUS`` of the next surviving lane, which
+must show no phase or quality alarm and no failure. These checks are made
+on F:
+
+* Between two reads F moves by at most 256 (1/256 code) per beat.
+* Every read from 4 beats after the first master drop seen on
+  ``lm_status`` to 4 beats before the end of the hold gives the same F. The
+  hold ends 64 beats after the last drop of a chain of drops each within 64
+  beats of the one before, and the 4 beats at each end cover the status and
+  read registers.
+* Except in the settled case, F moves again within 128 beats of the last
+  drop, as the new master's transfer starts.
+* At the end F lies within 5 % of the way, plus 512, of -δ·P·64·2^16 for
+  the new offset δ (-67,109 at +100 ppm and P = 160, -13,422 at P = 32).
 
 Short soft resets and signal-detect glitches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
