@@ -674,12 +674,31 @@ changes. The master is elected among the healthy lanes (CDR locked, not
 failed, not in reset, and not taken down by its fast quality detector since
 it last locked or last left quality hold, see ``LANE_STATUS.QUALITY_ALARM``): it keeps the role while it stays healthy and is
 replaced by ``FREQ_CTRL.PREF_MASTER`` if that lane is healthy, or else by the
-lowest-numbered healthy lane. When the master's health drops the transfer
-stops in the next beat, F holds, and the transfer resumes from the new
-master 64 beats later. The transfer per beat is clamped to 1/256 code per
-beat. F becomes valid at the first transfer and is invalidated (and cleared)
-when no lane has been healthy for 8,192 beats. A lane that starts tracking
-while F is valid clears its integrator and uses F at once.
+lowest-numbered healthy lane. The transfer per beat is clamped to 1/256 code
+per beat. F becomes valid at the first transfer and is invalidated (and
+cleared) when no lane has been healthy for 8,192 beats. A lane that starts
+tracking while F is valid clears its integrator and uses F at once.
+
+The transfer that lands in a beat is decided in the beat before it, so a
+master that drops out still hands over one transfer. Take beat c as the
+first beat in which the master is no longer healthy or no longer tracking.
+Then:
+
+* the transfer decided in beat c - 1 lands at the edge that ends beat c. F
+  gains it and every tracking lane gives it up, so it moves no lane's total
+  frequency, and like every transfer it is at most 1/256 code per beat;
+* the new master (or none) holds the role from beat c + 1;
+* no transfer lands at the edges that end beats c + 1 to c + 63, so F holds
+  over those beats;
+* the new master's first transfer lands at the edge that ends beat c + 64.
+
+The same count applies to every change of master, the change to no master
+included: the first transfer lands 64 edges after the edge at which the role
+changed, and a further change within those 64 beats starts the count again.
+For example, when the master's health is first low in cycle 10,000, F takes
+that master's last transfer at the edge that ends cycle 10,000, keeps its
+value at every edge up to the one that ends cycle 10,063, and takes the new
+master's first transfer at the edge that ends cycle 10,064.
 
 The common step, which moves ``ref_pi_code`` and every lane that is not
 tracking, is the master's total step when a master exists, and F when none

@@ -690,10 +690,12 @@ and every tracking lane subtracts it from its integrator in the same cycle.
 The gate of the next cycle is decided with Δ: sharing is enabled, the master
 elected for the next cycle is a candidate in this one, and 64 cycles will
 have passed since it was elected. Otherwise the register takes zero. A
-master that drops out therefore still hands over the transfer that was
-gated in the cycle before, and the transfer stops in the next beat. F then
-holds, and the new master's first transfer comes 64 beats after the beat in
-which the master dropped out. F never moves by more than 256 in a beat.
+master that drops out in beat c therefore still hands over the transfer
+that was gated in beat c - 1, which F and every tracking lane take at the
+edge that ends beat c. No transfer lands in beats c + 1 to c + 63, and the
+new master's first transfer lands at the edge that ends beat c + 64 (the
+interface specification, "Frequency sharing", has an example). F never
+moves by more than 256 in a beat.
 
 F is kept within ±4 codes. A transfer towards the limit is held back while F
 is within 512 of it, which leaves room for the transfer already on its way.

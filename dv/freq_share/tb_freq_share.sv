@@ -434,6 +434,8 @@ module tb_freq_share #(
   task automatic case_handoff_during_step();
     int first_transfer;
     int held_freq;
+    int last_transfer;
+    int last_freq;
     $display("case: master fails during a frequency step");
     reset_all();
     set_all_freq(ONE_CODE);
@@ -454,19 +456,32 @@ module tb_freq_share #(
     set_all_freq(134218);
     beats(300);
     if (!(int'(freq) > ONE_CODE && int'(freq) < 134218)) fail("F not slewing during the step");
+
+    // Beat c, the first with the master down. Its transfer was decided in beat c - 1 and lands
+    // in F and in every lane at the edge that ends beat c, as the specification states. The
+    // step is clamped here, so the last transfer is a full one and cannot pass as zero.
     healthy[0] = 0;
-    // The transfer of this beat was gated while lane 0 was healthy, so it still lands in F and
-    // in every lane, and the next one is the first to stop
+    last_transfer = int'(transfer);
+    last_freq = int'(freq);
+    if (last_transfer != LIMIT) fail($sformatf("transfer %0d in beat c, expected %0d", last_transfer, LIMIT));
+    for (int p = 0; p < int'(NUM_PHYS); p++)
+      if (int'($signed(lane_transfer[p])) != last_transfer) fail($sformatf("lane %0d: transfer in beat c", p));
     beat();
     held_freq = int'(freq);
-    if (transfer != 0) fail("transfer did not stop in the beat after the master failed");
+    if (held_freq != last_freq + last_transfer) fail("the transfer of beat c did not land in F");
+    if (!master_change || master != 1) fail("lane 1 not master from beat c + 1");
+
+    // Beats c + 1 to c + 63 carry no transfer, and F holds until the edge that ends beat c + 64
     for (int b = 1; b < SETTLE; b++) begin
+      if (transfer != 0) fail($sformatf("transfer in beat c + %0d", b));
+      for (int p = 0; p < int'(NUM_PHYS); p++)
+        if (lane_transfer[p] != 0) fail($sformatf("lane %0d: transfer in beat c + %0d", p, b));
       beat();
-      if (seen_transfer != 0) fail("transfer during the settle delay");
-      if (seen_freq != held_freq) fail("F moved during the settle delay");
+      if (int'(freq) != held_freq) fail($sformatf("F moved at the edge that ends beat c + %0d", b));
     end
+    if (transfer == 0) fail("no transfer from the new master in beat c + 64");
     beat();
-    if (seen_transfer == 0) fail("transfer did not resume 64 beats after the handoff");
+    if (int'(freq) == held_freq) fail("F did not move at the edge that ends beat c + 64");
     if (master != 1) fail("lane 1 should have taken over");
     beats(2000);
     if (int'(freq) < 134218 - 2 * LIMIT || int'(freq) > 134218 + 2 * LIMIT)
