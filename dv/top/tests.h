@@ -1952,13 +1952,35 @@ void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
   if (!link_up(bench, 30000)) return;
   bench.set_strict(false);
   bench.channel().set_snr(args.snr_db);
+
+  // Every lane's sampling error against the partner's grid, unwrapped, and the
+  // first beat in which another lane than the failed master holds the role
+  const int phys = cfg.phys();
+  std::vector<std::vector<double>> error(phys);
+  std::vector<int64_t> error_cycle;
+  int64_t handoff = -1, watch_from = -1;
+  int lane = -1;
+  ScopedMonitor<Dut> monitor(bench, [&] {
+    error_cycle.push_back(bench.cycle());
+    for (int p = 0; p < phys; ++p) {
+      double wrapped = phase_error(bench, p);
+      if (error[p].empty()) {
+        error[p].push_back(wrapped);
+      } else {
+        double change = wrapped - error[p].back();
+        error[p].push_back(error[p].back() + change - std::round(change));
+      }
+      if (watch_from >= 0 && handoff < 0 && p != lane && bench.status(p).master) handoff = bench.cycle();
+    }
+  });
+
   bench.run(2000);
   uint32_t master = bench.read(reg::MASTER_STATUS);
   if (!(master & 0x10)) {
     bench.fail("no CDR master elected with the link up (MASTER_STATUS 0x%08X)", master);
     return;
   }
-  int lane = int(master & 0xF);
+  lane = int(master & 0xF);
   uint32_t map = bench.read(reg::MAP_ACTIVE);
   int failed_logical = mapped_logical(map, cfg.lanes, lane);
 
@@ -1973,8 +1995,35 @@ void test_master_fail_step_snr(Bench<Dut>& bench, const TestArgs& args) {
   for (int l = 0; l < cfg.lanes; ++l) erased0[l] = bench.erased_beats(l);
 
   int64_t now = bench.cycle();
+  watch_from = now;
   uint32_t next = fail_master_during_step(bench, lane, args.ppm + 100.0, map);
   bench.run(3 * cfg.marker_period);
+
+  // Each surviving lane's largest move from its mean over the 256 beats before
+  // the step (which starts 20 beats from now), within those beats and within
+  // the 512 beats from the step
+  const int64_t step_at = now + 20;
+  std::string moves;
+  for (int p = 0; p < phys; ++p) {
+    if (p == lane) continue;
+    double mean = 0.0;
+    int count = 0;
+    for (size_t i = 0; i < error_cycle.size(); ++i)
+      if (error_cycle[i] >= step_at - 256 && error_cycle[i] < step_at) mean += error[p][i], ++count;
+    mean /= std::max(1, count);
+    double before = 0.0, after = 0.0;
+    for (size_t i = 0; i < error_cycle.size(); ++i) {
+      double move = std::fabs(error[p][i] - mean);
+      if (error_cycle[i] >= step_at - 256 && error_cycle[i] < step_at) before = std::max(before, move);
+      if (error_cycle[i] >= step_at && error_cycle[i] < step_at + 512) after = std::max(after, move);
+    }
+    char text[64];
+    std::snprintf(text, sizeof text, " %d:%.3f/%.3f", p, before, after);
+    moves += text;
+  }
+  std::printf("sampling phase of each surviving lane against its mean before the step, largest move in the 256 beats "
+              "before it / in the 512 beats from it (UI):%s; master handed over %lld beats after the step\n",
+              moves.c_str(), (long long)(handoff < 0 ? -1 : handoff - step_at));
 
   int64_t checked = bench.symbols_checked() - checked0;
   int64_t wrong = bench.symbol_errors() - errors0;
