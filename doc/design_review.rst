@@ -13,7 +13,8 @@ to T18. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
-the merged design. Each row
+the merged design. V22 comes from the shipped build's master failure during a
+frequency step at the operating SNR. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -1061,3 +1062,37 @@ so.
        synth-repeat`` of the shipped build on a0fd7c1 gives the branch
        -48 ps in both runs, and the layout estimate misses by 32 ps at the
        lane's border from ``good_q`` into ``lane_stat``: open
+   * - V22
+     - In the shipped build at 19.45 dB, ``top_master_fail_step_low_snr_shipped``
+       erased four surviving lanes for about 5,140 beats when the CDR master
+       failed during a +100 ppm step, and the erasure was put down to the
+       handoff.
+     - Medium
+     - None in the RTL, because the handoff does not move the surviving
+       lanes. On a copy of the test that printed every lane's sampling error
+       against the channel model and each health monitor's eight-beat error
+       energy, the error-energy check fired on six of the nine lanes 19 to
+       26 beats after the step. The master was one of them, and its drop
+       started the handoff 19 beats before its signal was lost. At P = 160
+       the step is 1.02 codes per beat. The test itself now prints that
+       each surviving lane's phase moved 0.115 to 0.141 UI from its mean in
+       the 512 beats from the step, against 0.020 to 0.040 UI in the 256
+       beats before it, and the copy's energy rose from 20 to 23 per error
+       to 44 to 59 per error against the limit of 48. The same run without the signal loss tripped the same lanes in
+       the same beats. With the check off (limit 0), the surviving lanes'
+       phases were the same at every sampled beat with and without the
+       master's loss and the handoff that followed it. Twice the
+       proportional gain (KP 3) kept the move to 0.06 to 0.09 UI and the
+       energy to at most 43 per error, and no surviving lane tripped, but
+       the loop-gain sweep (``timing_gain_sweep``) gives that setting 0.0220 UI RMS at 19.45 dB
+       against the target of 0.02 UI, so the default stays. The interface
+       specification now states exactly which transfer lands after the
+       master drops and when the next one comes.
+     - ``freq_share``, whose handoff case checks that the transfer decided
+       before the drop lands in F and in every lane copy in the first beat
+       of the drop, that none lands in the next 63 beats and that the new
+       master's first one lands 64 beats after the drop (a copy that
+       stopped the transfer in the beat of the drop and a copy that let a
+       second one land each failed it). ``top_master_fail_step_low_snr_shipped``
+       now prints each surviving lane's largest phase move through the
+       step and still fails: open
