@@ -458,8 +458,8 @@ module tb_freq_share #(
     if (!(int'(freq) > ONE_CODE && int'(freq) < 134218)) fail("F not slewing during the step");
 
     // Beat c, the first with the master down. Its transfer was decided in beat c - 1 and lands
-    // in F and in every lane at the edge that ends beat c, as the specification states. The
-    // step is clamped here, so the last transfer is a full one and cannot pass as zero.
+    // in F and in every lane at the edge that ends beat c. The share is clamped here, so that
+    // transfer is a full one and cannot pass as zero.
     healthy[0] = 0;
     last_transfer = int'(transfer);
     last_freq = int'(freq);
