@@ -694,8 +694,13 @@ master that drops out in beat c therefore still hands over the transfer
 that was gated in beat c - 1, which F and every tracking lane take at the
 edge that ends beat c. No transfer lands in beats c + 1 to c + 63, and the
 new master's first transfer lands at the edge that ends beat c + 64 (the
-interface specification, "Frequency sharing", has an example). F never
-moves by more than 256 in a beat.
+interface specification, "Frequency sharing", has an example). We let that
+last transfer land rather than stop it in beat c, because stopping it would
+bring the master's health of the same beat into every lane's integrator,
+the path that case T6 of the design review took out. It comes from the
+master's integrator of beat c - 1, while the master was still a candidate,
+and F and the lanes take it together, so it moves no lane's total
+frequency. F never moves by more than 256 in a beat.
 
 F is kept within ±4 codes. A transfer towards the limit is held back while F
 is within 512 of it, which leaves room for the transfer already on its way.
