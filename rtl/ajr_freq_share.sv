@@ -5,8 +5,8 @@
 // that F also adds, and its gate is decided a beat ahead from the next master
 // and this beat's health, so the transfer stops one beat after the master's
 // health drops and resumes from the new master after a settle delay. The common
-// step (the master's step, or F without a master, or before F is valid the step
-// of the lowest tracking lane that has taken a good marker) also drives the
+// step (the master's step, or without a master the step of the lowest tracking
+// lane that has taken a good marker, or F when no lane tracks) also drives the
 // reference phase accumulator. Every lane reads F, its valid, the transfer and
 // the common step from copies of these registers of its own.
 module ajr_freq_share #(
@@ -232,9 +232,12 @@ module ajr_freq_share #(
   assign tracking_all = SLOTS'(tracking);
   assign marked_all   = SLOTS'(tracking & watch_armed);
 
-  // Before F is valid the common phase follows a tracking lane, so the lanes that acquire on
-  // their own stay near it. We take the lowest one that holds a good marker, because a lane that
-  // is still pulling in drags the reference, and with it the phase watch of every armed lane.
+  // Without a master the common phase follows a tracking lane, so the lanes that acquire on
+  // their own stay near it. That holds once F is valid too, because F lacks whatever part of a
+  // frequency step the lanes' integrators hold and no transfer has moved yet, and a common
+  // phase run on F would then leave every lane at up to a code per beat until its phase watch
+  // fired. We take the lowest one that holds a good marker, because a lane that is still pulling
+  // in drags the reference, and with it the phase watch of every armed lane.
   assign follow_set   = (|marked_all) ? marked_all : tracking_all;
 
   always_comb begin
@@ -251,7 +254,7 @@ module ajr_freq_share #(
   always_comb begin
     if (keep) begin
       step_source = step_all[master];
-    end else if (!freq_valid && follow_valid) begin
+    end else if (follow_valid) begin
       step_source = step_all[follow];
     end else begin
       step_source = freq;

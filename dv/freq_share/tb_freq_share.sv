@@ -184,7 +184,7 @@ module tb_freq_share #(
     end
   endfunction
 
-  // Before F is valid: the lowest tracking lane with a good marker, else the lowest tracking lane
+  // Without a master: the lowest tracking lane with a good marker, else the lowest tracking lane
   function automatic int followed_lane();
     for (int p = 0; p < int'(NUM_PHYS); p++) if (tracking[p] && watch_armed[p]) return p;
     for (int p = 0; p < int'(NUM_PHYS); p++) if (tracking[p]) return p;
@@ -229,8 +229,7 @@ module tb_freq_share #(
     // Common step and reference phase
     m_phase = m_phase + m_common;
     if (keep) m_common = clamp(int'($signed(step[m_master])), FOUR_CODES);
-    else if (!m_freq_valid && |tracking)
-      m_common = clamp(int'($signed(step[followed_lane()])), FOUR_CODES);
+    else if (|tracking) m_common = clamp(int'($signed(step[followed_lane()])), FOUR_CODES);
     else m_common = clamp(m_freq, FOUR_CODES);
 
     // Common frequency and expiry
@@ -490,6 +489,48 @@ module tb_freq_share #(
     healthy[0] = 1;
   endtask
 
+  // Every lane loses its health during a frequency step, before F has taken the step. Without
+  // a master the common phase must follow a tracking lane, which runs at the new frequency,
+  // rather than F, which still has the old one.
+  task automatic case_no_master_during_step();
+    int partner_step;
+    int followed;
+    $display("case: no healthy lane left while F lags a frequency step");
+    reset_all();
+    tracking = '1;
+    healthy = '1;
+    watch_armed = '0;
+    pref_master = PHYS_NONE;
+    transfer_shift = 4'd6;
+    set_all_freq(0);
+    beats(400);
+    if (!freq_valid) fail("F not valid before the step");
+
+    hand_steps = 1;
+    partner_step = -67109;
+    followed = (NUM_PHYS > 2) ? 2 : 0;
+    watch_armed[followed] = 1'b1;
+    healthy = '0;
+    for (int b = 0; b < 200; b++) begin
+      for (int p = 0; p < int'(NUM_PHYS); p++) step[p] = STEP_W'(partner_step + rand_range(-2000, 2000));
+      beat();
+      if (b >= 2 && int'(common_step) != int'($signed(step[followed])))
+        fail($sformatf("common step %0d, the followed lane stepped %0d", common_step,
+                         int'($signed(step[followed]))));
+    end
+    if (master_valid) fail("a master without a healthy lane");
+    if (!freq_valid || int'(freq) < -LIMIT * 4) fail("F moved without a master");
+
+    // With no lane tracking, F again
+    tracking = '0;
+    beats(3);
+    if (int'(common_step) != int'(freq)) fail("common step not F with no lane tracking");
+    hand_steps = 0;
+    watch_armed = '0;
+    tracking = '1;
+    healthy = '1;
+  endtask
+
   task automatic case_clamp();
     $display("case: transfer clamp");
     transfer_shift = 4'd0;
@@ -576,6 +617,7 @@ module tb_freq_share #(
     case_election();
     case_follow_marked();
     case_handoff_during_step();
+    case_no_master_during_step();
     case_clamp();
     case_expiry();
     case_random();
