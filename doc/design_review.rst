@@ -13,8 +13,8 @@ to T18. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
-the merged design. V22 comes from the shipped build's master failure during a
-frequency step at the operating SNR. Each row
+the merged design. V22 and V23 come from the shipped build's master failure
+during a frequency step at the operating SNR. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -1096,3 +1096,29 @@ so.
        second one land each failed it). ``top_master_fail_step_low_snr_shipped``
        now prints each surviving lane's largest phase move through the
        step and still fails: open
+   * - V23
+     - In the shipped build the +100 ppm step of case V22 took every lane's
+       health down within 28 beats, before F had taken any of the step
+       (``top_handoff_middle_low_snr_shipped``, seed 13). With no master
+       the common step was F, so the common phase left every lane behind
+       by about a code per beat. No lane was healthy again before the run
+       ended 8,620 beats after the step, when every lane showed
+       ``PHASE_ALARM``, no CDR lock and failed (``LANE_STATUS`` 0x3x411),
+       and F would have expired only after 8,192 dark beats.
+     - High
+     - Without a master the common step follows the lowest-numbered
+       tracking lane whose phase watch is armed, or else the
+       lowest-numbered tracking lane, whether F is valid or not, and it is
+       F only when no lane tracks. A lane that keeps its CDR lock through
+       the step thus keeps the common phase with it. The RTL changes one
+       condition, and the specification's "Frequency sharing" gives the
+       rule and its reason.
+     - ``freq_share``, whose new case takes every lane's health away while
+       F lags a step and checks that the common step follows the armed
+       lane and then F once no lane tracks (the previous RTL failed it and
+       the model's random beats), ``freq_share_step`` (proved), the 74 ci
+       tests of the small builds. The same shipped run on a copy of the
+       test with the rig's guard for no master (which its branch has since
+       taken) elected a master again 6,911 beats after the step and ended
+       with F at -67,108 against -67,109, but still fails on the erasures
+       of case V22: open

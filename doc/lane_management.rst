@@ -712,11 +712,16 @@ Common step and reference phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``common_step`` is registered and clamped to ±4 codes. It is the master's
-total step while the master is a candidate. Without one it is F while F is
-valid, and before F is valid it is the total step of the lowest-numbered
-tracking lane whose phase watch is armed (``watch_armed``), or of the
-lowest-numbered tracking lane when no tracking lane is armed (F when no lane
-tracks). Before the first lock every lane that acquires follows the same
+total step while the master is a candidate. Without one it is the total step
+of the lowest-numbered tracking lane whose phase watch is armed
+(``watch_armed``), or of the lowest-numbered tracking lane when no tracking
+lane is armed, and F when no lane tracks. That rule holds whether F is valid
+or not. Once F is valid it still lags a frequency step by whatever the lanes'
+integrators hold and no transfer has moved yet. When every lane lost its
+health within a few beats of a +100 ppm step in the shipped build, F had
+taken almost none of it, and a common phase run on F left every lane at
+about a code per beat until the phase watches fired and the lanes
+recentred. Before the first lock every lane that acquires follows the same
 partner, so a common phase that follows one of them keeps the others within
 their skew and their own acquisition slips of it. A common phase that stood
 still would leave every lane 2 codes further away per beat at 200 ppm until
@@ -867,13 +872,17 @@ phase_watch      ci    A steady walk alarming in the exact beat, the common
                        ``alarm_held``, ``armed`` and ``confirmed`` in every
                        beat
 freq_share       ci    Election with and without a preferred master, a master
-                       failure during a step of 2.048 codes per beat (F holds
-                       for 64 beats and then settles within 512 of the new
-                       frequency), the common phase before F is valid
-                       following an armed lane while a lower lane pulls in
-                       (that lane's watch sum stays within 16 codes), the
-                       transfer clamp and the limit of F, expiry after 8,192
-                       dark beats, and 300,000 random beats against the model
+                       failure during a step of 2.048 codes per beat (the
+                       last transfer lands in the first beat of the drop,
+                       F holds over the next 63 and then settles within 512
+                       of the new frequency), every lane losing its health
+                       while F lags a step (the common step follows the
+                       armed lane, and F once no lane tracks), the common
+                       phase before F is valid following an armed lane while
+                       a lower lane pulls in (that lane's watch sum stays
+                       within 16 codes), the transfer clamp and the limit of
+                       F, expiry after 8,192 dark beats, and 300,000 random
+                       beats against the model
 freq_share_l1    ci    The same in the 1 + 1 build, without the election case
 lane_mgr         ci    Commits and every rejection reason, repairs that are
                        accepted, refused, delayed or left to time out, an
