@@ -86,6 +86,8 @@ class HandoffRig {
   }
   // Takes `phys` down 16 beats after it becomes master
   void take_down_when_master(int phys) { next_victim_ = phys; }
+  // Prints every lane's phase against the common phase for 48 beats
+  void trace_phases(int64_t from) { trace_from_ = from; }
 
   // Register reads back to back, FREQ_STATUS seven times in eight
   void poll_for(int64_t beats) {
@@ -167,6 +169,7 @@ class HandoffRig {
   int64_t widest_step() const { return widest_step_; }
   int64_t widest_rate_x100() const { return widest_rate_x100_; }
   int64_t bad_cycles() const { return bad_cycles_; }
+  int64_t widest_phase() const { return widest_phase_; }
 
  private:
   int current_master() const {
@@ -211,8 +214,21 @@ class HandoffRig {
         bench_.fail("master moved to lane %d where the election gives lane %d (PREF_MASTER %d)", master, expected,
                     pref_);
       master_ = master;
-      if (master == next_victim_ && !down_[master]) take_down(master, now + 16);
+      if (master >= 0 && master == next_victim_ && !down_[master]) take_down(master, now + 16);
     }
+
+    // Phases against the common phase, from their values at the step
+    if (base_.empty())
+      for (int p = 0; p < cfg_.phys(); ++p) base_.push_back(bench_.pi_phase(p) - bench_.ref_phase());
+    std::string line;
+    for (int p = 0; p < cfg_.phys(); ++p) {
+      int64_t moved = bench_.pi_phase(p) - bench_.ref_phase() - base_[p];
+      if (!down_[p]) widest_phase_ = std::max<int64_t>(widest_phase_, std::llabs(moved));
+      line += " " + std::to_string(moved);
+    }
+    if (trace_from_ >= 0 && now >= trace_from_ && now < trace_from_ + 48)
+      bench_.note("lanes against the common phase since the step (codes):%s, common phase %lld", line.c_str(),
+                  (long long)bench_.ref_phase());
 
     // Surviving lanes stay up and mapped ones aligned
     for (int p = 0; p < cfg_.phys(); ++p) {
@@ -298,7 +314,8 @@ class HandoffRig {
   int pref_;
   int master_ = -1;
   int next_victim_ = -1;
-  int64_t watch_from_ = -1;
+  int64_t watch_from_ = -1, trace_from_ = -1, widest_phase_ = 0;
+  std::vector<int64_t> base_;
   std::vector<bool> down_, bad_;
   std::vector<int64_t> erased_;
   std::vector<Move> moves_;
@@ -446,6 +463,7 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   }
   fail_progress = progress();
   rig.take_down(master, fail_at);
+  rig.trace_phases(fail_at - 4);
 
   // Every handoff, then two marker periods
   size_t expected_moves = hc.timing == HandoffTiming::second ? 2 : 1;
@@ -485,13 +503,15 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
               (long long)held, (long long)resumed, (long long)rig.widest_step(), rig.widest_rate_x100() / 100.0,
               rig.reads().size(), f_end, f_target);
   std::printf("surviving logical lanes%s: %lld erased beats, %lld beats down on lm_status, %lld symbol errors "
-              "among %lld payload symbols checked on every lane, %d check failures\n",
+              "among %lld payload symbols checked on every lane, widest move of a surviving lane against the "
+              "common phase since the step %lld codes, %d check failures\n",
               lanes.c_str(), (long long)[&] {
                 int64_t sum = 0;
                 for (int l = 0; l < cfg.lanes; ++l) sum += rig.erased(l);
                 return sum;
               }(),
-              (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, bench.errors());
+              (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, (long long)rig.widest_phase(),
+              bench.errors());
 }
 
 }  // namespace ajr
