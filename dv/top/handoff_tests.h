@@ -67,6 +67,7 @@ class HandoffRig {
       : bench_(bench), cfg_(bench.cfg()), map_(map), pref_(pref) {
     down_.assign(cfg_.phys(), false);
     bad_.assign(cfg_.phys(), false);
+    alarm_noted_.assign(cfg_.phys(), false);
     erased_.assign(cfg_.lanes, 0);
     master_ = current_master();
     bench.set_monitor([this] { watch(); });
@@ -284,11 +285,15 @@ class HandoffRig {
     int p = lane_turn_;
     if (down_[p]) return;
     uint32_t status = bench_.read(reg::lane(p, reg::LANE_STATUS));
-    if (watch_from_ >= 0 && bench_.cycle() >= watch_from_ && !down_[p] &&
-        (status & (reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM | reg::ST_FAILED)) && !bad_[p]) {
-      bench_.fail("surviving lane %d shows an alarm or failure (LANE_STATUS 0x%08X)", p, status);
-      bad_[p] = true;
-    }
+    const uint32_t down_bits = reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM | reg::ST_FAILED;
+    if (watch_from_ < 0 || bench_.cycle() < watch_from_ || down_[p] || !(status & down_bits)) return;
+    if (!bad_[p]) bench_.fail("surviving lane %d shows an alarm or failure (LANE_STATUS 0x%08X)", p, status);
+    if (!alarm_noted_[p])
+      bench_.note("first LANE_STATUS of surviving lane %d with an alarm or failure: 0x%08X (phase alarm %d, "
+                  "quality alarm %d, failed %d, CDR lock %d)",
+                  p, status, int(status >> 16 & 1), int(status >> 17 & 1), int(status >> 4 & 1), int(status >> 1 & 1));
+    alarm_noted_[p] = true;
+    bad_[p] = true;
   }
 
   void take_freq(int64_t cycle, int64_t value) {
@@ -316,7 +321,7 @@ class HandoffRig {
   int next_victim_ = -1;
   int64_t watch_from_ = -1, trace_from_ = -1, widest_phase_ = 0;
   std::vector<int64_t> base_;
-  std::vector<bool> down_, bad_;
+  std::vector<bool> down_, bad_, alarm_noted_;
   std::vector<int64_t> erased_;
   std::vector<Move> moves_;
   std::vector<Read> reads_;
