@@ -227,9 +227,17 @@ class HandoffRig {
       if (!down_[p]) widest_phase_ = std::max<int64_t>(widest_phase_, std::llabs(moved));
       line += " " + std::to_string(moved);
     }
-    if (trace_from_ >= 0 && now >= trace_from_ && now < trace_from_ + 48)
-      bench_.note("lanes against the common phase since the step (codes):%s, common phase %lld", line.c_str(),
-                  (long long)bench_.ref_phase());
+    if (trace_from_ >= 0 && now >= trace_from_ && now < trace_from_ + 48) {
+      // Sampling offset of each lane from the partner's symbol centres, in codes
+      std::string offsets;
+      for (int p = 0; p < cfg_.phys(); ++p) {
+        double u = bench_.channel().sampling_position(p, now, double(bench_.pi_phase(p)), 0);
+        offsets += " " + std::to_string(int(std::lround(64.0 * (u - std::round(u)))));
+      }
+      bench_.note("lanes against the common phase since the step (codes):%s, common phase %lld, sampling offsets "
+                  "(codes):%s",
+                  line.c_str(), (long long)bench_.ref_phase(), offsets.c_str());
+    }
 
     // Surviving lanes stay up and mapped ones aligned
     for (int p = 0; p < cfg_.phys(); ++p) {
