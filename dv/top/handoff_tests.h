@@ -202,18 +202,19 @@ class HandoffRig {
     } else if (master != master_) {
       moves_.push_back({now, master_, master});
       bench_.note("master moved from physical lane %d to %d", master_, master);
-      if (master_ >= 0 && !down_[master_])
-        bench_.fail("master moved off lane %d, which the test did not take down", master_);
-      int expected = -1;
-      if (pref_ >= 0 && pref_ < cfg_.phys() && candidate(pref_)) {
-        expected = pref_;
-      } else {
-        for (int p = 0; p < cfg_.phys() && expected < 0; ++p)
-          if (candidate(p)) expected = p;
+      // QUALITY_ALARM also takes a lane out of the election but shows only in
+      // LANE_STATUS, so a lane that lm_status still shows healthy is read soon
+      // after and must show the alarm: the master left, and every lane that the
+      // election ranks above the new master
+      if (master_ >= 0 && !down_[master_]) unconfirmed_.push_back({now, master_, master_, master});
+      std::vector<int> order;
+      if (pref_ >= 0 && pref_ < cfg_.phys()) order.push_back(pref_);
+      for (int p = 0; p < cfg_.phys(); ++p)
+        if (p != pref_) order.push_back(p);
+      for (int p : order) {
+        if (p == master) break;
+        if (candidate(p) && p != master_) unconfirmed_.push_back({now, p, master_, master});
       }
-      if (master != expected)
-        bench_.fail("master moved to lane %d where the election gives lane %d (PREF_MASTER %d)", master, expected,
-                    pref_);
       master_ = master;
       if (master >= 0 && master == next_victim_ && !down_[master]) take_down(master, now + 16);
     }
@@ -266,6 +267,17 @@ class HandoffRig {
   }
 
   void poll_once() {
+    if (!unconfirmed_.empty()) {
+      Unconfirmed lane = unconfirmed_.front();
+      unconfirmed_.erase(unconfirmed_.begin());
+      uint32_t status = bench_.read(reg::lane(lane.phys, reg::LANE_STATUS));
+      if (!(status & (reg::ST_QUALITY_ALARM | reg::ST_FAILED)) && (status & reg::ST_CDR))
+        bench_.fail("master moved from lane %d to %d at cycle %lld past lane %d, which is healthy by lm_status and "
+                    "by LANE_STATUS 0x%08X read %lld beats later (PREF_MASTER %d)",
+                    lane.from, lane.to, (long long)lane.cycle, lane.phys, status,
+                    (long long)(bench_.cycle() - lane.cycle), pref_);
+      return;
+    }
     ++polls_;
     if (polls_ % 8 != 0) {
       uint32_t value = bench_.read(reg::FREQ_STATUS);
@@ -329,6 +341,11 @@ class HandoffRig {
   int next_victim_ = -1;
   int64_t watch_from_ = -1, trace_from_ = -1, widest_phase_ = 0;
   std::vector<int64_t> base_;
+  struct Unconfirmed {
+    int64_t cycle;
+    int phys, from, to;
+  };
+  std::vector<Unconfirmed> unconfirmed_;
   std::vector<bool> down_, bad_, alarm_noted_;
   std::vector<int64_t> erased_;
   std::vector<Move> moves_;
