@@ -88,7 +88,7 @@ class HandoffRig {
   // Takes `phys` down 16 beats after it becomes master
   void take_down_when_master(int phys) { next_victim_ = phys; }
   // Prints every lane's phase against the common phase for 48 beats
-  void trace_phases(int64_t from) { trace_from_ = from; }
+  void trace_phases(int64_t from) { traces_.push_back(from); }
 
   // Register reads back to back, FREQ_STATUS seven times in eight
   void poll_for(int64_t beats) {
@@ -228,7 +228,9 @@ class HandoffRig {
       if (!down_[p]) widest_phase_ = std::max<int64_t>(widest_phase_, std::llabs(moved));
       line += " " + std::to_string(moved);
     }
-    if (trace_from_ >= 0 && now >= trace_from_ && now < trace_from_ + 48) {
+    bool tracing = false;
+    for (int64_t from : traces_) tracing |= now >= from && now < from + 48;
+    if (tracing) {
       // Sampling offset of each lane from the partner's symbol centres, in codes
       std::string offsets;
       for (int p = 0; p < cfg_.phys(); ++p) {
@@ -339,8 +341,8 @@ class HandoffRig {
   int pref_;
   int master_ = -1;
   int next_victim_ = -1;
-  int64_t watch_from_ = -1, trace_from_ = -1, widest_phase_ = 0;
-  std::vector<int64_t> base_;
+  int64_t watch_from_ = -1, widest_phase_ = 0;
+  std::vector<int64_t> base_, traces_;
   struct Unconfirmed {
     int64_t cycle;
     int phys, from, to;
@@ -450,6 +452,7 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   const int64_t step_at = bench.cycle() + 20;
   bench.channel().set_frequency(args.ppm + hc.step_ppm, step_at);
   rig.arm(step_at);
+  rig.trace_phases(step_at);
   bench.note("master lane %d, %s case, %+.0f ppm step at beat %lld, F %.0f towards %.0f", master, hc.label,
              hc.step_ppm, (long long)step_at, f_start, f_target);
 
@@ -493,7 +496,7 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   }
   fail_progress = progress();
   rig.take_down(master, fail_at);
-  rig.trace_phases(fail_at - 4);
+  if (fail_at > step_at) rig.trace_phases(fail_at - 4);
 
   // Every handoff, then two marker periods
   size_t expected_moves = hc.timing == HandoffTiming::second ? 2 : 1;
