@@ -67,6 +67,7 @@ class HandoffRig {
       : bench_(bench), cfg_(bench.cfg()), map_(map), pref_(pref) {
     down_.assign(cfg_.phys(), false);
     bad_.assign(cfg_.phys(), false);
+    alarm_noted_.assign(cfg_.phys(), false);
     erased_.assign(cfg_.lanes, 0);
     master_ = current_master();
     bench.set_monitor([this] { watch(); });
@@ -86,6 +87,8 @@ class HandoffRig {
   }
   // Takes `phys` down 16 beats after it becomes master
   void take_down_when_master(int phys) { next_victim_ = phys; }
+  // Prints every lane's phase against the common phase for 48 beats
+  void trace_phases(int64_t from) { traces_.push_back(from); }
 
   // Register reads back to back, FREQ_STATUS seven times in eight
   void poll_for(int64_t beats) {
@@ -167,6 +170,7 @@ class HandoffRig {
   int64_t widest_step() const { return widest_step_; }
   int64_t widest_rate_x100() const { return widest_rate_x100_; }
   int64_t bad_cycles() const { return bad_cycles_; }
+  int64_t widest_phase() const { return widest_phase_; }
 
  private:
   int current_master() const {
@@ -198,20 +202,44 @@ class HandoffRig {
     } else if (master != master_) {
       moves_.push_back({now, master_, master});
       bench_.note("master moved from physical lane %d to %d", master_, master);
-      if (master_ >= 0 && !down_[master_])
-        bench_.fail("master moved off lane %d, which the test did not take down", master_);
-      int expected = -1;
-      if (pref_ >= 0 && pref_ < cfg_.phys() && candidate(pref_)) {
-        expected = pref_;
-      } else {
-        for (int p = 0; p < cfg_.phys() && expected < 0; ++p)
-          if (candidate(p)) expected = p;
+      // QUALITY_ALARM also takes a lane out of the election but shows only in
+      // LANE_STATUS, so a lane that lm_status still shows healthy is read soon
+      // after and must show the alarm: the master left, and every lane that the
+      // election ranks above the new master
+      if (master_ >= 0 && !down_[master_]) unconfirmed_.push_back({now, master_, master_, master});
+      std::vector<int> order;
+      if (pref_ >= 0 && pref_ < cfg_.phys()) order.push_back(pref_);
+      for (int p = 0; p < cfg_.phys(); ++p)
+        if (p != pref_) order.push_back(p);
+      for (int p : order) {
+        if (p == master) break;
+        if (candidate(p) && p != master_) unconfirmed_.push_back({now, p, master_, master});
       }
-      if (master != expected)
-        bench_.fail("master moved to lane %d where the election gives lane %d (PREF_MASTER %d)", master, expected,
-                    pref_);
       master_ = master;
-      if (master == next_victim_ && !down_[master]) take_down(master, now + 16);
+      if (master >= 0 && master == next_victim_ && !down_[master]) take_down(master, now + 16);
+    }
+
+    // Phases against the common phase, from their values at the step
+    if (base_.empty())
+      for (int p = 0; p < cfg_.phys(); ++p) base_.push_back(bench_.pi_phase(p) - bench_.ref_phase());
+    std::string line;
+    for (int p = 0; p < cfg_.phys(); ++p) {
+      int64_t moved = bench_.pi_phase(p) - bench_.ref_phase() - base_[p];
+      if (!down_[p]) widest_phase_ = std::max<int64_t>(widest_phase_, std::llabs(moved));
+      line += " " + std::to_string(moved);
+    }
+    bool tracing = false;
+    for (int64_t from : traces_) tracing |= now >= from && now < from + 48;
+    if (tracing) {
+      // Sampling offset of each lane from the partner's symbol centres, in codes
+      std::string offsets;
+      for (int p = 0; p < cfg_.phys(); ++p) {
+        double u = bench_.channel().sampling_position(p, now, double(bench_.pi_phase(p)), 0);
+        offsets += " " + std::to_string(int(std::lround(64.0 * (u - std::round(u)))));
+      }
+      bench_.note("lanes against the common phase since the step (codes):%s, common phase %lld, sampling offsets "
+                  "(codes):%s",
+                  line.c_str(), (long long)bench_.ref_phase(), offsets.c_str());
     }
 
     // Surviving lanes stay up and mapped ones aligned
@@ -241,6 +269,17 @@ class HandoffRig {
   }
 
   void poll_once() {
+    if (!unconfirmed_.empty()) {
+      Unconfirmed lane = unconfirmed_.front();
+      unconfirmed_.erase(unconfirmed_.begin());
+      uint32_t status = bench_.read(reg::lane(lane.phys, reg::LANE_STATUS));
+      if (!(status & (reg::ST_QUALITY_ALARM | reg::ST_FAILED)) && (status & reg::ST_CDR))
+        bench_.fail("master moved from lane %d to %d at cycle %lld past lane %d, which is healthy by lm_status and "
+                    "by LANE_STATUS 0x%08X read %lld beats later (PREF_MASTER %d)",
+                    lane.from, lane.to, (long long)lane.cycle, lane.phys, status,
+                    (long long)(bench_.cycle() - lane.cycle), pref_);
+      return;
+    }
     ++polls_;
     if (polls_ % 8 != 0) {
       uint32_t value = bench_.read(reg::FREQ_STATUS);
@@ -268,11 +307,15 @@ class HandoffRig {
     int p = lane_turn_;
     if (down_[p]) return;
     uint32_t status = bench_.read(reg::lane(p, reg::LANE_STATUS));
-    if (watch_from_ >= 0 && bench_.cycle() >= watch_from_ && !down_[p] &&
-        (status & (reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM | reg::ST_FAILED)) && !bad_[p]) {
-      bench_.fail("surviving lane %d shows an alarm or failure (LANE_STATUS 0x%08X)", p, status);
-      bad_[p] = true;
-    }
+    const uint32_t down_bits = reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM | reg::ST_FAILED;
+    if (watch_from_ < 0 || bench_.cycle() < watch_from_ || down_[p] || !(status & down_bits)) return;
+    if (!bad_[p]) bench_.fail("surviving lane %d shows an alarm or failure (LANE_STATUS 0x%08X)", p, status);
+    if (!alarm_noted_[p])
+      bench_.note("first LANE_STATUS of surviving lane %d with an alarm or failure: 0x%08X (phase alarm %d, "
+                  "quality alarm %d, failed %d, CDR lock %d)",
+                  p, status, int(status >> 16 & 1), int(status >> 17 & 1), int(status >> 4 & 1), int(status >> 1 & 1));
+    alarm_noted_[p] = true;
+    bad_[p] = true;
   }
 
   void take_freq(int64_t cycle, int64_t value) {
@@ -298,8 +341,14 @@ class HandoffRig {
   int pref_;
   int master_ = -1;
   int next_victim_ = -1;
-  int64_t watch_from_ = -1;
-  std::vector<bool> down_, bad_;
+  int64_t watch_from_ = -1, widest_phase_ = 0;
+  std::vector<int64_t> base_, traces_;
+  struct Unconfirmed {
+    int64_t cycle;
+    int phys, from, to;
+  };
+  std::vector<Unconfirmed> unconfirmed_;
+  std::vector<bool> down_, bad_, alarm_noted_;
   std::vector<int64_t> erased_;
   std::vector<Move> moves_;
   std::vector<Read> reads_;
@@ -403,6 +452,7 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   const int64_t step_at = bench.cycle() + 20;
   bench.channel().set_frequency(args.ppm + hc.step_ppm, step_at);
   rig.arm(step_at);
+  rig.trace_phases(step_at);
   bench.note("master lane %d, %s case, %+.0f ppm step at beat %lld, F %.0f towards %.0f", master, hc.label,
              hc.step_ppm, (long long)step_at, f_start, f_target);
 
@@ -446,6 +496,7 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   }
   fail_progress = progress();
   rig.take_down(master, fail_at);
+  if (fail_at > step_at) rig.trace_phases(fail_at - 4);
 
   // Every handoff, then two marker periods
   size_t expected_moves = hc.timing == HandoffTiming::second ? 2 : 1;
@@ -485,13 +536,15 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
               (long long)held, (long long)resumed, (long long)rig.widest_step(), rig.widest_rate_x100() / 100.0,
               rig.reads().size(), f_end, f_target);
   std::printf("surviving logical lanes%s: %lld erased beats, %lld beats down on lm_status, %lld symbol errors "
-              "among %lld payload symbols checked on every lane, %d check failures\n",
+              "among %lld payload symbols checked on every lane, widest move of a surviving lane against the "
+              "common phase since the step %lld codes, %d check failures\n",
               lanes.c_str(), (long long)[&] {
                 int64_t sum = 0;
                 for (int l = 0; l < cfg.lanes; ++l) sum += rig.erased(l);
                 return sum;
               }(),
-              (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, bench.errors());
+              (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, (long long)rig.widest_phase(),
+              bench.errors());
 }
 
 }  // namespace ajr
