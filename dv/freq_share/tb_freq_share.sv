@@ -184,7 +184,7 @@ module tb_freq_share #(
     end
   endfunction
 
-  // Before F is valid: the lowest tracking lane with a good marker, else the lowest tracking lane
+  // Without a master: the lowest tracking lane with a good marker, else the lowest tracking lane
   function automatic int followed_lane();
     for (int p = 0; p < int'(NUM_PHYS); p++) if (tracking[p] && watch_armed[p]) return p;
     for (int p = 0; p < int'(NUM_PHYS); p++) if (tracking[p]) return p;
@@ -229,8 +229,7 @@ module tb_freq_share #(
     // Common step and reference phase
     m_phase = m_phase + m_common;
     if (keep) m_common = clamp(int'($signed(step[m_master])), FOUR_CODES);
-    else if (!m_freq_valid && |tracking)
-      m_common = clamp(int'($signed(step[followed_lane()])), FOUR_CODES);
+    else if (|tracking) m_common = clamp(int'($signed(step[followed_lane()])), FOUR_CODES);
     else m_common = clamp(m_freq, FOUR_CODES);
 
     // Common frequency and expiry
@@ -434,6 +433,8 @@ module tb_freq_share #(
   task automatic case_handoff_during_step();
     int first_transfer;
     int held_freq;
+    int last_transfer;
+    int last_freq;
     $display("case: master fails during a frequency step");
     reset_all();
     set_all_freq(ONE_CODE);
@@ -454,25 +455,80 @@ module tb_freq_share #(
     set_all_freq(134218);
     beats(300);
     if (!(int'(freq) > ONE_CODE && int'(freq) < 134218)) fail("F not slewing during the step");
+
+    // Beat c, the first with the master down. Its transfer was decided in beat c - 1 and lands
+    // in F and in every lane at the edge that ends beat c. The share is clamped here, so that
+    // transfer is a full one and cannot pass as zero.
     healthy[0] = 0;
-    // The transfer of this beat was gated while lane 0 was healthy, so it still lands in F and
-    // in every lane, and the next one is the first to stop
+    last_transfer = int'(transfer);
+    last_freq = int'(freq);
+    if (last_transfer != LIMIT) fail($sformatf("transfer %0d in beat c, expected %0d", last_transfer, LIMIT));
+    for (int p = 0; p < int'(NUM_PHYS); p++)
+      if (int'($signed(lane_transfer[p])) != last_transfer) fail($sformatf("lane %0d: transfer in beat c", p));
     beat();
     held_freq = int'(freq);
-    if (transfer != 0) fail("transfer did not stop in the beat after the master failed");
+    if (held_freq != last_freq + last_transfer) fail("the transfer of beat c did not land in F");
+    if (!master_change || master != 1) fail("lane 1 not master from beat c + 1");
+
+    // Beats c + 1 to c + 63 carry no transfer, and F holds until the edge that ends beat c + 64
     for (int b = 1; b < SETTLE; b++) begin
+      if (transfer != 0) fail($sformatf("transfer in beat c + %0d", b));
+      for (int p = 0; p < int'(NUM_PHYS); p++)
+        if (lane_transfer[p] != 0) fail($sformatf("lane %0d: transfer in beat c + %0d", p, b));
       beat();
-      if (seen_transfer != 0) fail("transfer during the settle delay");
-      if (seen_freq != held_freq) fail("F moved during the settle delay");
+      if (int'(freq) != held_freq) fail($sformatf("F moved at the edge that ends beat c + %0d", b));
     end
+    if (transfer == 0) fail("no transfer from the new master in beat c + 64");
     beat();
-    if (seen_transfer == 0) fail("transfer did not resume 64 beats after the handoff");
+    if (int'(freq) == held_freq) fail("F did not move at the edge that ends beat c + 64");
     if (master != 1) fail("lane 1 should have taken over");
     beats(2000);
     if (int'(freq) < 134218 - 2 * LIMIT || int'(freq) > 134218 + 2 * LIMIT)
       fail($sformatf("F settled at %0d instead of 134218", freq));
     $display("  F settled at %0d after the handoff (target 134218)", freq);
     healthy[0] = 1;
+  endtask
+
+  // Every lane loses its health during a frequency step, before F has taken the step. Without
+  // a master the common phase must follow a tracking lane, which runs at the new frequency,
+  // rather than F, which still has the old one.
+  task automatic case_no_master_during_step();
+    int partner_step;
+    int followed;
+    $display("case: no healthy lane left while F lags a frequency step");
+    reset_all();
+    tracking = '1;
+    healthy = '1;
+    watch_armed = '0;
+    pref_master = PHYS_NONE;
+    transfer_shift = 4'd6;
+    set_all_freq(0);
+    beats(400);
+    if (!freq_valid) fail("F not valid before the step");
+
+    hand_steps = 1;
+    partner_step = -67109;
+    followed = (NUM_PHYS > 2) ? 2 : 0;
+    watch_armed[followed] = 1'b1;
+    healthy = '0;
+    for (int b = 0; b < 200; b++) begin
+      for (int p = 0; p < int'(NUM_PHYS); p++) step[p] = STEP_W'(partner_step + rand_range(-2000, 2000));
+      beat();
+      if (b >= 2 && int'(common_step) != int'($signed(step[followed])))
+        fail($sformatf("common step %0d, the followed lane stepped %0d", common_step,
+                         int'($signed(step[followed]))));
+    end
+    if (master_valid) fail("a master without a healthy lane");
+    if (!freq_valid || int'(freq) < -LIMIT * 4) fail("F moved without a master");
+
+    // With no lane tracking, F again
+    tracking = '0;
+    beats(3);
+    if (int'(common_step) != int'(freq)) fail("common step not F with no lane tracking");
+    hand_steps = 0;
+    watch_armed = '0;
+    tracking = '1;
+    healthy = '1;
   endtask
 
   task automatic case_clamp();
@@ -561,6 +617,7 @@ module tb_freq_share #(
     case_election();
     case_follow_marked();
     case_handoff_during_step();
+    case_no_master_during_step();
     case_clamp();
     case_expiry();
     case_random();
