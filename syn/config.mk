@@ -40,11 +40,6 @@ CORE_UTILIZATION_ajr_csr = 3
 CORE_UTILIZATION_ajr_eye_hist = 1.2
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATION_DEFAULT))
 
-# Units whose inputs reach registers or macros through little logic get a
-# second hold repair after the clock tree
-ifneq ($(filter $(PNR_UNIT),ajr_xbar ajr_eye_hist ajr_deskew_lane),)
-export POST_CTS_TCL = $(PNR_SYN_DIR)/layout_hold.tcl
-endif
 # The whole detector has about a million cells. Its placement is not
 # timing-driven, to save the resizer's passes during placement, because its
 # timing is repaired in the clock tree stage and again after global route.
