@@ -232,9 +232,13 @@ model:
 FLOW_MAKE := make
 PNR_UNITS ?= ajr_lane_mgr ajr_freq_share ajr_health ajr_marker ajr_cdr ajr_xbar ajr_csr \
   ajr_adapt ajr_frontend ajr_deskew_lane ajr_eye_hist ajr_mlse_block ajr_mlse ajr_ffe ajr_slicer \
-  ajr_deskew_p32_l2
-PNR_MACRO_UNITS := ajr_deskew_lane ajr_deskew_p32_l2
+  ajr_deskew_p32_l2 ajr_top_p32_l1
+PNR_MACRO_UNITS := ajr_deskew_lane ajr_deskew_p32_l2 ajr_top_p32_l1
 PNR_DIR = $(abspath $(BUILD))/pnr
+
+# The worst path of each submodule takes minutes on the one-lane top and is
+# left out of its synthesis reports
+PNR_NO_PATHS := ajr_top_p32_l1
 
 # Threads of each unit's synthesis and layout. Units run one at a time.
 PNR_CORES ?= 4
@@ -245,6 +249,13 @@ PNR_CORES ?= 4
 PNR_EQUIV_WALL ?= 1200
 PNR_EQUIV_WALL_ajr_slicer ?= 7200
 PNR_EQUIV_WALL_ajr_mlse ?= 7200
+PNR_EQUIV_WALL_ajr_top_p32_l1 ?= 7200
+
+# Memory budget in GB of the first equivalence job, none unless set. The
+# one-lane top is bounded so that its proof ends with no answer, rather than
+# taking the memory of the other jobs on the machine.
+PNR_EQUIV_RSS_GB ?=
+PNR_EQUIV_RSS_GB_ajr_top_p32_l1 ?= 16
 
 pnr: $(BUILD)/pnr/design.f
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -256,8 +267,8 @@ pnr: $(BUILD)/pnr/design.f
 	exit $$status
 
 # A unit laid out at a reduced size is a wrapper in syn/ that sets its
-# configuration.
-PNR_WRAPPERS := $(wildcard syn/*.sv)
+# configuration. The one-lane top is the build of the test benches.
+PNR_WRAPPERS := $(wildcard syn/*.sv) dv/top/builds/ajr_top_p32_l1.sv
 
 $(BUILD)/pnr/design.f: $(BUILD)/design.f $(PNR_WRAPPERS)
 	@mkdir -p $(@D)
@@ -271,7 +282,7 @@ pnr-unit: $(BUILD)/pnr/design.f
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(PNR_UNIT) files=$(BUILD)/pnr/design.f sdc=$(SYNTH_SDC) \
 	  out=$(PNR_DIR)/$(PNR_UNIT)/synth threads=$(PNR_CORES) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" keep= stages=$(PNR_DIR)/$(PNR_UNIT)/stages \
-	  > $(PNR_DIR)/$(PNR_UNIT)/synth.log 2>&1
+	  paths=$(if $(filter $(PNR_UNIT),$(PNR_NO_PATHS)),0,1) > $(PNR_DIR)/$(PNR_UNIT)/synth.log 2>&1
 	cd $(PNR_DIR)/$(PNR_UNIT) && MAKEFLAGS= $(FLOW_MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) PNR_SYN_DIR=$(abspath syn) \
 	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
@@ -279,6 +290,7 @@ pnr-unit: $(BUILD)/pnr/design.f
 	  WORK_HOME=$(PNR_DIR)/$(PNR_UNIT)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
 	EQUIV_WALL_S=$(or $(PNR_EQUIV_WALL_$(PNR_UNIT)),$(PNR_EQUIV_WALL)) \
+	  EQUIV_RSS_GB=$(or $(PNR_EQUIV_RSS_GB_$(PNR_UNIT)),$(PNR_EQUIV_RSS_GB)) \
 	  $(EQUIV) $(PNR_UNIT) $(BUILD)/pnr/design.f $(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
 	  $(PNR_DIR)/$(PNR_UNIT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v \
 	  $(PNR_DIR)/$(PNR_UNIT)/stages $(PNR_DIR)/$(PNR_UNIT)/equiv $(SLOW_LIBS) $(MACRO_LIBS)

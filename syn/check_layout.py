@@ -4,8 +4,8 @@
 Reads, for every unit laid out by make pnr (all of UNITS unless named), the
 per-corner slack and routing figures of the finished layout, the router's DRC
 count, the port delays of the final constraints, the equivalence verdict and
-the flow's time and peak memory. Prints one table, with the time and memory
-of each stage below its unit, and fails on a missing report or section, an
+the flow's time, peak memory and hold buffers. Prints one table, with the
+time and memory of each stage and of each part of the proof below its unit, and fails on a missing report or section, an
 unparsed line, a negative setup or hold slack at any corner, an unrouted net,
 a DRC violation, a port without both a minimum and a maximum delay or an
 equivalence that was not proved."""
@@ -37,6 +37,7 @@ UNITS = {
     "ajr_ffe_p32": "P = 32, 8 taps",
     "ajr_slicer_p16": "P = 16, 8 taps",
     "ajr_deskew_p32_l2": "2 + 1 lanes, P = 32",
+    "ajr_top_p32_l1": "1 + 1 lanes, P = 32",
 }
 
 
@@ -96,15 +97,18 @@ def read_lines(path, problems):
 
 
 def flow_effort(logs, problems):
-    """Wall time in minutes and peak memory in GB over the stage logs, in all and by stage"""
-    seconds, peak, stage, stages = 0.0, 0, None, []
+    """Wall time in minutes and peak memory in GB over the stage logs, in all and by stage, and the
+    hold buffers that the repairs inserted"""
+    seconds, peak, stage, stages, hold_buffers = 0.0, 0, None, [], 0
     try:
         names = sorted(name for name in os.listdir(logs) if name.endswith(".log"))
     except OSError as error:
         problems.append(f"cannot read {logs}: {error.strerror}")
-        return None, None, None, stages
+        return None, None, None, stages, None
     for name in names:
         for line in read_lines(f"{logs}/{name}", problems) or []:
+            if match := re.search(r"Inserted (\d+) hold buffers", line):
+                hold_buffers += int(match.group(1))
             match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\S* .*Peak memory: (\d+)KB", line)
             if match:
                 hours, minutes, rest, memory = match.groups()
@@ -115,8 +119,8 @@ def flow_effort(logs, problems):
                 stages.append((stage, elapsed / 60, int(memory) / 1024**2))
     if stage is None:
         problems.append(f"no stage times in {logs}")
-        return None, None, None, stages
-    return seconds / 60, peak / 1024**2, stage, stages
+        return None, None, None, stages, None
+    return seconds / 60, peak / 1024**2, stage, stages, hold_buffers
 
 
 def check_unit(folder, unit):
@@ -181,7 +185,7 @@ def check_unit(folder, unit):
         problems.append("no cell or macro count in the final metrics")
 
     # Time and peak memory of the flow's stages, and the last stage that ran
-    row["minutes"], row["peak_gb"], row["stage"], row["stages"] = flow_effort(
+    row["minutes"], row["peak_gb"], row["stage"], row["stages"], row["hold_buffers"] = flow_effort(
         f"{base}/logs/asap7/{unit}/base", problems)
 
     # Minimum and maximum delay on every port
@@ -192,12 +196,15 @@ def check_unit(folder, unit):
     # against the routed one. Both parts must be there and pass.
     lines = read_lines(f"{folder}/{unit}/equiv/verdict.txt", problems)
     exits = {}
+    row["proof"] = []
     for line in lines or []:
         match = re.fullmatch(r"equivalence (\S+) (\S+) exit (\d+) (.*)", line)
         if not match or match.group(1) != unit or match.group(2) not in EQUIVALENCE_PARTS:
             problems.append(f"unparsed line in verdict.txt: {line}")
             continue
         exits[match.group(2)] = match.group(3)
+        if effort := re.search(r", (\d+) s ([\d.]+) GB$", match.group(4)):
+            row["proof"].append(f"{match.group(2)} {effort.group(1)} s {effort.group(2)} GB")
     for part in EQUIVALENCE_PARTS:
         if part not in exits:
             problems.append(f"no verdict of the {part} part of the equivalence")
@@ -223,15 +230,16 @@ def main():
     if unknown:
         print("not in the layout check's list of units: " + " ".join(unknown))
         failed = True
-    header = ("Unit", "Size", "Cells", "Macros", "WC setup", "WC hold", "BC setup", "BC hold", "Unrouted",
-              "DRC", "Port delays", "Equivalence", "Minutes", "Peak GB", "Last stage")
+    header = ("Unit", "Size", "Cells", "Macros", "Hold buffers", "WC setup", "WC hold", "BC setup", "BC hold",
+              "Unrouted", "DRC", "Port delays", "Equivalence", "Minutes", "Peak GB", "Last stage")
     print(" | ".join(header))
     for unit in units:
         if unit not in UNITS:
             continue
         row, problems = check_unit(folder, unit)
         slack = row["slack"]
-        cells = [unit, UNITS[unit], str(row.get("cells")), str(row.get("macros"))]
+        cells = [unit, UNITS[unit], str(row.get("cells")), str(row.get("macros")),
+                 "missing" if row["hold_buffers"] is None else str(row["hold_buffers"])]
         for name in CORNERS:
             for kind in ("max", "min"):
                 value = slack.get((name, kind))
@@ -242,6 +250,8 @@ def main():
         print(" | ".join(cells))
         for stage, minutes, memory in row["stages"]:
             print(f"  {unit} stage {stage}: {minutes:.1f} min, {memory:.1f} GB")
+        for effort in row["proof"]:
+            print(f"  {unit} proof {effort}")
         for problem in problems:
             print(f"  {unit}: {problem}")
         failed = failed or bool(problems)

@@ -15,7 +15,7 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Deskew buffer macros
+# Deskew buffer macros, of the deskew units and the one-lane top
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 export MACRO_PLACE_HALO = 2 2
@@ -40,12 +40,13 @@ CORE_UTILIZATION_ajr_csr = 3
 CORE_UTILIZATION_ajr_eye_hist = 1.2
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATION_DEFAULT))
 
-# The whole detector has about a million cells. Its placement is not
-# timing-driven, to save the resizer's passes during placement, because its
-# timing is repaired in the clock tree stage and again after global route.
-# The second repair is needed. Without it, hold fell short after routing at
-# both corners (-35 ps at WC and -18 ps at BC).
-ifeq ($(PNR_UNIT),ajr_mlse)
+# The whole detector has about a million cells and the one-lane top about
+# 674,000. Their placement is not timing-driven, to save the resizer's passes
+# during placement, because timing is repaired in the clock tree stage and
+# again after global route. The second repair is needed. Without it, the
+# detector's hold fell short after routing at both corners (-35 ps at WC and
+# -18 ps at BC).
+ifneq ($(filter $(PNR_UNIT),ajr_mlse ajr_top_p32_l1),)
 export GPL_TIMING_DRIVEN = 0
 endif
 
