@@ -5,7 +5,8 @@
 # stages as hints, and the synthesized netlist against the routed one register by register. A
 # single job from the RTL to the routed timing branch at P = 160 found no answer in 20 minutes.
 # eqcheck refuses inputs in its working folder and paths through symbolic links, so the inputs
-# are copied one folder below a real folder. Exit 0 only if both jobs prove equivalence.
+# are copied one folder below a real folder. EQUIV_RSS_GB, where set, bounds the memory of the
+# first job. Exit 0 only if both jobs prove equivalence.
 set -euo pipefail
 
 top=$1
@@ -68,6 +69,9 @@ hints: ['in/st']
 report_json: 'report.json'
 budget_wall_s: ${EQUIV_WALL_S:-1200}
 EOF
+if [[ -n ${EQUIV_RSS_GB:-} ]]; then
+  echo "budget_rss_gb: $EQUIV_RSS_GB" >>"$out/synthesis/job.yaml"
+fi
 
 cat >"$out/layout/job.yaml" <<EOF
 input_paths:
@@ -87,9 +91,12 @@ result=0
 : >"$out/verdict.txt"
 for part in synthesis layout; do
   status=0
-  (cd "$out/$part" && eqcheck --config job.yaml >eqcheck.log 2>&1) || status=$?
+  (cd "$out/$part" && /usr/bin/time -o time.txt -f '%e %M' eqcheck --config job.yaml >eqcheck.log 2>&1) ||
+    status=$?
   verdict=$(grep -o 'Verdict: [A-Z-]*' "$out/$part/eqcheck.log" | tail -1 || true)
-  echo "equivalence $top $part exit $status ${verdict:-no verdict}" | tee -a "$out/verdict.txt"
+  effort=$(awk 'END { if (NF == 2) printf "%.0f s %.1f GB", $1, $2 / 1024 / 1024 }' "$out/$part/time.txt" 2>/dev/null || true)
+  echo "equivalence $top $part exit $status ${verdict:-no verdict}${effort:+, $effort}" |
+    tee -a "$out/verdict.txt"
   ((status == 0)) || result=1
 done
 exit "$result"
