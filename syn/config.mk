@@ -9,6 +9,14 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SYN_DIR)/ajr_top.sdc
 
+# A top has the ports of the interface chapter, and a unit has neighbours on
+# the same clock tree, which set its minimum port delays
+ifneq ($(filter ajr_top%,$(PNR_UNIT)),)
+export AJR_MIN_DELAYS = interface
+else
+export AJR_MIN_DELAYS = neighbours
+endif
+
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
