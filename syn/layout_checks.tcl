@@ -39,3 +39,14 @@ set channel [open $report a]
 puts $channel "nets routed $routed"
 puts $channel "nets unrouted $unrouted"
 close $channel
+
+# Clock arrival at the registers by corner, against which a unit's minimum
+# port delays count. Not read by the layout check.
+set latency_report $::env(REPORTS_DIR)/6_clock_latency.rpt
+file delete $latency_report
+foreach corner $::env(CORNERS) {
+  set channel [open $latency_report a]
+  puts $channel "corner $corner"
+  close $channel
+  report_clock_latency -corner $corner >> $latency_report
+}
