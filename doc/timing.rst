@@ -12,18 +12,54 @@ tools/.
 Constraints
 -----------
 
-Every block and every unit laid out alone has the same constraints
-(``syn/ajr_top.sdc``). All times are in picoseconds.
+Every block and every unit laid out alone has the same clock and maximum
+port delays (``syn/ajr_top.sdc``). The minimum delays differ, because a
+top's ports are those of the interface chapter while a unit's neighbours
+sit on the same clock tree. All times are in picoseconds.
 
 =========================== ============ ===================================
 Constraint                  Value (ps)   Applies to
 =========================== ============ ===================================
 Clock period                3,011.7      ``clk``
-Input delay, maximum        1,000        every input but ``clk``
-Input delay, minimum        100          every input but ``clk``
-Output delay, maximum       1,000        every output
-Output delay, minimum       -100         every output
+Input delay, maximum        1,000        every input but ``clk``, from the
+                                         ideal edge
+Output delay, maximum       1,000        every output, from the ideal edge
+Input delay, minimum        100          every input of a top but ``clk``,
+                                         from the ideal edge
+Output delay, minimum       -100         every output of a top, from the
+                                         ideal edge
+Input delay, minimum        30           every input of a unit laid out
+                                         alone but ``clk``, from the clock
+                                         at the reference register
+Output delay, minimum       -35          every output of a unit laid out
+                                         alone, from the clock at the
+                                         reference register
 =========================== ============ ===================================
+
+A unit's inputs come from registers of other units, whose clock comes from
+the same tree as its own. The launching register's clock therefore arrives
+about when the clock reaches the unit's own registers, and its output
+changes one clock-to-output later. We model that with ``-reference_pin``.
+The minimum delays of a unit count from the clock's arrival at one of its
+own registers, the first in the order of names (the reference register),
+and the value is the smallest clock-to-output of a register of the kit at
+the fast corner (32.2 ps for ``DFFHQNx1_ASAP7_75t_R``). An output must
+likewise stay until the receiving register's hold has passed, which is at
+most 34.6 ps at the fast corner. For example, in the crossbar's layout
+the clock reaches its registers 229 to 259 ps after the edge at the slow
+corner and 133 to 153 ps at the fast one (``6_clock_latency.rpt`` of
+``make pnr``), and an input counts as changing 30 ps after the reference
+register's clock at each corner. A virtual clock
+could not model this, because its latency is a single value for both
+corners, while the tree at the slow corner is over 100 ps later.
+
+The model assumes that the neighbouring registers' clock arrives with the
+unit's own, so a unit whose tree is much earlier than its neighbours' could
+still miss hold at its ports in the whole block. Two units that each meet
+their own checks are safe together, because the receiving unit's input
+check alone keeps a path between them clear of hold, and so does the
+sending unit's output check for a receiving register with the usual hold. A macro's longer hold (50 ps for the deskew buffer's SRAM) is left to
+the receiving unit's input check.
 
 Synthesis reads ``syn/ajr_synth.sdc``, which sources these and adds one
 exception: every path from ``rst_n`` is false. The reset is not buffered
@@ -217,12 +253,13 @@ places them as fakeram7 128 x 64 macros.
 Layout
 ------
 
-``make pnr`` lays the design out unit by unit. Each unit is synthesized alone
-and laid out by the stock OpenROAD flow from ``syn/config.mk`` and
-``syn/ajr_top.sdc``, with the slow corner (WC) and the fast corner (BC) both
-timed after extraction. Neither the flow nor its settings limit the size of
-a layout. The limit is the memory and time of the machine that runs it. We
-lay out one unit at a time, on four threads.
+``make pnr`` lays the design out unit by unit, and the one-lane top at
+P = 32 whole. Each unit is synthesized alone and laid out by the stock
+OpenROAD flow from ``syn/config.mk`` and ``syn/ajr_top.sdc``, with the slow
+corner (WC) and the fast corner (BC) both timed after extraction. Neither
+the flow nor its settings limit the size of a layout. The limit is the
+memory, disk and time of the machine that runs it. We lay out one unit at
+a time, on four threads.
 
 Every unit is laid out at its shipped size, and the FFE and the timing
 branch also at a reduced size, except the whole deskew buffer. With its
@@ -232,28 +269,65 @@ lanes of about 8,800 cells and 11 macros each, and the deskew lane is laid
 out alone at its shipped size. The detector is laid out whole
 (``ajr_mlse``) and as one of its ten identical sliding blocks
 (``ajr_mlse_block``), which takes a few minutes where the whole detector
-takes half an hour and 16 GB. The shipped build (20.7 million cells in
-synthesis), one lane and the one-lane top at P = 32 have no layout.
+takes half an hour and 16 GB. The one-lane top at P = 32
+(``ajr_top_p32_l1``, the build that ``make gates`` runs) is laid out whole,
+so that the paths between its units are timed after routing. The shipped
+build (20.7 million cells in synthesis) and one lane alone have no layout.
 
 The deskew lane carries the SRAM macros of the deskew buffer (eleven
 fakeram7 128 x 64 macros at P = 160), which the flow places with a halo of
 2 um. The crossbar, the register block and the eye histogram have far more
 port bits than cells (5,570, 8,901 and 13,730), so their core utilization
-is set for the pins (10%, 3% and 1.2%) rather than for the cells. In the
-crossbar most inputs feed a register through two gates, and the clock
-reaches those registers about 250 ps after the edge while an input may
-change 100 ps after it. The deskew lane's inputs reach the write data of
-its macros, which need 50 ps of hold, through one buffer. The flow's hold
-repair stops once it has added 20% more instances, so these two units and
-the eye histogram get a second hold repair with the whole budget after the
-clock tree (``syn/layout_hold.tcl``).
+is set for the pins (10%, 3% and 1.2%) rather than for the cells.
+
+A unit's minimum port delays count from the clock at its reference
+register (section Constraints). They used to count from the ideal edge, as
+the top's still do, and then an input of the crossbar looked as if it
+changed 100 ps after the edge while the clock reached its registers about
+250 ps after it. Most of the crossbar's inputs feed a register through two
+gates, so hold repair gave it 14,918 hold buffers against 16,133 cells in
+synthesis, and the crossbar, the eye histogram and the deskew lane needed
+a second hold repair after the clock tree because the flow's repair stops
+once it has added 20% more instances. With the reference register, no
+unit needs that second repair, and it is gone. The table gives the hold
+buffers that the repairs inserted in the five units with the most port
+logic, from ``make pnr`` with those units in ``PNR_UNITS``, on c15bba1
+before the change and on 778a7f5 after it. The netlists are the same in
+both runs, byte for byte, because synthesis does not read the minimum
+delays.
+
+================= ============ ============= ================= ================
+Unit              Synthesis    Hold buffers, Hold buffers,     Cells after
+                  cells        from the edge from the register layout
+================= ============ ============= ================= ================
+ajr_xbar          16,133       14,918        143               27,561
+ajr_eye_hist      12,716       1,653         131               30,606
+ajr_deskew_lane   3,136        1,977         31                5,649
+ajr_csr           11,661       4,214         307               25,824
+ajr_cdr           9,506        84            0                 11,439
+================= ============ ============= ================= ================
+
+The same run on 778a7f5 gave these figures, in ps after extraction. Every
+unit passed the layout check and both parts of its proof. The flow's
+minutes leave out synthesis and the proof, and the proof's seconds are
+those of its first part (the second took 2 s or less).
+
+================= ======== ======= ======== ======= ========== ========= =========
+Unit              WC setup WC hold BC setup BC hold Flow (min) Peak (GB) Proof (s)
+================= ======== ======= ======== ======= ========== ========= =========
+ajr_xbar          +1,306.9 +46.5   +1,674.7 +15.7   1.2        0.7       11
+ajr_eye_hist      +1,436.7 +21.4   +1,690.5 +16.0   1.0        1.3       11
+ajr_deskew_lane   +852.1   +33.7   +934.1   +20.4   0.3        0.4       2
+ajr_csr           +1,454.9 +29.6   +1,724.7 +16.1   0.9        0.9       6
+ajr_cdr           +78.0    +17.0   +1,088.4 +21.5   0.4        0.4       11
+================= ======== ======= ======== ======= ========== ========= =========
 
 The whole detector's placement is not timing-driven (``GPL_TIMING_DRIVEN =
-0`` in ``syn/config.mk``, for this unit alone). The timing-driven passes
-run the resizer over the whole block several times during global
-placement, and the flow repairs setup after the clock tree and again after
-global route in any case. A first attempt with timing-driven placement,
-on d5a3afa, was stopped for time in its clock tree stage after 52 minutes
+0`` in ``syn/config.mk``, for this unit and the one-lane top). The
+timing-driven passes run the resizer over the whole block several times
+during global placement, and the flow repairs setup after the clock tree
+and again after global route in any case. A first attempt with
+timing-driven placement, on d5a3afa, was stopped for time in its clock tree stage after 52 minutes
 on a busy machine. A run on eab9d29 without the repair after global route
 (``SKIP_INCREMENTAL_REPAIR``) was routed in 14.6 minutes of flow but
 missed hold at both corners (-35.0 ps at WC and -18.4 ps at BC), so that
@@ -261,6 +335,58 @@ repair stays. In the run that passes, it found 12,472 end points short of
 hold, and the two hold repairs added 174,378 buffers, most of the growth
 from 987,490 cells in synthesis to 1,250,676. The first part of its proof,
 not the router, sets the peak of the run (15.5 GB).
+
+One-lane top
+~~~~~~~~~~~~
+
+``make pnr-unit PNR_UNIT=ajr_top_p32_l1`` synthesizes the one-lane top
+whole and lays it out in one piece, with its six deskew macros. Its ports
+are the block's ports, so they keep the minimum delays of the interface
+chapter, from the ideal edge. Its placement is not timing-driven, as for
+the whole detector, and the first part of its proof may take 7,200 s and
+16 GB (``PNR_EQUIV_WALL`` and ``PNR_EQUIV_RSS_GB`` in the Makefile). The
+flow reads the same ``syn/config.mk`` as the units, at the utilization of
+a unit with macros (30%).
+
+The run below was made on cc185b6, whose RTL is that of c15bba1, and
+checked by ``syn/check_layout.py``. The top came to 964,525 cells with
+97,027 registers in synthesis, which timed it at -283.3 ps before repair,
+and to 1,073,804 cells after layout. That is more than the 674,307 cells
+that ``make gates`` gave on 0bff786. The RTL has changed since then, and we
+did not trace the growth.
+
+=============================== ===========================================
+Figure                          Value
+=============================== ===========================================
+Setup slack, WC / BC            +270.3 ps / +1,237.9 ps
+Hold slack, WC / BC             +39.0 ps / +11.8 ps
+Unrouted nets, router DRC       0, 0
+Clock arrival at the registers  447 to 510 ps at WC, 270 to 319 ps at BC
+Hold buffers                    35,845 (18,346 after the clock tree and
+                                17,499 after global route)
+Flow                            17.9 minutes, peak 10.3 GB in detailed
+                                route
+Synthesis                       207 s of CPU time, peak 6.2 GB
+Proof, RTL to synthesis         no answer (exit 2) after 849 s at 7.6 GB,
+                                see below
+Proof, synthesis to layout      passed in 19 s at 1.9 GB
+=============================== ===========================================
+
+The first part of the proof ended without an answer. It named the second
+stage of the top's reset synchronizer (``u_top.u_reset_sync.sync_q[1]``),
+which drives the clear of every register, as a control register with no
+partner of its own in the reference, and its report says that its hints
+had failed for want of disk space, because the disk of the machine was full
+at that time. The layout check therefore fails on the top. A second run of
+the same job, with space on the disk, had not ended when this was written.
+
+The clock arrival comes from ``6_clock_latency.rpt``, which the flow's
+final hook writes. Every path between the units of the lane and the
+shared units is timed here after routing at both corners, at P = 32 and
+with one lane. The top's inputs count from the ideal edge while its tree
+reaches the registers 447 ps or more after it at WC, so a share of the
+hold buffers serves the port paths. We did not measure how the 35,845
+buffers divide between port paths and paths between registers.
 
 Equivalence
 ~~~~~~~~~~~
@@ -309,7 +435,12 @@ differs from that of a0fd7c1 only in the lane, the top, the timing branch and
 one constant of the package that these units do not read. Each of these
 units was synthesized again on a0fd7c1 with the settings of ``make
 pnr-unit``, and every netlist was the same, byte for byte, as the one that
-was laid out. The flow's minutes leave out synthesis and the proof.
+was laid out. The flow's minutes leave out synthesis and the proof. These
+rows were laid out with every minimum port delay counted from the ideal
+edge, and the second hold repair on the crossbar, the eye histogram and
+the deskew lane. The five units of the hold table above and the one-lane
+top were laid out again with the present constraints, and the other units
+were not.
 
 ================= =================== ========= ====== ======== ======= ======== ======= ======== === ========== =========
 Unit              Size                Cells     Macros WC setup WC hold BC setup BC hold Unrouted DRC Flow (min) Peak (GB)
@@ -424,17 +555,25 @@ Known limits
   by up to the margin on those paths. They are sized to the spread of the
   draws seen so far, and a new draw can still take a unit without a margin
   under zero.
-* The unit layouts keep the uniform 1.0 ns port delays, so the signals that
-  the design chapter lists with shares are timed end to end only by the
-  synthesis of the whole top, where a path across the lane's border is
-  timed against synthesis's estimate of that border.
+* The unit layouts keep the uniform 1.0 ns maximum port delays, so the
+  signals that the design chapter lists with shares are timed end to end
+  only by the synthesis of the whole top and by the layout of the one-lane
+  top at P = 32. The shipped build's paths across the lane's border are
+  timed against synthesis's estimate of the border.
+* A unit's minimum port delays count from the clock at one of its own
+  registers, which assumes that the neighbouring units' registers get
+  their clock at about the same time. Within a unit the arrival spreads by
+  the tree's skew (30 ps at WC in the crossbar, 79 ps in the one-lane top),
+  and the reference register may sit anywhere in that spread. Only the
+  layout of a whole block checks the paths between units.
 * The health monitor synthesized alone missed the clock at the closed-eye
   limit when last run alone, on an earlier commit, because its thresholds
   are then ports with the full input delay. In the lane they come from
   registers, and ``make synth`` gives it +418 ps.
-* No whole block is laid out, not even the smallest top, so no layout
-  covers a path between units. The whole deskew buffer is laid out at the
-  size of the two-lane build.
+* The only whole block laid out is the one-lane top at P = 32, so no
+  layout covers the shipped build's paths between lanes and shared units
+  at P = 160. The whole deskew buffer is laid out at the size of the
+  two-lane build.
 * The first part of the timing branch's proof peaks at 19.1 GB, and the
   whole detector's at 15.5 GB, with no memory budget, so ``make pnr`` needs
   about 20 GB free.
