@@ -9,13 +9,21 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SYN_DIR)/ajr_top.sdc
 
+# A top has the ports of the interface chapter, and a unit has neighbours on
+# the same clock tree, which set its minimum port delays
+ifneq ($(filter ajr_top%,$(PNR_UNIT)),)
+export AJR_MIN_DELAYS = interface
+else
+export AJR_MIN_DELAYS = neighbours
+endif
+
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Deskew buffer macros
+# Deskew buffer macros, of the deskew units and the one-lane top
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 export MACRO_PLACE_HALO = 2 2
@@ -40,17 +48,13 @@ CORE_UTILIZATION_ajr_csr = 3
 CORE_UTILIZATION_ajr_eye_hist = 1.2
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATION_DEFAULT))
 
-# Units whose inputs reach registers or macros through little logic get a
-# second hold repair after the clock tree
-ifneq ($(filter $(PNR_UNIT),ajr_xbar ajr_eye_hist ajr_deskew_lane),)
-export POST_CTS_TCL = $(PNR_SYN_DIR)/layout_hold.tcl
-endif
-# The whole detector has about a million cells. Its placement is not
-# timing-driven, to save the resizer's passes during placement, because its
-# timing is repaired in the clock tree stage and again after global route.
-# The second repair is needed. Without it, hold fell short after routing at
-# both corners (-35 ps at WC and -18 ps at BC).
-ifeq ($(PNR_UNIT),ajr_mlse)
+# The whole detector has about a million cells and the one-lane top about
+# 674,000. Their placement is not timing-driven, to save the resizer's passes
+# during placement, because timing is repaired in the clock tree stage and
+# again after global route. The second repair is needed. Without it, the
+# detector's hold fell short after routing at both corners (-35 ps at WC and
+# -18 ps at BC).
+ifneq ($(filter $(PNR_UNIT),ajr_mlse ajr_top_p32_l1),)
 export GPL_TIMING_DRIVEN = 0
 endif
 
