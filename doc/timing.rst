@@ -367,18 +367,24 @@ Hold buffers                    35,845 (18,346 after the clock tree and
 Flow                            17.9 minutes, peak 10.3 GB in detailed
                                 route
 Synthesis                       207 s of CPU time, peak 6.2 GB
-Proof, RTL to synthesis         no answer (exit 2) after 849 s at 7.6 GB,
-                                see below
-Proof, synthesis to layout      passed in 19 s at 1.9 GB
+Proof, RTL to synthesis         no answer (exit 2) in two runs, of 849 s
+                                at 7.6 GB and 1,965 s at 7.9 GB
+Proof, synthesis to layout      passed, in 19 s and 22 s at 1.9 GB
 =============================== ===========================================
 
-The first part of the proof ended without an answer. It named the second
-stage of the top's reset synchronizer (``u_top.u_reset_sync.sync_q[1]``),
-which drives the clear of every register, as a control register with no
-partner of its own in the reference, and its report says that its hints
-had failed for want of disk space, because the disk of the machine was full
-at that time. The layout check therefore fails on the top. A second run of
-the same job, with space on the disk, had not ended when this was written.
+The first part of the proof ended without an answer in both runs, with
+the same reason. It named the second stage of the top's reset
+synchronizer (``u_top.u_reset_sync.sync_q[1]``), whose output clears
+every register of the top, as a control register with no partner of its
+own in the reference, and it compared no point. In the reference the
+synchronizer is one two-bit register, and we take that to be why no
+single bit pairs with it, but we have not confirmed it. The first run's
+hints had also failed for want of disk space, because the machine's disk
+was full at that moment, and the second run, with space, ended the same
+way. The layout check therefore fails on the top. The units have no
+synchronizer and pass. We did not try the job with the control rule off,
+which would leave pulses on the clears unchecked, nor a reference with
+the synchronizer written bit by bit.
 
 The clock arrival comes from ``6_clock_latency.rpt``, which the flow's
 final hook writes. Every path between the units of the lane and the
@@ -574,6 +580,11 @@ Known limits
   layout covers the shipped build's paths between lanes and shared units
   at P = 160. The whole deskew buffer is laid out at the size of the
   two-lane build.
+* The one-lane top's routed netlist is proved equal to its synthesized
+  netlist, but the proof from its RTL to that netlist has not passed (see
+  "One-lane top"). Its flow left about 23 GB of databases in
+  ``build/pnr``, so ``make pnr`` needs that much free disk beside the
+  units.
 * The first part of the timing branch's proof peaks at 19.1 GB, and the
   whole detector's at 15.5 GB, with no memory budget, so ``make pnr`` needs
   about 20 GB free.
