@@ -68,7 +68,7 @@ module ajr_slicer #(
   // Values stage: the FFE's sum of products, rounded to whole LSBs
   localparam int unsigned PROD_W = FE_W + TAP_W;
   localparam int unsigned ACC_W = PROD_W + 4;
-  localparam int unsigned SAMPLE_COPIES = 2;
+  localparam int unsigned SAMPLE_COPIES = 4;
 
   typedef logic [1:0] level_t;
   typedef logic signed [FE_W-1:0] sample_t;
@@ -242,8 +242,9 @@ module ajr_slicer #(
     end
   end
 
-  // Each sample feeds the products of about ten values, so the newer and the older half of every
-  // chain read their own copy
+  // Each sample feeds the products of about ten values, and synthesis recodes it once for all of
+  // them, so every value of a chain reads its own copy. With two copies the recoding's fan-out
+  // left the values stage 257 ps short of the clock before repair, and with four 123 ps.
   for (genvar s = 0; s < SAMPLE_COPIES; s++) begin : g_sample_copy
     (* keep *)
     always_ff @(posedge clk) begin
