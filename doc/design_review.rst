@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T18. C1 is a change of clock recovery made after its S-curve and its late
+to T19. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
@@ -1061,3 +1061,46 @@ so.
        synth-repeat`` of the shipped build on a0fd7c1 gives the branch
        -48 ps in both runs, and the layout estimate misses by 32 ps at the
        lane's border from ``good_q`` into ``lane_stat``: open
+   * - T19
+     - The timing branch at P = 160 came to 944,712 cells in the layout's
+       synthesis (1,108,856 after layout, 47,906 registers), 3.5 times the
+       FFE's 267,051 in the same step, though it equalizes only 128 of the
+       160 symbols. Each value summed 84 rows of t · G of about 18 bits in
+       a carry-save tree, every position ran the four passes for all three
+       pulse models, and twelve register copies of every value and a copy
+       of all three models' constants at every position were loaded in
+       every beat.
+     - Medium
+     - The input stage corrects the samples as the front end does and
+       registers them, so the values stage forms the FFE's sum of 8-bit
+       products from registers, and each value is the FFE's output bit for
+       bit (before, it could differ by about one LSB). Every position
+       decides with the chosen model, whose levels and thresholds the
+       values stage loads with a choice registered one cycle ahead, and
+       only eight positions (all of them at P = 32) run all three models
+       and give the fits. The model choice keeps its delay, and the round
+       trip stays at 5 beats. Each value of a chain reads its own copy of
+       the samples, and each position its own copy of the taps. The branch
+       comes to 448,845 cells and 30,465 registers in the same step (with
+       two sample copies; four add about 2,000 cells), still about 1.7
+       times the FFE, because the values alone repeat about
+       80% of the FFE's arithmetic. Costs formed after the decision would
+       save a further 70,000 cells but miss the clock by 165 ps at ``pd``,
+       and four fitted positions or a chain of three symbols lost loop
+       results (front-end chapter, section "Synthesis").
+     - ``slicer_*`` (values by the FFE's rule, decisions, errors and the
+       choice against the testbench's model, which fits the models on the
+       same eight positions; a copy of the RTL whose one-model positions
+       loaded the target's levels for the late model failed
+       ``slicer_p160_t12`` on the model and on the RTL's new assertion, and
+       one with the rounding constant halved failed ``slicer_p32_t8``), the
+       ci timing-loop tests and the long timing-loop suite (figures in the
+       front-end chapter, section "Timing branch"), ``lane_*``, and the
+       58 ``top_*`` ci tests of the small builds, of which 53 pass, four
+       fail as their listed known issues and ``top_pulse_soft_reset``
+       fails. Open. The FFE's size is not reached. Alone at P = 160 with
+       the shipped build's 150 ps margin on ``pd``, the decision stage
+       misses the clock before repair by 27 ps (+37 ps before) and the
+       values stage by 123 ps (met before). In ``top_pulse_soft_reset``,
+       at its seed 61, the spare lane, which no shot touches, lost its
+       marker lock once (front-end chapter, section "Known limits").
