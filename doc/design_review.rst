@@ -1081,9 +1081,8 @@ so.
        and give the fits. The model choice keeps its delay, and the round
        trip stays at 5 beats. Each value of a chain reads its own copy of
        the samples, and each position its own copy of the taps. The branch
-       comes to 448,845 cells and 30,465 registers in the same step (with
-       two sample copies; four add about 2,000 cells), still about 1.7
-       times the FFE, because the values alone repeat about
+       comes to 450,366 cells and 33,153 registers in the same step,
+       still about 1.7 times the FFE, because the values alone repeat about
        80% of the FFE's arithmetic. Costs formed after the decision would
        save a further 70,000 cells but miss the clock by 165 ps at ``pd``,
        and four fitted positions or a chain of three symbols lost loop

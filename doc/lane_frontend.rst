@@ -447,13 +447,12 @@ synthesis step of ``make pnr-unit PNR_UNIT=ajr_slicer`` (its script,
 libraries, dont-use list and empty keep, four threads), and the FFE in the
 same way on the same commit. The stages' slack comes from a second run with
 ``tools/synth_groups.tcl`` and a margin file that gives ``pd`` the shipped
-build's 150 ps (one line, ``150 pd*``). The runs were made on commit 51d6929,
-whose input stage kept two copies of the samples, and the run with the
-margin again on the text of d474bbb, which keeps four and differs from it
-in nothing else but a comment. The table gives them beside the branch
-before this change (case T19 of the design review): its first row comes
-from the same step on c15bba1, and the row with the margin is the one that
-case T18 gives.
+build's 150 ps (one line, ``150 pd*``). The runs were made on commit d474bbb,
+and on 51d6929, whose input stage kept two copies of the samples and differs
+from it in nothing else. The table gives them beside the branch before this
+change (case T19 of the design review): its first row comes from the same
+step on c15bba1, and the row with the margin is the one that case T18 gives.
+The FFE gave the same figures on all three commits.
 
 =========================== ======= ========= ========= ============ ============
 Unit                        Sample  Cells     Registers Values stage Decision
@@ -463,13 +462,11 @@ Unit                        Sample  Cells     Registers Values stage Decision
 ajr_ffe                     n/a     267,051   30,812    n/a          n/a
 ajr_slicer before           n/a     944,712   47,906    met          -27
 ajr_slicer before, margin   n/a     945,836   48,122    met          +37
-ajr_slicer                  2       448,845   30,465    n/a          n/a
-ajr_slicer, margin          2       449,474   30,683    -257         -20
+ajr_slicer                  4       450,366   33,153    -66          -81
 ajr_slicer, margin          4       451,454   33,371    -123         -27
+ajr_slicer                  2       448,845   30,465    -194         n/a
+ajr_slicer, margin          2       449,474   30,683    -257         -20
 =========================== ======= ========= ========= ============ ============
-
-The run without the margin was not repeated with four copies, which add
-2,688 registers and about 2,000 cells in the runs with the margin.
 
 So the branch has come down to about half its size, but it is still about
 1.7 times the FFE, and neither of its last two stages meets the clock before
@@ -608,9 +605,9 @@ Known limits
   time at a noise of 4.2 LSB, where a slicer with exact feedback would be
   wrong about 1e-4 of the time. Clock recovery, LMS and the health monitor
   must tolerate that.
-* The timing branch at P = 160 has 448,845 cells in the synthesis step of
-  ``make pnr-unit`` (with two sample copies, section "Synthesis"), against
-  the FFE's 267,051, so it does not reach the
+* The timing branch at P = 160 has 450,366 cells and 33,153 registers in the
+  synthesis step of ``make pnr-unit``, against the FFE's 267,051 and 30,812,
+  so it does not reach the
   FFE's size. The values alone repeat about 80% of the FFE's arithmetic, and
   every position still runs the four decision-feedback passes of one model.
 * Alone at P = 160, with the shipped build's 150 ps margin on ``pd``, the
