@@ -1091,10 +1091,12 @@ so.
        through five noise bursts, one marker written during a drop and one
        117 cycles after it, good state as the text gives it in every beat,
        no wrong beat left good), ``top_step_marker``, ``top_step_sweep``,
-       ``top_phase_step_quarter`` and ``_low_snr`` and the other ci tests of
-       the 2 + 1 build. Before the wait was added, the step runs on the
-       four-lane and shipped builds passed (shipped, 26 dB: 2,566 and 2,052
-       beats erased, no marker lock drop): they were not run again
+       ``top_quarter_step_aimed`` (16 shots aimed around a marker word,
+       spans of 4,138 to 4,223 payload beats), ``top_phase_step_quarter``
+       and ``_low_snr`` with the rest of the ci suite, ``_l4`` and
+       ``_low_snr_l4`` (spans 2,566 and 2,050, 561 and 4,140), and on the
+       shipped build ``_shipped`` and ``_low_snr_shipped`` (2,566 and 2,049,
+       561 and 4,139), every step with no marker lock drop
    * - H8
      - With quality hold, a lane whose signal has degraded for good (at
        17.5 dB, for example) keeps its CDR lock and marker lock and is held
@@ -1111,8 +1113,9 @@ so.
        count, beats without CDR lock, an acquiring lane, a zero limit,
        recovery), ``lane_p32_quality_limit`` (failed exactly 300 cycles after
        the hold began, recovery after the hold), ``csr_header`` (register,
-       reset value, field and status bit). No top-level run of a repair
-       started by the limit was made here
+       reset value, field and status bit), ``top_quality_limit`` (16 dB,
+       failed after about 12,282 held cycles and repaired onto the spare),
+       ``_17db``, ``_master`` and ``_spare``
    * - H9
      - Writing ``CLOSED_THRESH`` from zero fired the closed-eye check for
        one beat on any traffic: the check's enable took the new value a
@@ -1127,7 +1130,8 @@ so.
        and to another value under quiet traffic with no drop or failure,
        and the model checks ``quality_ok`` in every cycle; on a copy with
        the old enable the write from zero to 20 fails, as do the
-       closed-eye and error-energy cases)
+       closed-eye and error-energy cases), ``top_threshold_writes_closed``
+       and the other threshold-write tests
    * - H10
      - A change of the MSE window under traffic failed every lane: the
        running window went on with the new length, so a window shortened
@@ -1144,4 +1148,5 @@ so.
      - ``health``, ``health_k8`` (the model restarts the window on every
        change, and a case changes it between 4, 1,024 and 16 beats in mid
        window under traffic with ``HEALTH_MSE`` at 64, with no failure;
-       the RTL without the restart fails the model at the first change)
+       the RTL without the restart fails the model at the first change),
+       ``top_threshold_writes_window_tight``
