@@ -760,6 +760,19 @@ top_quality_limit_spare                     ``QUALITY_LIMIT`` at 1,024 (``_17db`
                                             about three quarters wrong), because the channel
                                             alone leaves some wrong symbols at these SNRs, and the
                                             other lanes are strict
+top_quality_count,                  ci      With repair off and ``QUALITY_LIMIT`` at 2,048, a
+top_quality_count_off                       payload lane that is not the master drops to 16 dB,
+                                            must be failed by the limit with ``QUALITY_TIMEOUT``,
+                                            and must read recovered within six marker periods of
+                                            its noise going back to 26 dB. It is then degraded
+                                            again at once. Its count survives the failure and the
+                                            recovery, so unless it has read good for a whole
+                                            marker period by then, ``lm_status`` must show it
+                                            failed within 8 cycles of the first read that shows
+                                            the new hold. In ``_off`` ``QUALITY_LIMIT`` is zero and
+                                            the lane at 16 dB must never fail or lose its marker
+                                            lock while it is held for more than twice the default
+                                            limit, and must leave clean once its noise is back
 top_glitch_repair,                  ci,     With ``REPAIR_EN`` set, ``adc_valid`` low for one cycle
 top_glitch_repair_l4                long    at a random beat phase on a payload lane that is not
                                     (l4)    the master, then on the master (or logical lane 0 when
@@ -800,18 +813,18 @@ top_threshold_writes_quality                times the lanes' MSE at 26 dB (``_wi
                                             down
 top_quarter_step_aimed              ci      Quarter-UI steps of a payload lane that is not the
                                             master, alternately +0.25 and -0.25 UI, each with its
-                                            first stepped ADC word at -2, 0, 2, 8, 20, 36, 44, 52,
-                                            80, -1, 1, 4, 30, 40, 48 and 64 words from the word
-                                            that carries the first symbol of one of the lane's
-                                            markers, three marker periods apart. The offsets span
-                                            the 41 beats from an ADC word to its beat in the deskew
+                                            first stepped ADC word at -2, 0, 2, 8, 20, 44, -1, 1,
+                                            4, 30, 40 and 64 words from the word that carries the
+                                            first symbol of one of the lane's markers, and each
+                                            shot three marker periods long. The offsets span the
+                                            41 beats from an ADC word to its beat in the deskew
                                             buffer, so a hold that ended at the marker before the
                                             step would let stepped beats through. Each shot: marker
                                             lock kept on ``lm_status``, the erased payload span at
                                             most MARKER_PERIOD + 256 beats, ``LANE_STATUS`` locked,
-                                            aligned and good without an alarm two marker periods
-                                            on, a clean lane at the end, the strict scoreboard
-                                            throughout, and no other lane erased
+                                            aligned and good without an alarm 1,000 beats before
+                                            the shot ends, a clean lane at the end, the strict
+                                            scoreboard throughout, and no other lane erased
 top_signal_detect                   ci      With repair off, ``adc_valid`` low for 1, 2, 3, 7, 1
                                             and 1 cycles on a payload lane, the master, the spare,
                                             the payload lane, the master and the spare, each once
