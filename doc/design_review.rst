@@ -1117,8 +1117,10 @@ so.
        F lags a step and checks that the common step follows the armed
        lane and then F once no lane tracks (the previous RTL failed it and
        the model's random beats), ``freq_share_step`` (proved), the 74 ci
-       tests of the small builds. The same shipped run on a copy of the
-       test with the rig's guard for no master (which its branch has since
-       taken) elected a master again 6,911 beats after the step and ended
-       with F at -67,108 against -67,109, but still fails on the erasures
-       of case V22: open
+       tests of the small builds and the 16 ci ``top_handoff_*`` tests.
+       ``top_handoff_middle_low_snr_shipped`` (``make test-long``) now
+       elects a master again 6,911 beats after the step, ends with F at
+       -67,159 against -67,109 and keeps every surviving lane within 11
+       codes of the common phase, and ``top_handoff_start_shipped`` (26 dB)
+       comes back at the same beat. Both still fail on the erasures of case
+       V22: open
