@@ -575,10 +575,15 @@ From the step to the end, two marker periods after the last handoff, the
 test checks in every cycle that each surviving lane shows signal detect,
 CDR lock and marker lock on ``lm_status`` and is not failed (a mapped lane
 must also be aligned), and that no surviving logical lane is erased. Every
-move of the master flag must leave a lane that the test took down, for the
-lane that the election gives: ``PREF_MASTER`` if it is healthy, or else the
-lowest-numbered healthy lane. The scoreboard is strict at 26 dB and counts
-symbol errors at 19.45 dB, as in the jitter tests.
+move of the master flag must go to the lane that the election gives:
+``PREF_MASTER`` if it is healthy, or else the lowest-numbered healthy lane.
+A quality alarm also takes a lane out of the election but shows only in
+``LANE_STATUS``, so when the flag leaves a lane that the test did not take
+down, or passes over a lane that ``lm_status`` shows CDR-locked and not
+failed, the test reads that lane's ``LANE_STATUS`` at once and fails unless
+it shows the quality alarm, a failure or no CDR lock. The scoreboard is
+strict at 26 dB and counts symbol errors at 19.45 dB, as in the jitter
+tests.
 
 F is read from ``FREQ_STATUS`` in back-to-back APB reads, one every three
 beats. Every eighth read is ``MASTER_STATUS`` instead, which must show F
@@ -596,6 +601,10 @@ on F:
   drop, as the new master's transfer starts.
 * At the end F lies within 5 % of the way, plus 512, of -δ·P·64·2^16 for
   the new offset δ (-67,109 at +100 ppm and P = 160, -13,422 at P = 32).
+
+For 48 beats from the step and from the master's failure the log gives,
+beat by beat, each lane's move against the common phase since the step and
+its sampling offset from the partner's symbol centres, both in codes.
 
 Short soft resets and signal-detect glitches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
