@@ -273,11 +273,18 @@ class HandoffRig {
       Unconfirmed lane = unconfirmed_.front();
       unconfirmed_.erase(unconfirmed_.begin());
       uint32_t status = bench_.read(reg::lane(lane.phys, reg::LANE_STATUS));
-      if (!(status & (reg::ST_QUALITY_ALARM | reg::ST_FAILED)) && (status & reg::ST_CDR))
+      bool healthy = !(status & (reg::ST_QUALITY_ALARM | reg::ST_FAILED)) && (status & reg::ST_CDR);
+      if (healthy && lane.master_status >= 0 && !idle_reported_) {
+        bench_.fail("MASTER_STATUS 0x%08X at cycle %lld shows no master or F not valid, while lane %d is healthy "
+                    "by lm_status and by LANE_STATUS 0x%08X",
+                    uint32_t(lane.master_status), (long long)lane.cycle, lane.phys, status);
+        idle_reported_ = true;
+      } else if (healthy && lane.master_status < 0) {
         bench_.fail("master moved from lane %d to %d at cycle %lld past lane %d, which is healthy by lm_status and "
                     "by LANE_STATUS 0x%08X read %lld beats later (PREF_MASTER %d)",
                     lane.from, lane.to, (long long)lane.cycle, lane.phys, status,
                     (long long)(bench_.cycle() - lane.cycle), pref_);
+      }
       return;
     }
     ++polls_;
@@ -287,14 +294,12 @@ class HandoffRig {
       return;
     }
     if ((polls_ / 8) % 2 == 1) {
+      // No master, or F cleared, is right only while no lane is healthy, so
+      // every lane that lm_status shows healthy is read for its quality alarm
       uint32_t status = bench_.read(reg::MASTER_STATUS);
-      if (!(status & 0x20) && !f_invalid_) {
-        bench_.fail("F not valid while lanes are healthy (MASTER_STATUS 0x%08X)", status);
-        f_invalid_ = true;
-      }
-      if (!(status & 0x10) && !no_master_) {
-        bench_.fail("no master while lanes are healthy (MASTER_STATUS 0x%08X)", status);
-        no_master_ = true;
+      if ((status & 0x30) != 0x30 && watch_from_ >= 0 && bench_.cycle() >= watch_from_) {
+        for (int p = 0; p < cfg_.phys(); ++p)
+          if (candidate(p)) unconfirmed_.push_back({bench_.cycle(), p, -1, -1, status});
       }
       return;
     }
@@ -346,6 +351,7 @@ class HandoffRig {
   struct Unconfirmed {
     int64_t cycle;
     int phys, from, to;
+    int64_t master_status = -1;  // the MASTER_STATUS read that raised the check, or -1 for a move
   };
   std::vector<Unconfirmed> unconfirmed_;
   std::vector<bool> down_, bad_, alarm_noted_;
@@ -356,7 +362,7 @@ class HandoffRig {
   int lane_turn_ = 0;
   int64_t widest_step_ = 0, widest_rate_x100_ = 0, bad_cycles_ = 0;
   int clamp_failures_ = 0;
-  bool two_masters_ = false, f_invalid_ = false, no_master_ = false, beyond_ = false;
+  bool two_masters_ = false, idle_reported_ = false, beyond_ = false;
 };
 
 // Waits until every lane is CDR- and marker-locked and no logical lane has
