@@ -500,7 +500,13 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
       break;
     }
   }
+  // The lane that holds the role now falls, which is the first master
+  // unless something before the failure has moved the role
   fail_progress = progress();
+  if (rig.master() >= 0 && rig.master() != master) {
+    bench.note("master is lane %d, not %d, when it is taken down", rig.master(), master);
+    master = rig.master();
+  }
   rig.take_down(master, fail_at);
   if (fail_at > step_at) rig.trace_phases(fail_at - 4);
 
@@ -522,8 +528,8 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   // Report
   std::string moves;
   for (const auto& move : rig.moves())
-    moves += " " + std::to_string(move.from) + "->" + std::to_string(move.to) + " at +" +
-             std::to_string(move.cycle - fail_at);
+    moves += " " + std::to_string(move.from) + "->" + std::to_string(move.to) + " at " +
+             (move.cycle >= fail_at ? "+" : "") + std::to_string(move.cycle - fail_at);
   int64_t wrong = 0, checked = bench.symbols_checked() - all_checked0;
   std::string lanes;
   for (int l = 0; l < cfg.lanes; ++l) {
