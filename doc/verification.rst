@@ -283,7 +283,7 @@ _low_snr_l4, _low_snr_shipped                   (``_low_snr``) on the 2 + 1, fou
                                                 and locked, aligned and good without an alarm at
                                                 its end, and its erased payload beats, from the
                                                 first to the last with the marker beats left out,
-                                                must span at most MARKER_PERIOD + 256. The low-SNR
+                                                must span at most MARKER_PERIOD + 384. The low-SNR
                                                 runs are brought up at 26 dB and count symbol
                                                 errors, failing a word with more than a quarter of
                                                 its symbols wrong or more than 32 wrong symbols in
@@ -882,7 +882,7 @@ top_quarter_step_aimed              ci      Quarter-UI steps of a payload lane t
                                             buffer, so a hold that ended at the marker before the
                                             step would let stepped beats through. Each shot: marker
                                             lock kept on ``lm_status``, the erased payload span at
-                                            most MARKER_PERIOD + 256 beats, ``LANE_STATUS`` locked,
+                                            most MARKER_PERIOD + 384 beats, ``LANE_STATUS`` locked,
                                             aligned and good without an alarm 1,000 beats before
                                             the shot ends, a clean lane at the end, the strict
                                             scoreboard throughout, and no other lane erased

@@ -667,7 +667,7 @@ void test_threshold_writes(Bench<Dut>& bench, const TestArgs& args) {
 // written after the event but whose word came before the step, so the
 // offsets run from just before the marker's word to past the data path of
 // 41 beats. Each shot: marker lock kept on lm_status, the erased payload
-// span at most MARKER_PERIOD + 256 beats, the lane good again 1,000 beats
+// span at most MARKER_PERIOD + 384 beats, the lane good again 1,000 beats
 // before the shot ends three marker periods after the step, the strict
 // scoreboard throughout and no other lane erased.
 template <class Dut>
@@ -734,11 +734,11 @@ void test_quarter_step_aimed(Bench<Dut>& bench, const TestArgs&) {
                "1,000 beats before the end of the shot",
                ui, (long long)word, offset, (long long)marker, index, (long long)erased, (long long)span,
                (long long)first_beat, (long long)last_beat, marker_falls, status);
-    const int64_t span_limit = period + 256;
+    const int64_t span_limit = period + 384;
     if (marker_falls)
       bench.fail("step %+.2f UI at %+d: lane %d lost its marker lock %d times", ui, offset, lane, marker_falls);
     if (span > span_limit)
-      bench.fail("step %+.2f UI at %+d: logical lane %d erased over %lld payload beats, beyond MARKER_PERIOD + 256 = "
+      bench.fail("step %+.2f UI at %+d: logical lane %d erased over %lld payload beats, beyond MARKER_PERIOD + 384 = "
                  "%lld",
                  ui, offset, logical, (long long)span, (long long)span_limit);
     const uint32_t up = reg::ST_CDR | reg::ST_MARKER | reg::ST_ALIGNED | reg::ST_GOOD;

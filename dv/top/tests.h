@@ -974,8 +974,8 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs& args) {
                (long long)error_window, riding, settled);
 
     // A quarter-UI step is ridden in quality hold: marker lock kept and the
-    // lane erased for at most one marker period plus a 256-beat transient
-    const int64_t span_limit = cfg.marker_period + 256;
+    // lane erased for at most one marker period plus a 256-beat transient and the 128-cycle wait
+    const int64_t span_limit = cfg.marker_period + 384;
     if (w.marker_drops)
       bench.fail("step %+.2f UI: lane %d lost its marker lock %d times on lm_status", step_ui[i], lane, w.marker_drops);
     if ((riding & (reg::ST_CDR | reg::ST_MARKER)) != (reg::ST_CDR | reg::ST_MARKER))
@@ -989,7 +989,7 @@ void test_phase_step(Bench<Dut>& bench, const TestArgs& args) {
                  "good without an alarm",
                  step_ui[i], settled, lane);
     if (span > span_limit)
-      bench.fail("step %+.2f UI: logical lane %d erased over %lld payload beats, beyond MARKER_PERIOD + 256 = %lld",
+      bench.fail("step %+.2f UI: logical lane %d erased over %lld payload beats, beyond MARKER_PERIOD + 384 = %lld",
                  step_ui[i], logical, (long long)span, (long long)span_limit);
     if (!strict && w.window_errors > 32)
       bench.fail("step %+.2f UI: %lld wrong symbols left unflagged on logical lane %d within %lld beats of the step",
