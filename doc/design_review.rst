@@ -1085,9 +1085,12 @@ so.
        proportional gain (KP 3) kept the move to 0.06 to 0.09 UI and the
        energy to at most 43 per error, and no surviving lane tripped, but
        the loop-gain sweep (``timing_gain_sweep``) gives that setting 0.0220 UI RMS at 19.45 dB
-       against the target of 0.02 UI, so the default stays. The interface
-       specification now states exactly which transfer lands after the
-       master drops and when the next one comes.
+       against the target of 0.02 UI, so the default stays. At 26 dB the same
+       step trips the closed-eye check instead, on every surviving lane 14
+       to 21 beats after it (a copy of ``top_handoff_start_shipped`` that
+       printed which fast check fired). The interface specification now
+       states exactly which transfer lands after the master drops and when
+       the next one comes.
      - ``freq_share``, whose handoff case checks that the transfer decided
        before the drop lands in F and in every lane copy in the first beat
        of the drop, that none lands in the next 63 beats and that the new
