@@ -171,6 +171,8 @@ class HandoffRig {
   int64_t widest_rate_x100() const { return widest_rate_x100_; }
   int64_t bad_cycles() const { return bad_cycles_; }
   int64_t widest_phase() const { return widest_phase_; }
+  int64_t wrong_words() const { return wrong_words_; }
+  int64_t lost_words() const { return lost_words_; }
 
  private:
   int current_master() const {
@@ -254,6 +256,22 @@ class HandoffRig {
         bench_.fail("surviving lane %d down on lm_status: signal %d cdr %d marker %d aligned %d failed %d", p,
                     s.signal_detect, s.cdr_lock, s.marker_lock, s.aligned, s.failed);
       bad_[p] = true;
+    }
+
+    // Unflagged words of every lane against the partner, counted for the
+    // report, since the bench prints only its first failures
+    if (dut.m_axis_tvalid) {
+      int64_t beat = bench_.next_output_beat() - 1;
+      for (int l = 0; l < cfg_.lanes && !bench_.partner().is_marker(beat); ++l) {
+        if (get_bits(dut.m_axis_tuser, l, 1)) continue;
+        const uint8_t* expected = bench_.partner().payload(l, beat);
+        if (!expected) continue;
+        int wrong = 0;
+        for (int k = 0; k < cfg_.p; ++k)
+          wrong += int(get_bits(dut.m_axis_tdata, (l * cfg_.p + k) * 2, 2)) != expected[k];
+        if (wrong) ++wrong_words_;
+        if (wrong > cfg_.p / 4) ++lost_words_;
+      }
     }
 
     // No erased beat on a surviving lane
@@ -346,7 +364,7 @@ class HandoffRig {
   int pref_;
   int master_ = -1;
   int next_victim_ = -1;
-  int64_t watch_from_ = -1, widest_phase_ = 0;
+  int64_t watch_from_ = -1, widest_phase_ = 0, wrong_words_ = 0, lost_words_ = 0;
   std::vector<int64_t> base_, traces_;
   struct Unconfirmed {
     int64_t cycle;
@@ -549,14 +567,15 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
               rig.reads().size(), f_end, f_target);
   std::printf("surviving logical lanes%s: %lld erased beats, %lld beats down on lm_status, %lld symbol errors "
               "among %lld payload symbols checked on every lane, widest move of a surviving lane against the "
-              "common phase since the step %lld codes, %d check failures\n",
+              "common phase since the step %lld codes, unflagged words of any lane from the step with a wrong "
+              "symbol %lld and with more than a quarter wrong %lld, %d check failures\n",
               lanes.c_str(), (long long)[&] {
                 int64_t sum = 0;
                 for (int l = 0; l < cfg.lanes; ++l) sum += rig.erased(l);
                 return sum;
               }(),
               (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, (long long)rig.widest_phase(),
-              bench.errors());
+              (long long)rig.wrong_words(), (long long)rig.lost_words(), bench.errors());
 }
 
 }  // namespace ajr
