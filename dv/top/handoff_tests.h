@@ -120,51 +120,64 @@ class HandoffRig {
   const std::vector<Move>& moves() const { return moves_; }
   const std::vector<Read>& reads() const { return reads_; }
 
-  // F must hold from the first master's drop until 64 beats after the last
-  // drop of a chain of handoffs each within 64 beats of the one before, and
-  // must move again once the new master transfers, where `resume` asks it.
-  // Returns the hold seen, in beats, from the first move of the chain.
-  int64_t check_hold(bool resume, int64_t* resumed_after) {
-    *resumed_after = -1;
-    if (moves_.empty()) return -1;
-    int64_t first = moves_.front().cycle, last = first;
-    for (const Move& move : moves_)
-      if (move.cycle <= last + kHold) last = move.cycle;
-    int64_t from = first + kEdge, to = last + kHold - kEdge;
+  // F must hold from each master's drop until 64 beats after the last drop
+  // of a chain of drops each within 64 beats of the one before, and must
+  // move again once a new master transfers. The settled case leaves its own
+  // handoff out of that last check, since its new master's integrator holds
+  // almost nothing. Returns a note per chain.
+  std::string check_holds(bool settled, int64_t fail_at) {
+    std::string summary;
+    size_t i = 0;
+    while (i < moves_.size()) {
+      int64_t first = moves_[i].cycle, last = first;
+      int to = moves_[i].to;
+      size_t j = i + 1;
+      for (; j < moves_.size() && moves_[j].cycle <= last + kHold; ++j) {
+        last = moves_[j].cycle;
+        to = moves_[j].to;
+      }
+      i = j;
+      int64_t from = first + kEdge, until = last + kHold - kEdge;
 
-    const Read* held = nullptr;
-    int moved = 0;
-    for (const Read& r : reads_) {
-      if (r.cycle < from || r.cycle > to) continue;
+      const Read* held = nullptr;
+      int moved = 0;
+      for (const Read& r : reads_) {
+        if (r.cycle < from || r.cycle > until) continue;
+        if (!held) {
+          held = &r;
+          continue;
+        }
+        if (r.value != held->value && moved++ < 5)
+          bench_.fail("F moved from %lld to %lld at cycle %lld, %lld beats after the first master drop at %lld and "
+                      "%lld after the last at %lld, inside the hold of %lld beats",
+                      (long long)held->value, (long long)r.value, (long long)r.cycle, (long long)(r.cycle - first),
+                      (long long)first, (long long)(r.cycle - last), (long long)last, (long long)kHold);
+      }
       if (!held) {
-        held = &r;
+        bench_.fail("no FREQ_STATUS read fell inside the hold after the handoff at cycle %lld", (long long)first);
         continue;
       }
-      if (r.value != held->value && moved++ < 5)
-        bench_.fail("F moved from %lld to %lld at cycle %lld, %lld beats after the first master drop at %lld and %lld "
-                    "after the last at %lld, inside the hold of %lld beats",
-                    (long long)held->value, (long long)r.value, (long long)r.cycle, (long long)(r.cycle - first),
-                    (long long)first, (long long)(r.cycle - last), (long long)last, (long long)kHold);
-    }
-    if (!held) {
-      bench_.fail("no FREQ_STATUS read fell inside the hold after the handoff at cycle %lld", (long long)first);
-      return -1;
-    }
 
-    // Extent of the held value around the window, as seen by the reads
-    int64_t seen_to = held->cycle;
-    for (const Read& r : reads_) {
-      if (r.cycle < held->cycle) continue;
-      if (r.value != held->value) {
-        if (*resumed_after < 0) *resumed_after = r.cycle - last;
-        break;
+      // Extent of the held value, as seen by the reads
+      int64_t seen_to = held->cycle, resumed = -1;
+      for (const Read& r : reads_) {
+        if (r.cycle < held->cycle) continue;
+        if (r.value != held->value) {
+          resumed = r.cycle - last;
+          break;
+        }
+        seen_to = r.cycle;
       }
-      seen_to = r.cycle;
+      bool resume = to >= 0 && !(settled && first >= fail_at);
+      if (resume && (resumed < 0 || resumed > kHold + 64))
+        bench_.fail("F did not move again within %lld beats of the master drop at cycle %lld that left lane %d "
+                    "master (moved after %lld)",
+                    (long long)(kHold + 64), (long long)last, to, (long long)resumed);
+      summary += " [" + std::to_string(first) + (last != first ? ".." + std::to_string(last) : "") + " to lane " +
+                 std::to_string(to) + ": held " + std::to_string(seen_to - first) + ", moved again " +
+                 std::to_string(resumed) + " after the last drop]";
     }
-    if (resume && (*resumed_after < 0 || *resumed_after > kHold + 64))
-      bench_.fail("F did not move again within %lld beats of the last master drop at cycle %lld (moved after %lld)",
-                  (long long)(kHold + 64), (long long)last, (long long)*resumed_after);
-    return seen_to - first;
+    return summary;
   }
 
   int64_t widest_step() const { return widest_step_; }
@@ -526,6 +539,12 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
     master = rig.master();
   }
   rig.take_down(master, fail_at);
+  auto erased_sum = [&] {
+    int64_t sum = 0;
+    for (int l = 0; l < cfg.lanes; ++l) sum += rig.erased(l);
+    return sum;
+  };
+  const int64_t erased_before_fail = erased_sum();
   if (fail_at > step_at) rig.trace_phases(fail_at - 4);
 
   // Every handoff, then two marker periods
@@ -536,9 +555,7 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   }
   rig.poll_for(2 * int64_t(cfg.marker_period));
 
-  int64_t resumed = -1;
-  bool resume = hc.timing != HandoffTiming::settled;
-  int64_t held = rig.check_hold(resume, &resumed);
+  std::string holds = rig.check_holds(hc.timing == HandoffTiming::settled, fail_at);
   double f_end = double(rig.freq());
   if (std::fabs(f_end - f_target) > 0.05 * std::fabs(span) + 512)
     bench.fail("F ended at %.0f, not within 5%% of the step's way of %.0f", f_end, f_target);
@@ -560,20 +577,16 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
               "moves:%s\n",
               hc.label, hc.step_ppm, args.snr_db, master, (long long)fail_at, (long long)step_at, fail_progress,
               moves.c_str());
-  std::printf("F: held %lld beats from the first drop (hold 64 from the last drop), moved again %lld beats after "
-              "the last drop, widest change %lld between reads (%.2f a beat, clamp 256), %zu reads, end %.0f "
-              "against %.0f\n",
-              (long long)held, (long long)resumed, (long long)rig.widest_step(), rig.widest_rate_x100() / 100.0,
-              rig.reads().size(), f_end, f_target);
-  std::printf("surviving logical lanes%s: %lld erased beats, %lld beats down on lm_status, %lld symbol errors "
+  std::printf("F: holds (first drop..last drop, in cycles):%s, widest change %lld between reads (%.2f a beat, clamp "
+              "256), %zu reads, end %.0f against %.0f\n",
+              holds.c_str(), (long long)rig.widest_step(), rig.widest_rate_x100() / 100.0, rig.reads().size(), f_end,
+              f_target);
+  std::printf("surviving logical lanes%s: %lld erased beats (%lld from the failure on), %lld beats down on lm_status, "
+              "%lld symbol errors "
               "among %lld payload symbols checked on every lane, widest move of a surviving lane against the "
               "common phase since the step %lld codes, unflagged words of any lane from the step with a wrong "
               "symbol %lld and with more than a quarter wrong %lld, %d check failures\n",
-              lanes.c_str(), (long long)[&] {
-                int64_t sum = 0;
-                for (int l = 0; l < cfg.lanes; ++l) sum += rig.erased(l);
-                return sum;
-              }(),
+              lanes.c_str(), (long long)erased_sum(), (long long)(erased_sum() - erased_before_fail),
               (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, (long long)rig.widest_phase(),
               (long long)rig.wrong_words(), (long long)rig.lost_words(), bench.errors());
 }
