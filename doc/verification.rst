@@ -592,13 +592,16 @@ must show no phase or quality alarm and no failure. These checks are made
 on F:
 
 * Between two reads F moves by at most 256 (1/256 code) per beat.
-* Every read from 4 beats after the first master drop seen on
-  ``lm_status`` to 4 beats before the end of the hold gives the same F. The
-  hold ends 64 beats after the last drop of a chain of drops each within 64
-  beats of the one before, and the 4 beats at each end cover the status and
-  read registers.
-* Except in the settled case, F moves again within 128 beats of the last
-  drop, as the new master's transfer starts.
+* Every read from 4 beats after a move of the master flag on ``lm_status``
+  to 4 beats before the end of the hold gives the same F. The hold ends 64
+  beats after the last move of a chain of moves each within 64 beats of the
+  one before, and the 4 beats at each end cover the status and read
+  registers. Every chain is checked, those that a step causes before the
+  master's failure included.
+* After a chain that leaves a new master, F moves again within 128 beats of
+  its last move, as the new master's transfer starts. The settled case's
+  own handoff is left out, since its new master's integrator holds almost
+  nothing.
 * At the end F lies within 5 % of the way, plus 512, of -δ·P·64·2^16 for
   the new offset δ (-67,109 at +100 ppm and P = 160, -13,422 at P = 32).
 
