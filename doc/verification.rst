@@ -565,7 +565,9 @@ middle case takes the master down in the beat after F has first been read
 half way from its value before the step to the value of the new offset,
 and the settled case once F has stayed within 5 % of that way from it for
 2,048 beats. At P = 32 F wanders by about 1.5 % of the way once settled,
-so a tighter bound would not be met. In ``_second``, ``PREF_MASTER`` names
+so a tighter bound would not be met. In these two cases the lane that holds
+the role at that point is taken down, which is the first master unless the
+step itself has moved the role. In ``_second``, ``PREF_MASTER`` names
 the lane that is to take over, and that lane loses its signal 16 beats
 after it shows the master flag, well inside the first hold. It is the spare
 in the 2 + 1 build, where no other payload lane would be left, and the
