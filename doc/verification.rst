@@ -843,6 +843,49 @@ traffic, which the lane management chapter says should go with a lane soft
 reset. The interface chapter still asks that no write fire a check, so the
 tests hold the design to that.
 
+On the RTL of ac9c5b7, before quality hold, the quarter-step tests, the
+aimed steps, the quality-limit and hold-count tests, ``_closed``,
+``_window_tight``, ``_quality`` and ``top_signal_detect`` fail, as their
+``KNOWN_ISSUE`` lines say, and ``top_glitch_repair``, ``_l4`` and the other
+threshold writes pass. Every test of this section passes on the RTL of the
+quality-hold work (8d6c575) merged with the registered signal detect of
+``lm_status`` (4d24435), each run through ``dv/run_tests.sh ci NAME`` or
+``long NAME`` in the simulator without coverage. The figures below come
+from those runs.
+
+====================================== ====================================================
+Test                                   Result on 8d6c575 with 4d24435
+====================================== ====================================================
+top_phase_step_quarter                 Erased payload spans of 2,565 and 2,049 beats, no
+                                       marker lock drop
+top_phase_step_quarter_low_snr         561 and 4,138, no marker lock drop
+top_phase_step_quarter_l4              2,566 and 2,050
+top_phase_step_quarter_low_snr_l4      561 and 4,140
+top_phase_step_quarter_shipped         2,566 and 2,049
+top_phase_step_quarter_low_snr_shipped 561 and 4,139
+top_quarter_step_aimed                 4,156 to 4,223 over the twelve shots
+top_quality_limit                      Failed 12,364 beats after the drop with 12,285 to
+                                       12,294 beats of hold counted, logical lane clean from
+                                       the spare 7,104 beats after the failure
+top_quality_limit_17db                 Failed after 1,020 to 1,023 beats of one hold, clean
+                                       from the spare 6,120 beats after the failure
+top_quality_limit_master               The master left for lane 0 within 204 beats of the
+                                       hold, failed after 12,285 to 12,294 beats held, clean
+                                       from the spare 7,029 beats after the failure
+top_quality_limit_spare                Failed after 12,282 to 12,291 beats held, no request
+top_quality_count                      Failed again on ``lm_status`` one cycle before the
+                                       first status read that showed the new hold
+top_quality_count_off                  32,085 beats held in 32,769 with no failure
+top_glitch_repair                      Logical lane clean from the spare 4,611, 7,557 and
+                                       5,272 beats after the glitch
+top_glitch_repair_l4                   4,462, 7,563 and 5,254 beats
+====================================== ====================================================
+
+The 17.5 dB lane of ``top_quality_limit_17db`` falls into the hold only now
+and then, so it needs the lower ``QUALITY_LIMIT``. The lane management
+chapter ("Health monitor") gives a run by hand of such a lane with the
+default limit, in which it was never failed.
+
 Measured figures
 ----------------
 
