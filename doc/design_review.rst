@@ -13,7 +13,9 @@ to T18. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
-the merged design. Each row
+the merged design. H7 to H10 come from the quarter-UI step runs, which erased
+the stepped lane for two marker periods or more, and from register writes
+that fired a check. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
 does not exist yet or does not pass, and the README's known-issues list says
@@ -1061,3 +1063,90 @@ so.
        synth-repeat`` of the shipped build on a0fd7c1 gives the branch
        -48 ps in both runs, and the layout estimate misses by 32 ps at the
        lane's border from ``good_q`` into ``lane_stat``: open
+   * - H7
+     - A lane that rides a quarter-UI step of the partner's phase keeps its
+       CDR lock, but the step fires its error-energy or closed-eye check,
+       which restarted the marker hunt. The lane was erased for 4,656 to
+       8,238 beats per step (``top_phase_step_quarter``, 26 and 19.45 dB),
+       although its alignment had not moved.
+     - Medium
+     - A closed-eye, error-energy or burst drop of a marker-locked lane
+       with CDR lock puts it in quality hold instead. The lane keeps its
+       marker lock and alignment and stays erased until the first good
+       marker at its locked position written with CDR lock, 128 cycles or
+       more after ``quality_ok`` was last low, whose beat is written good.
+       The wait covers the 41 to 44 cycles from an ADC word to the deskew
+       write: the first version ended the hold at any marker written with
+       ``quality_ok`` high, and in ``top_step_marker`` a marker two ADC
+       words after a +0.25 UI step let 14 beats with up to 14 wrong symbols
+       out unflagged. A fall of the marker lock ends the hold, so that a
+       restarted hunt does not count towards the quality limit
+       (``top_step_sweep`` failed a lane that way). A dead input, any drop
+       without CDR lock and any drop of a lane that is not marker-locked
+       still restart the hunt. A lane in the hold is not a master
+       candidate, and its beats do not count towards recovery.
+     - ``health``, ``health_k8`` (hold kept, ended at the 128th quiet cycle
+       and not before, ended by a lock fall, and restarted, against the
+       model in every cycle), ``lane_p32_quality_hold`` (marker lock kept
+       through five noise bursts, one marker written during a drop and one
+       117 cycles after it, good state as the text gives it in every beat,
+       no wrong beat left good), ``top_step_marker``, ``top_step_sweep``,
+       ``top_quarter_step_aimed`` (16 shots aimed around a marker word,
+       spans of 4,138 to 4,223 payload beats), ``top_phase_step_quarter``
+       and ``_low_snr`` with the rest of the ci suite, ``_l4`` and
+       ``_low_snr_l4`` (spans 2,566 and 2,050, 561 and 4,140), and on the
+       shipped build ``_shipped`` and ``_low_snr_shipped`` (2,566 and 2,049,
+       561 and 4,139), every step with no marker lock drop
+   * - H8
+     - With quality hold, a lane whose signal has degraded for good (at
+       17.5 dB, for example) keeps its CDR lock and marker lock and is held
+       erased for ever, with no failure, so no repair starts.
+     - Medium
+     - The monitor counts the cycles in quality hold with CDR lock and
+       fails the lane in the cycle after the one that takes the count to
+       ``QUALITY_LIMIT`` (0x068, 12,288 by default, zero turns it off),
+       with ``LANE_STATUS.QUALITY_TIMEOUT`` beside ``FAILED``. The count
+       clears only after the lane has been good from one good marker at
+       its locked position to the next, so a lane that falls back into the
+       hold keeps its count.
+     - ``health``, ``health_k8`` (the exact cycle, a kept count, a cleared
+       count, beats without CDR lock, an acquiring lane, a zero limit,
+       recovery), ``lane_p32_quality_limit`` (failed exactly 300 cycles after
+       the hold began, recovery after the hold), ``csr_header`` (register,
+       reset value, field and status bit), ``top_quality_limit`` (16 dB,
+       failed after about 12,282 held cycles and repaired onto the spare),
+       ``_17db``, ``_master`` and ``_spare``
+   * - H9
+     - Writing ``CLOSED_THRESH`` from zero fired the closed-eye check for
+       one beat on any traffic: the check's enable took the new value a
+       cycle before its limit register, which still held the zero product.
+     - Low
+     - The enable is registered with the limit, so the check uses the old
+       threshold up to cycle c + 1 and the new one from c + 2 after a
+       write with ``pready`` in cycle c. Every other check compares with
+       the threshold of its own cycle, new from c + 1, and the burst check
+       judges each beat against its own cycle's threshold.
+     - ``health``, ``health_k8`` (every threshold written to and from zero
+       and to another value under quiet traffic with no drop or failure,
+       and the model checks ``quality_ok`` in every cycle; on a copy with
+       the old enable the write from zero to 20 fails, as do the
+       closed-eye and error-energy cases), ``top_threshold_writes_closed``
+       and the other threshold-write tests
+   * - H10
+     - A change of the MSE window under traffic failed every lane: the
+       running window went on with the new length, so a window shortened
+       from 4,096 beats to 16 ended at once and its whole sum, divided by
+       the new length, was compared with ``HEALTH_MSE``
+       (``top_threshold_writes_window_tight``, seed 81, on this branch and
+       on main).
+     - Medium
+     - A change of ``mse_window_log2`` restarts the window as the soft
+       reset does: the running window is dropped without a compare, the
+       next cycle starts the first new window, and that window does not
+       count towards recovery. The MSE output keeps its last value until
+       the new window ends.
+     - ``health``, ``health_k8`` (the model restarts the window on every
+       change, and a case changes it between 4, 1,024 and 16 beats in mid
+       window under traffic with ``HEALTH_MSE`` at 64, with no failure;
+       the RTL without the restart fails the model at the first change),
+       ``top_threshold_writes_window_tight``
