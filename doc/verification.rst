@@ -845,13 +845,17 @@ tests hold the design to that.
 
 On the RTL of ac9c5b7, before quality hold, the quarter-step tests, the
 aimed steps, the quality-limit and hold-count tests, ``_closed``,
-``_window_tight``, ``_quality`` and ``top_signal_detect`` fail, as their
-``KNOWN_ISSUE`` lines say, and ``top_glitch_repair``, ``_l4`` and the other
-threshold writes pass. Every test of this section passes on the RTL of the
-quality-hold work (8d6c575) merged with the registered signal detect of
-``lm_status`` (4d24435), each run through ``dv/run_tests.sh ci NAME`` or
-``long NAME`` in the simulator without coverage. The figures below come
-from those runs.
+``_window_tight``, ``_quality`` and ``top_signal_detect`` failed. The
+stepped lane lost its marker lock at every step and was erased over up to
+8,318 payload beats, 0x068 answered with PSLVERR, a write of
+``CLOSED_THRESH`` from zero took every lane down, a shorter MSE window
+failed every lane, and signal detect on ``lm_status`` fell a cycle early.
+``top_glitch_repair``, ``_l4`` and the other threshold writes passed there.
+Every test of this section but ``top_signal_detect`` passes on the RTL of
+the quality-hold work (8d6c575), and all of them pass on it merged with the
+registered signal detect of ``lm_status`` (4d24435), each run through
+``dv/run_tests.sh ci NAME`` or ``long NAME`` in the simulator without
+coverage. The figures below come from the merged runs.
 
 ====================================== ====================================================
 Test                                   Result on 8d6c575 with 4d24435
