@@ -1274,43 +1274,27 @@ so.
      - The timing branch at P = 160 came to 944,712 cells in the layout's
        synthesis (1,108,856 after layout, 47,906 registers), 3.5 times the
        FFE's 267,051 in the same step, though it equalizes only 128 of the
-       160 symbols. Each value summed 84 rows of t · G of about 18 bits in
-       a carry-save tree, every position ran the four passes for all three
-       pulse models, and twelve register copies of every value and a copy
-       of all three models' constants at every position were loaded in
-       every beat.
+       160 symbols. Each value sums 84 rows of t · G of about 18 bits in a
+       carry-save tree, every position runs the four passes for all three
+       pulse models, and twelve register copies of every value are loaded
+       in every beat.
      - Medium
-     - The input stage corrects the samples as the front end does and
-       registers them, so the values stage forms the FFE's sum of 8-bit
-       products from registers, and each value is the FFE's output bit for
-       bit (before, it could differ by about one LSB). Every position
-       decides with the chosen model, whose levels and thresholds the
-       values stage loads with a choice registered one cycle ahead, and
-       only eight positions (all of them at P = 32) run all three models
-       and give the fits. The model choice keeps its delay, and the round
-       trip stays at 5 beats. Each value of a chain reads its own copy of
-       the samples, and each position its own copy of the taps. The branch
-       comes to 450,366 cells and 33,153 registers in the same step,
-       still about 1.7 times the FFE, because the values alone repeat about
-       80% of the FFE's arithmetic. Costs formed after the decision would
-       save a further 70,000 cells but miss the clock by 165 ps at ``pd``,
-       and four fitted positions or a chain of three symbols lost loop
-       results (front-end chapter, section "Synthesis").
-     - ``slicer_*`` (values by the FFE's rule, decisions, errors and the
-       choice against the testbench's model, which fits the models on the
-       same eight positions; a copy of the RTL whose one-model positions
-       loaded the target's levels for the late model failed
-       ``slicer_p160_t12`` on the model and on the RTL's new assertion, and
-       one with the rounding constant halved failed ``slicer_p32_t8``), the
-       ci timing-loop tests and the long timing-loop suite (figures in the
-       front-end chapter, section "Timing branch"), ``lane_*``, and the
-       58 ``top_*`` ci tests of the small builds, of which 53 pass, four
-       fail as their listed known issues and ``top_pulse_soft_reset``
-       fails. Open. The FFE's size is not reached. Alone at P = 160 with
-       the shipped build's 150 ps margin on ``pd``, the decision stage
-       misses the clock before repair by 27 ps (+37 ps before) and the
-       values stage by 123 ps (met before). In ``top_pulse_soft_reset``,
-       at its seed 61, the spare lane, which no shot touches, lost its
-       marker lock once on the branch before quality hold (front-end
-       chapter, section "Known limits"). With quality hold the test
-       passes, and the cause of that lock loss was not traced.
+     - None kept. The smallest branch found that keeps every result of the
+       timing loop corrected the samples as the front end does beside it,
+       formed the FFE's sum of 8-bit products from registers (each value
+       then the FFE's own, bit for bit), decided every position with the
+       chosen pulse model and fitted all three models on eight positions
+       only. It came to 450,366 cells and 33,153 registers in the same
+       step, still 1.7 times the FFE, because its values repeat about 80%
+       of the FFE's arithmetic. Its slicer and timing-loop tests, ci and
+       long, passed with the figures of the present branch or within
+       0.0003 UI of them. Alone at P = 160 it missed the clock before
+       repair by 123 ps in its values stage, and in ``make synth-repeat``
+       of the shipped build by 382 ps (first run, at the copies of its
+       corrected samples), against 48 ps for the present branch, so it
+       was not kept. Four fitted positions or a chain of three symbols lost
+       loop results, and costs formed after the decision missed the clock
+       by 165 ps at ``pd``. Taking the timing branch's values from an FFE
+       that sums in one stage, so that the branch keeps only its decision
+       stage, was not tried.
+     - Open: the timing branch keeps its size

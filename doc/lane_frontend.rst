@@ -170,74 +170,80 @@ For each position the branch computes the equalized value of the position's
 symbol and of the three symbols before it. It starts from the ADC word, in the
 cycle in which the front end corrects it, so that its first stage runs beside
 the front end's input stage and the timing loop keeps its round trip of 5 beats
-(chapter "Lane adaptation and clock recovery", section "Timing"). That stage
-corrects every sample exactly as the front end does, with the same radix-4
-digits of G and the same bias, so the branch holds each front-end sample fe
-one cycle after the word. Symbol n then gets the FFE's value
+(chapter "Lane adaptation and clock recovery", section "Timing"). Within a
+beat the front end is affine in x, so the gain and offset can go into the taps.
+Symbol n gets
 
-  y(n) = sat8(floor((sum over j of t_j · fe[n + NUM_PRE - j] + 32) / 64))
+  y(n) = sat8(floor((sum over j of t_j · (x - o) · G + 2^12) / 2^13))
 
-with t_j tap j of the bank (64 for the main tap). Each fe keeps the gain and
-offset of the beat it came in, so the history samples of the first positions
-need nothing of their own. Two stages run ahead of the word, in every cycle,
+with x = x[n + NUM_PRE - j], t_j tap j of the bank (64 for the main tap), and
+o and G the offset and gain of the beat that x came in. The sum is exact and
+rounded once, at the end. Two stages run ahead of the word, in every cycle,
 and three stages take it:
 
 1. The bank stage, two cycles ahead of the word, registers the taps, the
-   expected levels, the levels and the tag of the active bank.
-2. The scale stage, one cycle ahead, registers the taps again, the expected
-   levels of the three pulse models (below), and the radix-4 digits of the
-   front end's ``scale_factor`` with the bias formed from it and
-   ``scale_offset``.
-3. The input stage works beside the front end's and registers the P
-   corrected samples, in four copies, one for each value of a chain, so a
-   sample bit does not drive the products of every value that reads it.
-4. The values stage forms the FFE's sum of products of every value from the
-   samples, the last valid beat's samples and a copy of the taps that each
-   position has to itself, rounds and saturates. It also registers the sign
-   bits of the front end's samples under each tap of the position's own
-   value, which arrive from the front end's output register in this cycle,
-   the thresholds E[4a + b] + E[4(a + 1) + b] and expected levels of the
-   model chosen for the next cycle, and the target's expected levels, so
-   that the decision stage starts from registers alone.
-5. The decision stage, below.
+   expected levels and the tag of the active bank.
+2. The scale stage, one cycle ahead, takes the front end's ``scale_factor``
+   and ``scale_offset`` and registers t_j · G for the new beat and for the
+   last valid beat (whose samples are the history of the first positions),
+   o · G of the new beat, and the negated sums of the taps that fall on the
+   new beat and on the last one for each split between them.
+3. The products stage works beside the front end's input stage. Each product
+   x · t_j · G is written as seven rows, t_j · G masked by one bit of x, and a
+   tree of 3:2 counters takes the 7 · NUM_TAPS rows of a value down to two
+   carry-save rows, with no carry chain. The two offset products of every
+   split are formed here from the registered sums, o · G of each beat times
+   the negated sum of its taps.
+4. The values stage adds the two rows, the two offset products of the value's
+   split and one constant for the row encoding and the rounding, and
+   saturates. It also registers the sign bits of the front end's samples under each tap of
+   the position's own value, which arrive from the front end's output
+   register in this cycle, and two sets of bank constants: the sixteen
+   expected levels, and the sums of adjacent expected levels E[4a + b] +
+   E[4(a + 1) + b] that serve as decision thresholds. We form the constants
+   here so that the decision stage starts from registers alone. Every group
+   of four positions has its own copy of the constants, so each bit drives
+   sixteen comparators or subtracters instead of a tree of buffers.
 
 For example, at P = 160 position 0 (FFE output 4) has taps 5 to 11 on the
 last beat's samples for its own value, and taps 2 to 11 for the value three
-symbols back. Those samples were corrected with the last beat's gain and
-offset, as the FFE's were.
+symbols back. Those products take the last beat's t_j · G, and the two
+values' offset products take the last beat's o · G times the negated sum of
+those taps.
 
-The value is the FFE's output for the same symbol, bit for bit, including
-where the front end saturates a sample. The branch never feeds the data
-output. Its values and errors go to clock recovery, the LMS and level
+The value is not always the FFE's output for the same symbol. The FFE sums
+the front end's samples, each already rounded to an integer and saturated to
+8 bits, and rounds again. Where no sample is saturated the two sums differ
+by at most the sum of ``|t_j|`` / 128 before the final rounding, which is about one LSB
+at the usual taps, and the rounding can add one more. Where the front end saturates a sample, the timing branch
+uses the sample as it would be without saturation. The branch never feeds the
+data output. Its values and errors go to clock recovery, the LMS and level
 adaptation, the health monitor's MSE and the eye histogram.
 
-Before this, the branch folded the gain and offset into the taps, summed
-t_j · (x - o) · G exactly from the ADC word and rounded once, so its value
-could differ from the FFE's by about one LSB, and by more where the front end
-saturated a sample. The timing loop's figures changed little with the FFE's
-values and the fits of eight positions (below). The worst run of
-``timing_jitter_long`` rose from 0.0163 to 0.0166 UI, and the largest error
-after a quarter-UI step from 0.318 to 0.327 UI. The table compares the runs
-of ``make test`` and ``make test-long`` on the branch as it is with those
-given for the branch before, in this chapter and in the chapter "Lane
-adaptation and clock recovery".
+The timing loop sees no difference at its operating points. With the branch
+started from the ADC word, the runs of ``make test-long`` gave the figures
+below, against those of the branch that took the front end's output (chapter
+"Lane adaptation and clock recovery"). The ci runs of ``make test``
+(``timing_cold_lock``, ``timing_seeded_lock``, ``timing_jitter`` and the 0 ppm
+runs) moved by no more than their run-to-run spread, and ``timing_round_trip``
+still measures 5 beats.
 
-=============================== ======================== ========================
-Test                            Before                   Now
-=============================== ======================== ========================
-timing_jitter_long (RMS, UI)    0.0159 to 0.0163         0.0159 to 0.0166
-timing_jitter_low_snr           0.0181 to 0.0183         0.0181 to 0.0183
-timing_jitter_lms_long          0.0196 and 0.0200        0.0198 and 0.0198
-timing_cold_lock_long (beats)   3,654 to 4,802           3,645 to 4,710
-timing_step_quarter_* (largest  0.227 to 0.318 UI,       0.216 to 0.327 UI,
-error, back within 0.03 UI)     64 to 77 beats           64 to 78 beats
-timing_scurve_* (early edge)    -0.34 to -0.48 UI        -0.36 to -0.48 UI
-=============================== ======================== ========================
+========================= ======================= =========================
+Test                      Before (RMS, UI)        From the ADC word (RMS, UI)
+========================= ======================= =========================
+timing_jitter_low_snr     0.0180 to 0.0183        0.0181 to 0.0183
+timing_jitter_long        0.0159 to 0.0163        0.0159 to 0.0163
+timing_jitter_lms_long    0.0197 and 0.0199       0.0196 and 0.0200
+========================= ======================= =========================
 
-Every run had no slip and no lock loss, and ``timing_round_trip`` still
-measures 5 beats. The early edge of the S-curve is -0.374 and -0.452 UI at
-P = 160 (19.45 and 26 dB), -0.382 and -0.478 UI at P = 64 and -0.361 and
--0.373 UI at P = 32, with no reversal on the late side.
+Every run had no slip and no lock loss. The LMS runs stay under 0.02 UI, as
+the test requires, but the second one only just (it prints as 0.0200). An
+earlier version of the change, which read the bank one cycle later, gave
+0.0195 and 0.0198 there, so the LMS figure moves by a few ten-thousandths of
+a UI with the bank's timing alone. The two runs without LMS were made on that
+earlier version. Its values are the same, and with LMS off the bank's timing
+does not reach the loop, which the ci run of ``timing_jitter`` on the final
+text confirms (0.0159 and 0.0160 UI, as before).
 
 The decision stage decides the chain of four symbols. The rule for one symbol
 is a 1+αD slicer: given the previous decision b, a symbol with value y gets
@@ -268,9 +274,10 @@ post-cursor, and a quarter UI late about 1.0 and 0.43, with 0.25 on the
 first pre-cursor. With the target's levels about 30% of the tentative
 decisions are then wrong at -0.25 UI, and the errors of the wrong ones turn
 the timing detector's pull around (chapter "Lane adaptation and clock
-recovery", section "Detector S-curve"). So the branch decides with one of
-three pulse models, each with its own expected levels and thresholds, formed
-in the scale stage from the bank's expected levels E and levels L:
+recovery", section "Detector S-curve"). So the stage runs the four passes
+once for each of three pulse models, each with its own expected levels and
+thresholds, formed in the scale stage from the bank's expected levels E and
+levels L:
 
 ========= ==================================== ===========================
 Model     Expected level for a after b         Pulse it stands for
@@ -282,18 +289,15 @@ late      E[4a + b] - ((3·L[b] + 8) >> 4)      3/16 taken off the
                                                post-cursor
 ========= ==================================== ===========================
 
-Each shifted level saturates to 9 bits like E. Every position decides with
-the chosen model, and FIT_K = min(K, 8) positions, every (K / FIT_K)-th from
-position 0, run the four passes once for each of the three models, so that
-the choice can be made. The fit F of a model in a beat is the sum over those
-FIT_K positions of its winning pass's sum. The fits are registered in the
-cycle after the decisions, and in the next cycle each of the two other models
-updates the average A of its excess over the target's fit, A ← A +
+Each shifted level saturates to 9 bits like E. The fit F of a model in a beat
+is the sum over the K positions of its winning pass's sum. In the cycle after
+the decisions the fits are summed, and in the next cycle each of the two other
+models updates the average A of its excess over the target's fit, A ← A +
 ((4·(F - F_target) - A) >>> 2), so A is four times the mean excess. With a
 bias B per beat, a model decides from then on when A < 4·B, F - F_target < B
 in the beat just summed, and its A is the lower of the two (the early one on a
 tie). Otherwise the target decides. B is zero for the early model and one LSB
-per symbol (4·FIT_K) for the late one, because past a quarter UI late the first
+per symbol (4·K) for the late one, because past a quarter UI late the first
 pre-cursor, which no decision-feedback pass can take out, leaves every model
 fitting about equally badly, and the late model's decisions still pull the
 lane back.
@@ -304,12 +308,7 @@ lane is back at the eye centre. Without that condition a model kept on by its
 average after the lane had crossed the centre pulled the lane on past it, by
 up to 0.23 UI at P = 160. A beat that enters in cycle t is decided with the
 choice left by the beats that entered in cycle t - 3 or before. The sampling
-phase moves by at most four codes per beat, so the delay costs little. The
-choice is registered one cycle before the decisions that use it, so the values
-stage loads the chosen model's thresholds and levels with it at every position
-that runs one model. With four fitted positions every ci timing test still
-passed, but ``timing_jitter_lms_long`` rose to 0.0199 and 0.0201 UI, over its
-limit, where eight give 0.0198 in both runs.
+phase moves by at most four codes per beat, so the delay costs little.
 ``rst_n`` and ``soft_reset`` return the choice to the target and clear the
 averages. Near the eye centre the target fits best, and in
 ``timing_scurve_p32`` at 19.45 dB no other model was chosen from 5 codes early
@@ -352,12 +351,8 @@ the front end's output. At 4.2 LSB a PAM4 slicer with exact feedback would
 have a symbol error rate of about 1e-4. The ``slicer_noise_p160_t12`` test of
 ``make test`` repeats the 4.2 LSB case over 10,000 beats at K = 32, now with
 noise of 2.1 ADC steps added to the ADC word, and gave 2.0e-3 (125 of
-63,936, and 125 of 63,904 with the pulse models, also with the FFE's values
-and eight fitted positions). A single pass started from the nearest of the
-sixteen expected levels gave 3.9e-2 at 3.0 LSB. A chain of three symbols in
-place of four, tried as a way to save a quarter of the branch, gave 9.9e-3
-there and let ``timing_step_quarter_p160`` slip one UI, so the chain stays
-at four.
+63,936, and 125 of 63,904 with the pulse models below). A single pass started from the nearest of the sixteen expected levels
+gave 3.9e-2 at 3.0 LSB.
 
 ============ ============================ =================================
 Noise (LSB)  Half level spacing / noise   Wrong tentative decisions
@@ -405,7 +400,7 @@ p160_t12, t16       banks and swaps every 2 to 6 beats that load the
 slicer_p32_t8,      Every field of every position against the model, with
 p64_t16, p80_t8,    the same bank changes as the FFE and disordered levels,
 p160_t12            gains of 0 to 1,023 and offsets of -128 to 127 that
-                    change between beats, so the history samples carry
+                    change between beats, so the history products take
                     another gain than the new ones, the model choice of
                     every beat (each model must be chosen), and exact
                     decisions with zero error on a noiseless 1+0.6D signal
@@ -442,81 +437,16 @@ ajr_slicer     292,417  2,718     +30               -346
 ajr_eye_hist   9,701    1,465     +1,590            +1,756
 ============== ======== ========= ================= =====================
 
-The timing branch as it is now was synthesized alone at P = 160 with the
-synthesis step of ``make pnr-unit PNR_UNIT=ajr_slicer`` (its script,
-libraries, dont-use list and empty keep, four threads), and the FFE in the
-same way on the same commit. The stages' slack comes from a second run with
-``tools/synth_groups.tcl`` and a margin file that gives ``pd`` the shipped
-build's 150 ps (one line, ``150 pd*``). The runs were made on commit d474bbb,
-and on 51d6929, whose input stage kept two copies of the samples and differs
-from it in nothing else. The table gives them beside the branch before this
-change (case T19 of the design review): its first row comes from the same
-step on c15bba1, and the row with the margin is the one that case T18 gives.
-The FFE gave the same figures on all three commits.
-
-=========================== ======= ========= ========= ============ ============
-Unit                        Sample  Cells     Registers Values stage Decision
-                            copies                      before       stage before
-                                                        repair (ps)  repair (ps)
-=========================== ======= ========= ========= ============ ============
-ajr_ffe                     n/a     267,051   30,812    n/a          n/a
-ajr_slicer before           n/a     944,712   47,906    met          -27
-ajr_slicer before, margin   n/a     945,836   48,122    met          +37
-ajr_slicer                  4       450,366   33,153    -66          -81
-ajr_slicer, margin          4       451,454   33,371    -123         -27
-ajr_slicer                  2       448,845   30,465    -194         n/a
-ajr_slicer, margin          2       449,474   30,683    -257         -20
-=========================== ======= ========= ========= ============ ============
-
-So the branch has come down to about half its size, but it is still about
-1.7 times the FFE, and neither of its last two stages meets the clock before
-repair. The decision stage misses by 27 ps with the margin on ``pd``, where
-it had +37 ps before, so the shipped build's draw, which landed about 85 ps
-lower than the branch alone, would miss by more. Its latest path runs from a
-value copy through a threshold compare, the cost select, the path sums and
-their compares, and then a best-path flag whose fan-out of 14 to 20 loads
-comes before the output select. The values stage misses by 123 ps. Its
-latest path starts at a position's copy of the taps, whose bits drive about
-35 loads each, and ends at the value copies (13 at a position that fits all
-three models). With two sample copies in place of four the values stage
-missed by 257 ps, on paths that started at a sample, which synthesis recodes
-once for every product that reads it.
-
-The values alone repeat about 80% of the FFE's arithmetic (128 of its 160
-sums), so the branch cannot come near the FFE's size while it decides every
-position. We measured the steps on the way, all at P = 160 with the same
-inputs:
-
-================================================ ========= ========= =========================
-Variant                                          Cells     Registers Result
-================================================ ========= ========= =========================
-Taps recoded into radix-4 rows by hand, 8 fitted 528,495   27,405    no margin
-positions
-Products written as the FFE writes them          432,931   27,045    no margin, before the
-                                                                     tap and sample copies
-The same with 4 fitted positions                 406,343   26,797    margin on ``pd``;
-                                                                     ``timing_jitter_lms_long``
-                                                                     over its limit (0.0201)
-Costs formed after the decision (one difference  379,570   30,719    margin on ``pd``; ``pd``
-per symbol and previous level in place of four)                      -165 ps, values -293 ps
-================================================ ========= ========= =========================
-
-The last row keeps every loop result, since its decisions are the same, but
-its decision stage misses the clock by 165 ps even with the margin, so it was
-not taken. A chain of three symbols, which would cut the values and the
-decisions by a quarter, lost the quarter-UI step (section "Timing branch").
-
-
 The timing branch's row is for K = 32 and the decision stage, before the
-branch came to start from the ADC word. The timing branch's figures from
-here on describe earlier versions of it, and most predate its pulse models,
-which ran the decision stage's passes three times and added a 3:1 select
-before ``pd``. With
+branch came to start from the ADC word. Every synthesis figure of the
+timing branch in this chapter predates its pulse models, which run the
+decision stage's passes three times and add a 3:1 select before ``pd``. With
 the models the ``ajr_slicer_p16`` wrapper (synthesized alone with
 ``tools/synth_groups.tcl`` and the inputs of ``make pnr-unit``, two threads)
 has 105,283 cells and 4,039 registers, and the decision stage ends at
 ``pd`` with +23 ps before repair (+15 ps by the layout estimate), against
-+204 ps without the models. At K = 32 the decision stage had
++204 ps without the models. The branch at P = 160 and the shipped build
+were not synthesized with the models, and at K = 32 the decision stage had
 only +84 ps before them. The other rows, and the timing
 branch's earlier figures at K = 16 (123,561 cells, -223 ps before repair),
 come from runs before that change.
@@ -605,23 +535,13 @@ Known limits
   time at a noise of 4.2 LSB, where a slicer with exact feedback would be
   wrong about 1e-4 of the time. Clock recovery, LMS and the health monitor
   must tolerate that.
-* The timing branch at P = 160 has 450,366 cells and 33,153 registers in the
-  synthesis step of ``make pnr-unit``, against the FFE's 267,051 and 30,812,
-  so it does not reach the
-  FFE's size. The values alone repeat about 80% of the FFE's arithmetic, and
-  every position still runs the four decision-feedback passes of one model.
-* Alone at P = 160, with the shipped build's 150 ps margin on ``pd``, the
-  timing branch misses the clock before repair by 27 ps in its decision
-  stage and by 123 ps in its values stage (section "Synthesis"). Neither the
-  shipped build nor the branch's layout has been run with this text.
-* In ``top_pulse_soft_reset`` (``make test``, seed 61) the spare lane, which
-  no shot touches, lost its marker lock and alignment once, at cycle 11,094,
-  with CDR lock held, on this timing branch before quality hold was added
-  ("Bonded output" in the interface specification). With quality hold the
-  test passes. What took the spare's quality down was not traced.
-* In ``top_step_train`` the unflagged beat of the listed known issue moved
-  with this change: beat 34,896 with 2 of 32 symbols wrong, as the staircase
-  back begins, where the branch before gave beat 53,107 with 1 of 32.
+* The timing branch's value can differ from the FFE's output for the same
+  symbol by about one LSB, and by more where the front end saturates a
+  sample (section "Timing branch"). No test measures the effect of that on
+  the health monitor's MSE or on the eye histogram.
+* The timing branch that starts from the ADC word was synthesized and laid
+  out only at P = 16. Neither the unit at P = 160 nor the shipped build has
+  been synthesized with it, so its slack at the shipped size is not known.
 * The slicer tests check the decision rule against a model of the same rule.
   Only the noiseless case checks the decisions against the transmitted
   symbols.

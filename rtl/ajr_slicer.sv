@@ -1,11 +1,13 @@
 // Timing branch: tentative decisions and errors at K positions per beat.
-// The branch takes the ADC word beside the front end and corrects every sample exactly as the
-// front end does, so the next stage equalizes the chains of CHAIN values from registers and
-// each value is the FFE's output for its symbol. The decision stage runs four decision-feedback
-// paths along each chain and keeps the path with the smallest summed error, with the levels of
-// one of three pulse models (the target, and the target as it is seen about a quarter UI early
-// and late). Every position decides with the model chosen from the recent beats, and FIT_K
-// positions also run the other two, whose fits make that choice.
+// The branch starts from the ADC samples, beside the front end, so that the front end's input
+// stage and two stages of our own fit in the timing loop's round trip. The taps of the bank
+// are scaled by the beat's gain a cycle ahead, so each equalized value is sum t * (x - offset)
+// * G with no rounding in between. The products stage reduces every value to two carry-save
+// rows, the values stage adds them to the offset term and rounds, and the decision stage runs
+// four decision-feedback paths along each chain of CHAIN values and keeps the path with the
+// smallest summed error. It does so for three pulse models (the target, and the target as it is
+// seen about a quarter UI early and late), and a beat leaves with the decisions of the model
+// that fitted the recent beats best, so the decisions stay right far from the eye centre.
 module ajr_slicer #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -39,10 +41,17 @@ module ajr_slicer #(
   localparam int unsigned CHAIN = 4;
   localparam int unsigned HIST = NUM_TAPS + CHAIN - 1 - SPACING;
   localparam int unsigned WINDOW = P + HIST;
+  localparam int unsigned SCALE_W = TAP_W + GAIN_W;
+  localparam int unsigned OFFSET_PROD_W = OFFSET_W + GAIN_W;
+  localparam int unsigned TAP_SUM_W = TAP_W + $clog2(MAX_TAPS);
+  localparam int unsigned SUM_W = 30;
+  localparam int unsigned SUM_FRAC = TAP_FRAC + GAIN_FRAC;
   localparam int unsigned THRESH_W = EXP_W + 1;
   localparam int unsigned DIFF_W = EXP_W + 1;
   localparam int unsigned COST_W = 5;
   localparam int unsigned METRIC_W = COST_W + $clog2(CHAIN);
+  localparam int unsigned GROUP = 1;
+  localparam int unsigned NUM_COPIES = (K + GROUP - 1) / GROUP;
 
   // Pulse models of the decisions: the target itself, and the target as it is seen about a
   // quarter UI early (MODEL_SHARE of the main cursor moved onto the post-cursor) and a quarter
@@ -53,25 +62,9 @@ module ajr_slicer #(
   localparam int unsigned MODEL_LATE = 2;
   localparam int MODEL_SHARE = 3;
   localparam int unsigned MODEL_W = $clog2(NUM_MODELS);
-
-  // Positions that run all three models, one every FIT_SPACING from position 0
-  localparam int unsigned FIT_K = K < 8 ? K : 8;
-  localparam int unsigned FIT_SPACING = K / FIT_K;
-  localparam int unsigned FIT_W = METRIC_W + $clog2(FIT_K);
-
-  // Input stage: the front end's recoding of the gain into radix-4 digits and its bias
-  localparam int unsigned GAIN_DIGITS = GAIN_W / 2 + 1;
-  localparam int unsigned BIAS_W = OFFSET_W + GAIN_W + 2;
-  localparam int unsigned SCALED_W = BIAS_W + 1;
-  localparam int unsigned PART_W = ADC_W + 2;
-
-  // Values stage: the FFE's sum of products, rounded to whole LSBs
-  localparam int unsigned PROD_W = FE_W + TAP_W;
-  localparam int unsigned ACC_W = PROD_W + 4;
-  localparam int unsigned SAMPLE_COPIES = 4;
+  localparam int unsigned FIT_W = METRIC_W + $clog2(K);
 
   typedef logic [1:0] level_t;
-  typedef logic signed [FE_W-1:0] sample_t;
   typedef logic signed [EQ_W-1:0] value_t;
   typedef logic signed [EXP_W-1:0] expected_t;
   typedef logic signed [THRESH_W-1:0] thresh_t;
@@ -79,86 +72,166 @@ module ajr_slicer #(
   typedef logic [COST_W-1:0] cost_t;
   typedef logic [METRIC_W-1:0] metric_t;
   typedef logic [COST_W:0] pair_t;
+  typedef logic signed [SCALE_W-1:0] scale_t;
+  typedef logic signed [OFFSET_PROD_W-1:0] offset_prod_t;
+  typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
+  typedef logic [SUM_W-1:0] sum_t;
   typedef logic [MODEL_W-1:0] model_t;
   typedef logic [FIT_W-1:0] fit_t;
 
-  typedef struct packed {
-    logic [GAIN_DIGITS-1:0] one;
-    logic [GAIN_DIGITS-1:0] two;
-    logic [GAIN_DIGITS-1:0] neg;
-  } gain_digits_t;
-
   localparam cost_t COST_MAX = '1;
 
-  function automatic gain_digits_t recode_gain(logic [GAIN_W-1:0] value);
-    logic [GAIN_W+1:0] bits;
-    logic high;
-    logic middle;
-    logic low;
-    gain_digits_t result;
-    bits = {2'b00, value};
-    for (int d = 0; d < GAIN_DIGITS; d++) begin
-      high = bits[2*d+1];
-      middle = bits[2*d];
-      low = (d == 0) ? 1'b0 : bits[2*d-1];
-      result.one[d] = middle ^ low;
-      result.two[d] = (high && !middle && !low) || (!high && middle && low);
-      result.neg[d] = high && !(middle && low);
+  // Products of the scale stage and the offset terms, written as rows of the unsigned or wider
+  // operand masked by one bit of the signed 8-bit one. A multiplier of synthesis's own recoded
+  // the taps in a carry chain that every product of the tap shared, which missed the clock.
+  function automatic scale_t scale_product(logic signed [TAP_W-1:0] tap, logic [GAIN_W-1:0] gain);
+    scale_t sum;
+    sum = '0;
+    for (int b = 0; b < TAP_W - 1; b++) begin
+      sum = sum + (SCALE_W'(gain & {GAIN_W{tap[b]}}) << b);
     end
-    return result;
+    return sum - (SCALE_W'(gain & {GAIN_W{tap[TAP_W-1]}}) << (TAP_W - 1));
   endfunction
 
-  function automatic logic signed [BIAS_W-1:0] inversion_ones(logic [GAIN_DIGITS-1:0] neg);
-    logic signed [BIAS_W-1:0] ones;
-    ones = '0;
-    for (int d = 0; d < GAIN_DIGITS; d++) begin
-      ones[2*d] = neg[d];
+  function automatic sum_t offset_product(offset_prod_t offset, tap_sum_t split);
+    sum_t extended;
+    sum_t sum;
+    extended = SUM_W'(offset);
+    sum = '0;
+    for (int b = 0; b < TAP_SUM_W - 1; b++) begin
+      sum = sum + ((extended & {SUM_W{split[b]}}) << b);
     end
-    return ones;
+    return sum - ((extended & {SUM_W{split[TAP_SUM_W-1]}}) << (TAP_SUM_W - 1));
   endfunction
 
-  // Bank stage, two cycles ahead of the word. The bank is registered as it is read, so the
-  // model levels are formed from registers.
-  logic signed [NUM_TAPS-1:0][TAP_W-1:0] bank_taps;
+  // Carry-save reduction of the products stage. Every 3:2 level turns three rows into two, and
+  // the rows left over pass to the next level.
+  localparam int unsigned ROWS = NUM_TAPS * ADC_W;
+  localparam int unsigned CARRY_ROWS = 2;
+
+  function automatic int unsigned rows_at(int unsigned level);
+    int unsigned count;
+    count = ROWS;
+    for (int l = 0; l < level; l++) begin
+      count = count / 3 * 2 + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned num_levels();
+    int unsigned count;
+    int unsigned level;
+    count = ROWS;
+    level = 0;
+    while (count > CARRY_ROWS) begin
+      count = count / 3 * 2 + count % 3;
+      level++;
+    end
+    return level;
+  endfunction
+
+  function automatic int unsigned level_base(int unsigned level);
+    int unsigned base;
+    base = 0;
+    for (int l = 0; l < level; l++) begin
+      base += rows_at(l);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned LEVELS = num_levels();
+  localparam int unsigned TREE_SIZE = level_base(LEVELS + 1);
+  localparam int unsigned OUT_BASE = level_base(LEVELS);
+
+  // Each product x * C is written as ADC_W rows, C masked by one bit of x. The sign bit of
+  // every row is inverted and the row taken as unsigned, the row of the sign bit of x is
+  // subtracted, and the corrections of all rows and the rounding go into one constant.
+  localparam longint ROW_BIAS = -(longint'(1) << (SCALE_W - 1)) * ((longint'(1) << ADC_W) - 1) +
+      (longint'(1) << (ADC_W - 1));
+  localparam longint SUM_BIAS = (longint'(1) << (SUM_FRAC - 1)) + longint'(NUM_TAPS) * ROW_BIAS;
+
+  // Scale stage: the entering bank's taps times the gain of the beat in the next cycle and of
+  // the last beat before it, the tap sums for the offset term and the offset times the gain.
+  // It runs in every cycle, on the bank read two cycles and the scale one cycle before the
+  // samples arrive.
+  logic entering;
+  logic [GAIN_W-1:0] factor_now;
+  logic [GAIN_W-1:0] factor_last;
+  offset_prod_t offset_now;
+  offset_prod_t offset_last;
+  scale_t [NUM_TAPS-1:0] scale_new;
+  scale_t [NUM_TAPS-1:0] scale_entered;
+  scale_t [NUM_TAPS-1:0] scale_held;
+  scale_t [NUM_TAPS-1:0] scale_history;
+  logic last_entered;
+  tap_sum_t [NUM_TAPS:0] split_new;
+  tap_sum_t [NUM_TAPS:0] split_history;
+  expected_t [NUM_MODELS-1:0][NUM_EXPECTED-1:0] entry_expected;
+  logic entry_tag;
+
+  assign entering = in_valid && !soft_reset;
+
+  // Bank stage, a cycle before the scale stage. The bank is registered as it is read, so the
+  // multipliers start from registers.
+  logic signed [NUM_TAPS-1:0][TAP_W-1:0] taps;
   expected_t [NUM_EXPECTED-1:0] bank_expected;
   logic signed [NUM_LEVELS-1:0][LEVEL_W-1:0] bank_levels;
   logic bank_tag;
 
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < NUM_TAPS; j++) begin
-      bank_taps[j] <= banks[active_sel].taps[j];
+  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_bank_tap
+    if (j == NUM_PRE) begin : g_main
+      assign taps[j] = TAP_ONE;
+    end else begin : g_other
+      logic signed [TAP_W-1:0] held;
+
+      always_ff @(posedge clk) begin
+        held <= banks[active_sel].taps[j];
+      end
+
+      assign taps[j] = held;
     end
+  end
+
+  always_ff @(posedge clk) begin
     bank_expected <= banks[active_sel].expected;
     bank_levels <= banks[active_sel].levels;
     bank_tag <= active_sel;
   end
 
-  // Scale stage, one cycle ahead of the word: the taps, the levels of every model, and the
-  // digits and bias of the beat's gain and offset. It runs in every cycle, in reset too, so the
-  // first beat after reset has its own.
-  logic signed [NUM_TAPS-1:0][TAP_W-1:0] entry_taps;
-  expected_t [NUM_MODELS-1:0][NUM_EXPECTED-1:0] entry_expected;
-  logic entry_tag;
-  gain_digits_t gain_digits;
-  logic signed [BIAS_W-1:0] gain_bias;
-  gain_digits_t next_gain_digits;
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < NUM_TAPS; j++) begin
-      entry_taps[j] <= bank_taps[j];
+  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_tap
+    // Both history products are registered, and the products stage selects with the
+    // registered valid. In_valid arrives with the ADC word's input delay, and synthesis
+    // moved a select here in front of the multiplier.
+    always_ff @(posedge clk) begin
+      scale_new[j] <= scale_product(taps[j], scale_factor);
+      scale_entered[j] <= scale_product(taps[j], factor_now);
+      scale_held[j] <= scale_product(taps[j], factor_last);
     end
-    entry_tag <= bank_tag;
+
+    assign scale_history[j] = last_entered ? scale_entered[j] : scale_held[j];
   end
 
-  assign next_gain_digits = recode_gain(scale_factor);
+  // Tap sums of every split, negated so that the offset times the gain needs no negation
+  for (genvar m = 0; m <= NUM_TAPS; m++) begin : g_split
+    tap_sum_t new_sum;
+    tap_sum_t history_sum;
 
-  always_ff @(posedge clk) begin
-    gain_digits <= next_gain_digits;
-    gain_bias <= BIAS_W'(1 << (GAIN_FRAC - 1)) - BIAS_W'(scale_offset) * $signed(
-        BIAS_W'({1'b0, scale_factor})
-    ) + inversion_ones(
-        next_gain_digits.neg
-    );
+    always_comb begin
+      new_sum = '0;
+      history_sum = '0;
+      for (int j = 0; j < NUM_TAPS; j++) begin
+        if (j < m) begin
+          new_sum = new_sum - TAP_SUM_W'($signed(taps[j]));
+        end else begin
+          history_sum = history_sum - TAP_SUM_W'($signed(taps[j]));
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      split_new[m] <= new_sum;
+      split_history[m] <= history_sum;
+    end
   end
 
   // Expected levels of every model, from the bank's own, so they follow α and the levels
@@ -192,157 +265,150 @@ module ajr_slicer #(
     end
   end
 
-  // Input stage, beside the front end's: every sample corrected to the front end's value
-  logic entering;
-  sample_t [P-1:0] corrected;
-  sample_t [SAMPLE_COPIES-1:0][P-1:0] samples;
-  expected_t [NUM_MODELS-1:0][NUM_EXPECTED-1:0] samples_expected;
-  thresh_t [NUM_MODELS-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] samples_thresholds;
-  logic samples_valid;
-  logic samples_tag;
-
-  assign entering = in_valid && !soft_reset;
-
-  for (genvar k = 0; k < P; k++) begin : g_sample
-    logic signed [PART_W-1:0] sample;
-    // An unpacked array keeps each part signed
-    logic signed [PART_W-1:0] part[GAIN_DIGITS];
-    logic signed [SCALED_W-1:0] scaled;
-    logic signed [SCALED_W-GAIN_FRAC-1:0] rounded;
-
-    assign sample = PART_W'($signed(in_data[k]));
-
-    always_comb begin
-      scaled = SCALED_W'(gain_bias);
-      for (int d = 0; d < GAIN_DIGITS; d++) begin
-        if (gain_digits.one[d]) begin
-          part[d] = sample;
-        end else if (gain_digits.two[d]) begin
-          part[d] = sample <<< 1;
-        end else begin
-          part[d] = '0;
-        end
-        if (gain_digits.neg[d]) begin
-          part[d] = ~part[d];
-        end
-        scaled = scaled + (SCALED_W'(part[d]) <<< (2 * d));
-      end
-    end
-
-    assign rounded = (SCALED_W - GAIN_FRAC)'(scaled >>> GAIN_FRAC);
-
-    always_comb begin
-      if (rounded > $signed((SCALED_W - GAIN_FRAC)'(2 ** (FE_W - 1) - 1))) begin
-        corrected[k] = {1'b0, {(FE_W - 1) {1'b1}}};
-      end else if (rounded < -$signed((SCALED_W - GAIN_FRAC)'(2 ** (FE_W - 1)))) begin
-        corrected[k] = {1'b1, {(FE_W - 1) {1'b0}}};
-      end else begin
-        corrected[k] = rounded[FE_W-1:0];
-      end
-    end
-  end
-
-  // Each sample feeds the products of about ten values, and synthesis recodes it once for all of
-  // them, so every value of a chain reads its own copy. With two copies the recoding's fan-out
-  // left the values stage 257 ps short of the clock before repair, and with four 123 ps.
-  for (genvar s = 0; s < SAMPLE_COPIES; s++) begin : g_sample_copy
-    (* keep *)
-    always_ff @(posedge clk) begin
-      samples[s] <= corrected;
-    end
-  end
-
+  // The beat's gain, offset and tag are taken in every cycle, in reset too, so the first beat
+  // after reset has its own
   always_ff @(posedge clk) begin
-    samples_expected <= entry_expected;
+    factor_now <= scale_factor;
+    offset_now <= scale_product(scale_offset, scale_factor);
+    entry_tag  <= bank_tag;
   end
 
-  for (genvar m = 0; m < NUM_MODELS; m++) begin : g_thresh_model
-    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
-      for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
-        always_ff @(posedge clk) begin
-          samples_thresholds[m][b][a] <= THRESH_W'($signed(entry_expected[m][4*a+b])) +
-              THRESH_W'($signed(entry_expected[m][4*(a+1)+b]));
-        end
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_entered <= 1'b0;
+    end else begin
+      last_entered <= entering;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      samples_valid <= 1'b0;
-      samples_tag   <= 1'b0;
-    end else begin
-      samples_valid <= entering;
-      samples_tag   <= entry_tag;
+      factor_last <= '0;
+      offset_last <= '0;
+    end else if (soft_reset) begin
+      factor_last <= '0;
+      offset_last <= '0;
+    end else if (in_valid) begin
+      factor_last <= factor_now;
+      offset_last <= offset_now;
     end
   end
 
-  // Values stage. A value's sample at window index below HIST belongs to the last valid beat
-  // and keeps the gain and offset it was corrected with. Every position has its own copy of the
-  // taps, because synthesis recodes each tap once for all the products that read it, and one
-  // register drove the recoding of every value of the beat.
-  sample_t [SAMPLE_COPIES-1:0][HIST-1:0] history;
-  sample_t [SAMPLE_COPIES-1:0][WINDOW-1:0] window;
-  logic signed [K-1:0][NUM_TAPS-1:0][TAP_W-1:0] position_taps;
-  value_t [K-1:0][CHAIN-1:0] value_next;
+  // Products stage. A value's sample at window index below HIST belongs to the last beat, and
+  // its product and offset take that beat's gain and offset. The offset term of a value depends
+  // only on how many of its taps fall on the new beat (split m).
+  logic [HIST-1:0][ADC_W-1:0] history;
+  logic [WINDOW-1:0][ADC_W-1:0] window;
+  sum_t [K-1:0][CHAIN-1:0][CARRY_ROWS-1:0] carry_rows;
+  sum_t [NUM_TAPS:0] offset_new;
+  sum_t [NUM_TAPS:0] offset_history;
+  logic products_valid;
+  logic products_tag;
+  expected_t [NUM_MODELS-1:0][NUM_EXPECTED-1:0] products_expected;
 
-  for (genvar s = 0; s < SAMPLE_COPIES; s++) begin : g_history
-    assign window[s] = {samples[s], history[s]};
+  assign window = {in_data, history};
 
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        history[s] <= '0;
-      end else if (soft_reset) begin
-        history[s] <= '0;
-      end else if (samples_valid) begin
-        history[s] <= samples[s][P-1-:HIST];
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= '0;
+    end else if (soft_reset) begin
+      history <= '0;
+    end else if (in_valid) begin
+      history <= in_data[P-1-:HIST];
+    end
+  end
+
+  for (genvar m = 0; m <= NUM_TAPS; m++) begin : g_offset
+    always_ff @(posedge clk) begin
+      offset_new[m] <= offset_product(offset_now, split_new[m]);
+      offset_history[m] <= offset_product(offset_last, split_history[m]);
     end
   end
 
   for (genvar i = 0; i < K; i++) begin : g_position
     localparam int unsigned POS = (i + 1) * SPACING - 1;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      position_taps[i] <= entry_taps;
-    end
-
     for (genvar c = 0; c < CHAIN; c++) begin : g_chain
-      localparam int unsigned COPY = c * SAMPLE_COPIES / CHAIN;
+      // All levels share one array, which the simulator must split to see that no level
+      // reads itself
+      sum_t tree[TREE_SIZE]  /*verilator split_var*/;
 
-      logic signed [ACC_W-1:0] sum;
-      logic signed [ACC_W-TAP_FRAC-1:0] rounded;
+      // Rows of every product
+      for (genvar j = 0; j < NUM_TAPS; j++) begin : g_product
+        localparam int unsigned INDEX = POS - c + HIST - j;
 
-      always_comb begin
-        sum = ACC_W'(1 << (TAP_FRAC - 1));
-        for (int j = 0; j < NUM_TAPS; j++) begin
-          if (j == NUM_PRE) begin
-            sum = sum + (ACC_W'($signed(window[COPY][POS-c+HIST-j])) <<< TAP_FRAC);
-          end else begin
-            sum = sum + ACC_W'($signed(PROD_W'($signed(window[COPY][POS-c+HIST-j])) *
-                                       PROD_W'($signed(position_taps[i][j]))));
+        logic [ADC_W-1:0] sample;
+        scale_t scale;
+
+        assign sample = window[INDEX];
+        assign scale  = (INDEX < HIST) ? scale_history[j] : scale_new[j];
+
+        for (genvar b = 0; b < ADC_W; b++) begin : g_row
+          logic [SCALE_W-1:0] masked;
+
+          assign masked = scale & {SCALE_W{sample[b]}};
+
+          if (b == ADC_W - 1) begin : g_negative
+            assign tree[j*ADC_W+b] = sum_t'({masked[SCALE_W-1], ~masked[SCALE_W-2:0]}) << b;
+          end else begin : g_positive
+            assign tree[j*ADC_W+b] = sum_t'({~masked[SCALE_W-1], masked[SCALE_W-2:0]}) << b;
           end
         end
       end
 
-      assign rounded = (ACC_W - TAP_FRAC)'(sum >>> TAP_FRAC);
+      // 3:2 levels
+      for (genvar l = 0; l < LEVELS; l++) begin : g_level
+        localparam int unsigned IN_BASE = level_base(l);
+        localparam int unsigned NEXT_BASE = level_base(l + 1);
+        localparam int unsigned GROUPS = rows_at(l) / 3;
 
-      always_comb begin
-        if (rounded > $signed((ACC_W - TAP_FRAC)'(2 ** (EQ_W - 1) - 1))) begin
-          value_next[i][c] = {1'b0, {(EQ_W - 1) {1'b1}}};
-        end else if (rounded < -$signed((ACC_W - TAP_FRAC)'(2 ** (EQ_W - 1)))) begin
-          value_next[i][c] = {1'b1, {(EQ_W - 1) {1'b0}}};
-        end else begin
-          value_next[i][c] = rounded[EQ_W-1:0];
+        for (genvar g = 0; g < GROUPS; g++) begin : g_adder
+          sum_t a;
+          sum_t b;
+          sum_t d;
+
+          assign a = tree[IN_BASE+3*g];
+          assign b = tree[IN_BASE+3*g+1];
+          assign d = tree[IN_BASE+3*g+2];
+          assign tree[NEXT_BASE+2*g] = a ^ b ^ d;
+          assign tree[NEXT_BASE+2*g+1] = ((a & b) | (a & d) | (b & d)) << 1;
+        end
+
+        for (genvar r = 0; r < rows_at(l) % 3; r++) begin : g_pass
+          assign tree[NEXT_BASE+2*GROUPS+r] = tree[IN_BASE+3*GROUPS+r];
+        end
+      end
+
+      for (genvar r = 0; r < CARRY_ROWS; r++) begin : g_out
+        if (r < rows_at(LEVELS)) begin : g_used
+          always_ff @(posedge clk) begin
+            carry_rows[i][c][r] <= tree[OUT_BASE+r];
+          end
+        end else begin : g_empty
+          assign carry_rows[i][c][r] = '0;
         end
       end
     end
   end
 
-  // The signs of the front end's samples arrive in this cycle
+  always_ff @(posedge clk) begin
+    products_expected <= entry_expected;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      products_valid <= 1'b0;
+      products_tag   <= 1'b0;
+    end else begin
+      products_valid <= entering;
+      products_tag   <= entry_tag;
+    end
+  end
+
+  // Values stage: the carry-save rows, the offset term and the rounding in one sum, then the
+  // saturation to EQ_W. The signs of the front end's samples arrive in this cycle.
   value_t [K-1:0][CHAIN-1:0] values;
+  value_t [NUM_MODELS-1:0][NUM_LEVELS-1:0][K-1:0][CHAIN-1:0] value_copy;
   logic [K-1:0][MAX_TAPS-1:0] signs;
   logic [HIST-1:0] sign_history;
   logic [WINDOW-1:0] sign_window;
@@ -354,25 +420,92 @@ module ajr_slicer #(
       sign_history <= '0;
     end else if (soft_reset) begin
       sign_history <= '0;
-    end else if (samples_valid) begin
+    end else if (products_valid) begin
       sign_history <= in_sign[P-1-:HIST];
     end
   end
 
-  always_ff @(posedge clk) begin
-    values <= value_next;
-  end
-
-  for (genvar i = 0; i < K; i++) begin : g_sign
+  for (genvar i = 0; i < K; i++) begin : g_value
     localparam int unsigned POS = (i + 1) * SPACING - 1;
 
-    for (genvar j = 0; j < MAX_TAPS; j++) begin : g_tap
+    for (genvar c = 0; c < CHAIN; c++) begin : g_chain
+      localparam int NEWEST = int'(POS) - int'(c);
+      localparam int unsigned SPLIT = NEWEST < 0 ? 0 :
+          (NEWEST + 1 > int'(NUM_TAPS) ? NUM_TAPS : NEWEST + 1);
+
+      sum_t sum;
+      logic signed [SUM_W-SUM_FRAC-1:0] rounded;
+      value_t clipped;
+
+      always_comb begin
+        sum = sum_t'(SUM_BIAS) + offset_new[SPLIT] + offset_history[SPLIT];
+        for (int r = 0; r < CARRY_ROWS; r++) begin
+          sum = sum + carry_rows[i][c][r];
+        end
+      end
+
+      assign rounded = (SUM_W - SUM_FRAC)'($signed(sum) >>> SUM_FRAC);
+
+      always_comb begin
+        if (rounded > $signed((SUM_W - SUM_FRAC)'(2 ** (EQ_W - 1) - 1))) begin
+          clipped = {1'b0, {(EQ_W - 1) {1'b1}}};
+        end else if (rounded < -$signed((SUM_W - SUM_FRAC)'(2 ** (EQ_W - 1)))) begin
+          clipped = {1'b1, {(EQ_W - 1) {1'b0}}};
+        end else begin
+          clipped = rounded[EQ_W-1:0];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        values[i][c] <= clipped;
+      end
+
+      // Decision copies, one for each model and previous level. A single register drove about a
+      // hundred compares and subtracters through one small inverter, over 500 ps before repair.
+      // The keep stops synthesis from joining the equal copies.
+      for (genvar m = 0; m < NUM_MODELS; m++) begin : g_copy_model
+        for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_copy_prev
+          (* keep *)
+          always_ff @(posedge clk) begin
+            value_copy[m][b][i][c] <= clipped;
+          end
+        end
+      end
+    end
+
+    for (genvar j = 0; j < MAX_TAPS; j++) begin : g_sign
       if (j < NUM_TAPS) begin : g_used
         always_ff @(posedge clk) begin
           signs[i][j] <= sign_window[POS+HIST-j];
         end
       end else begin : g_unused
         assign signs[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // Bank constants: thresholds as sums of adjacent expected levels, and the expected levels, of
+  // every model. They come with the beat from the scale stage, so they belong to the bank of its
+  // taps. Each group of GROUP positions gets its own copy to keep the fan-out of every bit low,
+  // and the keep stops synthesis from joining the equal copies, as it did without one.
+  thresh_t [NUM_COPIES-1:0][NUM_MODELS-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
+  expected_t [NUM_COPIES-1:0][NUM_MODELS-1:0][NUM_EXPECTED-1:0] expected;
+
+  for (genvar g = 0; g < NUM_COPIES; g++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      expected[g] <= products_expected;
+    end
+
+    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_thresh_model
+      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
+        for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
+          (* keep *)
+          always_ff @(posedge clk) begin
+            thresholds[g][m][b][a] <= THRESH_W'($signed(products_expected[m][4*a+b])) +
+                THRESH_W'($signed(products_expected[m][4*(a+1)+b]));
+          end
+        end
       end
     end
   end
@@ -386,10 +519,10 @@ module ajr_slicer #(
       value_tag   <= 1'b0;
     end else if (soft_reset) begin
       value_valid <= 1'b0;
-      value_tag   <= samples_tag;
+      value_tag   <= products_tag;
     end else begin
-      value_valid <= samples_valid;
-      value_tag   <= samples_tag;
+      value_valid <= products_valid;
+      value_tag   <= products_tag;
     end
   end
 
@@ -413,97 +546,36 @@ module ajr_slicer #(
     return magnitude > DIFF_W'(COST_MAX) ? COST_MAX : magnitude[COST_W-1:0];
   endfunction
 
-  // Decision stage. Every position decides with the chosen model, whose levels and thresholds
-  // the values stage loads with the choice that holds in the decision cycle. A position that
-  // fits all three models decides each chain with each of them and keeps the chosen model's
-  // paths. The errors are always taken against the target's levels, so only the decisions
-  // differ between the models.
-  model_t choice;
-  model_t choice_next;
-  model_t model_sel;
+  // Decision stage. Every model decides each chain on its own. The errors are always taken
+  // against the target's levels, so only the decisions differ between the models, and the beat
+  // leaves with the decisions of the model chosen from the fits of an earlier beat.
   ajr_pd_pos_t [K-1:0] decided;
-  metric_t [NUM_MODELS-1:0][FIT_K-1:0] position_fit;
+  fit_t [NUM_MODELS-1:0][K-1:0] position_fit;
+  model_t model_sel;
 
   for (genvar i = 0; i < K; i++) begin : g_decide
-    localparam bit FITS = i % FIT_SPACING == 0;
-    localparam int unsigned MODELS_HERE = FITS ? NUM_MODELS : 1;
-
-    value_t [MODELS_HERE-1:0][NUM_LEVELS-1:0][CHAIN-1:0] copy;
-    thresh_t [MODELS_HERE-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
-    expected_t [MODELS_HERE-1:0][NUM_EXPECTED-1:0] expected;
-    expected_t [NUM_EXPECTED-1:0] target;
-
-    // Value copies, one for each model run here and previous level. A single register drove
-    // about a hundred compares and subtracters through one small inverter. The keep stops
-    // synthesis from joining the equal copies, here and on the constants below.
-    for (genvar m = 0; m < MODELS_HERE; m++) begin : g_copy_model
-      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_copy_prev
-        (* keep *)
-        always_ff @(posedge clk) begin
-          copy[m][b] <= value_next[i];
-        end
-      end
-    end
-
-    if (FITS) begin : g_all_models
-      (* keep *)
-      always_ff @(posedge clk) begin
-        expected   <= samples_expected;
-        thresholds <= samples_thresholds;
-      end
-
-      assign target = expected[MODEL_NOMINAL];
-    end else begin : g_chosen_model
-      // Each position reads its own copy of the choice, for the fan-out
-      model_t load_sel;
-
-      (* keep *)
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          load_sel <= model_t'(MODEL_NOMINAL);
-        end else begin
-          load_sel <= choice_next;
-        end
-      end
-
-      (* keep *)
-      always_ff @(posedge clk) begin
-        case (load_sel)
-          model_t'(MODEL_EARLY): begin
-            expected[0]   <= samples_expected[MODEL_EARLY];
-            thresholds[0] <= samples_thresholds[MODEL_EARLY];
-          end
-          model_t'(MODEL_LATE): begin
-            expected[0]   <= samples_expected[MODEL_LATE];
-            thresholds[0] <= samples_thresholds[MODEL_LATE];
-          end
-          default: begin
-            expected[0]   <= samples_expected[MODEL_NOMINAL];
-            thresholds[0] <= samples_thresholds[MODEL_NOMINAL];
-          end
-        endcase
-        target <= samples_expected[MODEL_NOMINAL];
-      end
-    end
+    localparam int unsigned COPY = i / GROUP;
 
     logic signed [1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] level_err;
-    logic [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_best;
-    level_t [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_level;
-    level_t [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_level_prev;
-    logic signed [MODELS_HERE-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err;
-    logic signed [MODELS_HERE-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err_prev;
+    logic [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_best;
+    level_t [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_level;
+    level_t [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_level_prev;
+    logic signed [NUM_MODELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err;
+    logic signed [NUM_MODELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err_prev;
 
     // Errors against the target's levels of the position's symbol and the one before it, for
     // every previous level
     for (genvar c = 0; c < 2; c++) begin : g_error
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
         for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
-          assign level_err[c][b][a] = saturate(difference(copy[0][b][c], target[4*a+b]));
+          assign level_err[c][b][a] = saturate(
+              difference(value_copy[MODEL_NOMINAL][b][i][c], expected[COPY][MODEL_NOMINAL][4*a+b])
+          );
         end
       end
     end
 
-    for (genvar m = 0; m < MODELS_HERE; m++) begin : g_model
+    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_model
       level_t [CHAIN-1:0][NUM_LEVELS-1:0] candidate;
       logic signed [1:0][NUM_LEVELS-1:0][ERR_W-1:0] error;
       cost_t [CHAIN-1:0][NUM_LEVELS-1:0] cost;
@@ -521,11 +593,13 @@ module ajr_slicer #(
           cost_t [NUM_LEVELS-1:0] level_cost;
 
           for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_compare
-            assign above[a] = (THRESH_W'(copy[m][b][c]) <<< 1) > thresholds[m][b][a];
+            assign above[a] = (THRESH_W'(value_copy[m][b][i][c]) <<< 1) > thresholds[COPY][m][b][a];
           end
 
           for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
-            assign level_cost[a] = limit(difference(copy[m][b][c], expected[m][4*a+b]));
+            assign level_cost[a] = limit(
+                difference(value_copy[m][b][i][c], expected[COPY][m][4*a+b])
+            );
           end
 
           // Disordered levels are allowed, so the passed thresholds are counted
@@ -540,7 +614,8 @@ module ajr_slicer #(
 
       // One decision-feedback path for each level assumed before the oldest symbol. The two
       // newest steps are composed for every decision of the second oldest symbol beside the
-      // first two steps, so each path ends in one select.
+      // first two steps, so each path ends in one select. In a chain of four selects the last
+      // cost reached the sum of the path after all of them.
       level_t [NUM_LEVELS-1:0] newest_level;
       logic signed [NUM_LEVELS-1:0][ERR_W-1:0] newest_err;
       pair_t [NUM_LEVELS-1:0] newest_cost;
@@ -585,13 +660,11 @@ module ajr_slicer #(
         end
       end
 
-      if (FITS) begin : g_fit
-        always_comb begin
-          position_fit[m][i/FIT_SPACING] = '0;
-          for (int h = 0; h < NUM_LEVELS; h++) begin
-            if (best[h]) begin
-              position_fit[m][i/FIT_SPACING] = position_fit[m][i/FIT_SPACING] | metric[h];
-            end
+      always_comb begin
+        position_fit[m][i] = '0;
+        for (int h = 0; h < NUM_LEVELS; h++) begin
+          if (best[h]) begin
+            position_fit[m][i] = position_fit[m][i] | FIT_W'(metric[h]);
           end
         end
       end
@@ -605,48 +678,41 @@ module ajr_slicer #(
       end
     end
 
+    // The choice has a fourth code that never occurs, and it selects the target
+    model_t pick;
+
+    always_comb begin
+      case (model_sel)
+        model_t'(MODEL_EARLY): pick = model_t'(MODEL_EARLY);
+        model_t'(MODEL_LATE): pick = model_t'(MODEL_LATE);
+        default: pick = model_t'(MODEL_NOMINAL);
+      endcase
+    end
+
+    // The chosen model's paths are selected first, from the registered choice, and only its
+    // four best flags arrive late. Selecting each model's best path first put the flags in
+    // front of all twenty output bits and the fit.
     logic [NUM_LEVELS-1:0] chosen_best;
     level_t [NUM_LEVELS-1:0] chosen_level;
     level_t [NUM_LEVELS-1:0] chosen_level_prev;
     logic signed [NUM_LEVELS-1:0][ERR_W-1:0] chosen_err;
     logic signed [NUM_LEVELS-1:0][ERR_W-1:0] chosen_err_prev;
 
-    if (FITS) begin : g_pick
-      // The chosen model's paths are selected first, from the registered choice, and only its
-      // four best flags arrive late. The choice has a fourth code that never occurs, and it
-      // selects the target.
-      model_t pick;
-
-      always_comb begin
-        case (model_sel)
-          model_t'(MODEL_EARLY): pick = model_t'(MODEL_EARLY);
-          model_t'(MODEL_LATE): pick = model_t'(MODEL_LATE);
-          default: pick = model_t'(MODEL_NOMINAL);
-        endcase
-      end
-
-      always_comb begin
-        chosen_best = '0;
-        chosen_level = '0;
-        chosen_level_prev = '0;
-        chosen_err = '0;
-        chosen_err_prev = '0;
-        for (int m = 0; m < NUM_MODELS; m++) begin
-          if (32'(pick) == m) begin
-            chosen_best = model_best[m];
-            chosen_level = model_level[m];
-            chosen_level_prev = model_level_prev[m];
-            chosen_err = model_err[m];
-            chosen_err_prev = model_err_prev[m];
-          end
+    always_comb begin
+      chosen_best = '0;
+      chosen_level = '0;
+      chosen_level_prev = '0;
+      chosen_err = '0;
+      chosen_err_prev = '0;
+      for (int m = 0; m < NUM_MODELS; m++) begin
+        if (32'(pick) == m) begin
+          chosen_best = model_best[m];
+          chosen_level = model_level[m];
+          chosen_level_prev = model_level_prev[m];
+          chosen_err = model_err[m];
+          chosen_err_prev = model_err_prev[m];
         end
       end
-    end else begin : g_single
-      assign chosen_best = model_best[0];
-      assign chosen_level = model_level[0];
-      assign chosen_level_prev = model_level_prev[0];
-      assign chosen_err = model_err[0];
-      assign chosen_err_prev = model_err_prev[0];
     end
 
     always_comb begin
@@ -664,14 +730,12 @@ module ajr_slicer #(
     end
   end
 
-  // Model choice. The fits of a beat are registered in the cycle after its decisions and summed
-  // in the next, where each model's excess over the target's fit is averaged over about
-  // 2^FIT_AVERAGE_SHIFT beats. The lower of the two averages decides from the cycle after on,
-  // if it is below its model's bias and the model also fitted the last beat better than the
-  // target less its bias. The average keeps a model from being chosen on the noise of one beat,
-  // and the sampling phase moves by at most four codes a beat, so the three beats of delay cost
-  // little. The choice is registered a cycle ahead of the decisions it serves, so the values
-  // stage can load the chosen model's levels with it.
+  // Model choice. The fits of a beat are summed in the cycle after its decisions, and each
+  // model's excess over the target's fit is averaged over about 2^FIT_AVERAGE_SHIFT beats. The
+  // lower of the two averages decides from the next beat on, if it is below its model's bias
+  // and the model also fitted the last beat better than the target less its bias.
+  // The average keeps a model from being chosen on the noise of one beat, and the sampling
+  // phase moves by at most four codes a beat, so the three beats of delay cost little.
   localparam int unsigned FIT_AVERAGE_SHIFT = 2;
   localparam int unsigned EXCESS_W = FIT_W + 1;
   localparam int unsigned AVERAGE_W = EXCESS_W + FIT_AVERAGE_SHIFT;
@@ -680,7 +744,7 @@ module ajr_slicer #(
   // pre-cursor, which no decision-feedback pass can take out, leaves every model fitting about
   // equally badly, and the late model's decisions still pull the lane back where the target's
   // hardly do.
-  localparam int LATE_BIAS = (1 << FIT_AVERAGE_SHIFT) * CHAIN * FIT_K;
+  localparam int LATE_BIAS = (1 << FIT_AVERAGE_SHIFT) * CHAIN * K;
 
   typedef logic signed [EXCESS_W-1:0] excess_t;
   typedef logic signed [AVERAGE_W-1:0] average_t;
@@ -688,28 +752,36 @@ module ajr_slicer #(
   localparam average_t LATE_LIMIT = AVERAGE_W'(LATE_BIAS);
   localparam excess_t LATE_BEAT_LIMIT = EXCESS_W'(LATE_BIAS >> FIT_AVERAGE_SHIFT);
 
-  metric_t [NUM_MODELS-1:0][FIT_K-1:0] fit;
-  fit_t [NUM_MODELS-1:0] fit_sum;
-  excess_t [NUM_MODELS-1:1] excess;
+  fit_t [NUM_MODELS-1:0][K-1:0] fit;
+  fit_t [NUM_MODELS-1:0] fit_total;
   average_t [NUM_MODELS-1:1] excess_average;
   average_t [NUM_MODELS-1:1] excess_next;
   logic fit_valid;
+  logic total_valid;
 
   always_ff @(posedge clk) begin
     fit <= position_fit;
   end
 
+  fit_t [NUM_MODELS-1:0] fit_sum;
+
   always_comb begin
     for (int m = 0; m < NUM_MODELS; m++) begin
       fit_sum[m] = '0;
-      for (int f = 0; f < FIT_K; f++) begin
-        fit_sum[m] = fit_sum[m] + FIT_W'(fit[m][f]);
+      for (int i = 0; i < K; i++) begin
+        fit_sum[m] = fit_sum[m] + fit[m][i];
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    fit_total <= fit_sum;
+  end
+
+  excess_t [NUM_MODELS-1:1] excess;
+
   for (genvar m = 1; m < NUM_MODELS; m++) begin : g_excess
-    assign excess[m] = EXCESS_W'(fit_sum[m]) - EXCESS_W'(fit_sum[MODEL_NOMINAL]);
+    assign excess[m] = EXCESS_W'(fit_total[m]) - EXCESS_W'(fit_total[MODEL_NOMINAL]);
     assign excess_next[m] = excess_average[m] +
         ((AVERAGE_W'(excess[m]) <<< FIT_AVERAGE_SHIFT) - excess_average[m] >>> FIT_AVERAGE_SHIFT);
   end
@@ -725,37 +797,28 @@ module ajr_slicer #(
   assign late_wins = excess_next[MODEL_LATE] < LATE_LIMIT && excess[MODEL_LATE] < LATE_BEAT_LIMIT &&
       excess_next[MODEL_LATE] < excess_next[MODEL_EARLY];
 
-  always_comb begin
-    if (soft_reset) begin
-      choice_next = model_t'(MODEL_NOMINAL);
-    end else if (!fit_valid) begin
-      choice_next = choice;
-    end else if (early_wins) begin
-      choice_next = model_t'(MODEL_EARLY);
-    end else if (late_wins) begin
-      choice_next = model_t'(MODEL_LATE);
-    end else begin
-      choice_next = model_t'(MODEL_NOMINAL);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fit_valid <= 1'b0;
+      total_valid <= 1'b0;
       excess_average <= '0;
-      choice <= model_t'(MODEL_NOMINAL);
+      model_sel <= model_t'(MODEL_NOMINAL);
+    end else if (soft_reset) begin
+      fit_valid <= 1'b0;
+      total_valid <= 1'b0;
+      excess_average <= '0;
       model_sel <= model_t'(MODEL_NOMINAL);
     end else begin
-      choice <= choice_next;
-      if (soft_reset) begin
-        fit_valid <= 1'b0;
-        excess_average <= '0;
-        model_sel <= model_t'(MODEL_NOMINAL);
-      end else begin
-        fit_valid <= value_valid;
-        model_sel <= choice;
-        if (fit_valid) begin
-          excess_average <= excess_next;
+      fit_valid   <= value_valid;
+      total_valid <= fit_valid;
+      if (total_valid) begin
+        excess_average <= excess_next;
+        if (early_wins) begin
+          model_sel <= model_t'(MODEL_EARLY);
+        end else if (late_wins) begin
+          model_sel <= model_t'(MODEL_LATE);
+        end else begin
+          model_sel <= model_t'(MODEL_NOMINAL);
         end
       end
     end
@@ -782,8 +845,10 @@ module ajr_slicer #(
   initial begin
     assert (P % K == 0 && SPACING <= NUM_TAPS + CHAIN - 2 && HIST <= P)
     else $error("phase-detector spacing out of range");
-    assert (K % FIT_K == 0)
-    else $error("fitted positions must divide K");
+    assert (rows_at(LEVELS) <= CARRY_ROWS)
+    else $error("carry-save reduction incomplete");
+    assert (OFFSET_W == TAP_W)
+    else $error("the offset product takes the offset as an 8-bit tap");
   end
 
   property p_tag_travels;
@@ -813,51 +878,42 @@ module ajr_slicer #(
 
   property p_soft_reset_clears;
     @(posedge clk) disable iff (!rst_n)
-    soft_reset |=> !samples_valid && !value_valid && !pd_valid ##1 !value_valid && !pd_valid
+    soft_reset |=> !products_valid && !value_valid && !pd_valid ##1 !value_valid && !pd_valid
         ##1 !pd_valid;
   endproperty
   a_soft_reset_clears :
   assert property (p_soft_reset_clears);
 
+  // The history products take the gain of the beat that left the samples
+  property p_history_gain;
+    @(posedge clk) disable iff (!rst_n) entering |=> factor_last == $past(
+        factor_now
+    );
+  endproperty
+  a_history_gain :
+  assert property (p_history_gain);
+
   for (genvar i = 0; i < K; i++) begin : g_check
-    for (genvar m = 0; m < ((i % FIT_SPACING == 0) ? NUM_MODELS : 1); m++) begin : g_model_check
+    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_model_check
       a_one_best_path :
       assert property (@(posedge clk) disable iff (!rst_n) value_valid |-> $onehot(
           g_decide[i].g_model[m].best
       ));
-
-      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev_check
-        a_value_copy :
-        assert property (@(posedge clk) disable iff (!rst_n) g_decide[i].copy[m][b] == values[i]);
-      end
     end
+  end
 
-    // A position that runs one model holds the levels of the model that decides, as position 0
-    // holds them beside the other two
-    if (i % FIT_SPACING != 0) begin : g_chosen_check
-      a_chosen_levels :
-      assert property (@(posedge clk) disable iff (!rst_n) value_valid |->
-          g_decide[i].expected[0] == g_decide[0].expected[model_sel] &&
-          g_decide[i].thresholds[0] == g_decide[0].thresholds[model_sel] &&
-          g_decide[i].target == g_decide[0].expected[MODEL_NOMINAL]);
+  for (genvar m = 0; m < NUM_MODELS; m++) begin : g_copy_check
+    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev_check
+      a_value_copy :
+      assert property (@(posedge clk) disable iff (!rst_n) value_copy[m][b] == values);
     end
   end
 
   a_model_known :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(choice) < NUM_MODELS);
-
-  // Decisions take the choice that was registered in the cycle before
-  property p_choice_leads;
-    @(posedge clk) disable iff (!rst_n) value_valid |-> model_sel == $past(
-        choice
-    );
-  endproperty
-  a_choice_leads :
-  assert property (p_choice_leads);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(model_sel) < NUM_MODELS);
 
   property p_soft_reset_nominal;
-    @(posedge clk) disable iff (!rst_n)
-    soft_reset |=> model_sel == model_t'(MODEL_NOMINAL) && choice == model_t'(MODEL_NOMINAL);
+    @(posedge clk) disable iff (!rst_n) soft_reset |=> model_sel == model_t'(MODEL_NOMINAL);
   endproperty
   a_soft_reset_nominal :
   assert property (p_soft_reset_nominal);

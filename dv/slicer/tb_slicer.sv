@@ -11,9 +11,6 @@ module tb_slicer #(
   localparam int unsigned NUM_PRE = CFG.NUM_PRE;
   localparam int unsigned K = CFG.K;
   localparam int unsigned SPACING = P / K;
-  localparam int unsigned FIT_K = K < 8 ? K : 8;
-  localparam int CHAIN = 4;
-  localparam int unsigned FIT_SPACING = K / FIT_K;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -88,7 +85,7 @@ module tb_slicer #(
   real noise_sigma = 0.0;
   int unsigned noisy_checked = 0;
   int unsigned noisy_wrong = 0;
-  // Each sample as the front end corrects it, with the gain and offset of its own beat
+  // Each sample as (x - offset) * gain of its own beat, and the sign of the front end's sample
   int stream[$];
   bit sign_stream[$];
   int sent_stream[$];
@@ -107,27 +104,19 @@ module tb_slicer #(
     return (index >= 0 && index < stream.size()) ? stream[index] : 0;
   endfunction
 
-  // Every symbol of the chain that ends at n came from the clean source
-  function automatic bit chain_sent(int n);
-    for (int c = 0; c < CHAIN; c++) begin
-      if (sent_stream[n-c] < 0) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   function automatic bit sign_at(int index);
     return (index >= 0 && index < sign_stream.size()) ? sign_stream[index] : 1'b0;
   endfunction
 
-  // Equalized symbol n as the FFE forms it: tap j multiplies the front end's sample
-  // fe[n + NUM_PRE - j], main tap fixed at 1.0, and the sum is rounded to whole LSBs
+  // Equalized symbol n: tap j multiplies x[n + NUM_PRE - j], main tap fixed at 1.0. The sum of
+  // tap * (x - offset) * gain is rounded once, with TAP_FRAC + GAIN_FRAC fraction bits.
   function automatic int equalize(int n, logic [MAX_TAPS-1:0][TAP_W-1:0] taps);
-    int acc = 0;
+    longint acc = 0;
     for (int j = 0; j < NUM_TAPS; j++) begin
       int tap = (j == NUM_PRE) ? 64 : int'($signed(taps[j]));
-      acc += tap * sample_at(n + NUM_PRE - j);
+      acc += longint'(tap) * longint'(sample_at(n + NUM_PRE - j));
     end
-    return saturate((acc + 32) >>> 6, EQ_W);
+    return saturate(int'((acc + (longint'(1) << 12)) >>> 13), EQ_W);
   endfunction
 
   // Front end's sample, for its sign: ((x - offset) * gain + 64) >> 7, saturated
@@ -159,9 +148,8 @@ module tb_slicer #(
     return level;
   endfunction
 
-  // Model choice: each model's fit of a beat less the target's, over the FIT_K positions that
-  // fit every model, averaged by a quarter per beat, the late model preferred by one LSB per
-  // symbol (16·FIT_K in the average's units), a model taken
+  // Model choice: each model's fit of a beat less the target's, averaged by a quarter per beat,
+  // the late model preferred by one LSB per symbol (16·K in the average's units), a model taken
   // only while it also fits the last beat better than the target less that bias, and a beat
   // decided with the choice left by the beats that entered three cycles or more before it
   int model_choice = 0;
@@ -189,8 +177,7 @@ module tb_slicer #(
         excess_average[m] = next[m];
       end
       if (next[1] < 0 && excess[1] < 0 && next[1] <= next[2]) model_choice = 1;
-      else if (next[2] < int'(4 * CHAIN * FIT_K) && excess[2] < int'(CHAIN * FIT_K) && next[2] < next[1])
-        model_choice = 2;
+      else if (next[2] < int'(16 * K) && excess[2] < int'(4 * K) && next[2] < next[1]) model_choice = 2;
       else model_choice = 0;
     end
   endtask
@@ -225,7 +212,7 @@ module tb_slicer #(
     base = stream.size();
     for (int k = 0; k < P; k++) begin
       int x = int'($signed(in_data[k]));
-      stream.push_back(front_end(x, entry_offset, entry_gain));
+      stream.push_back((x - entry_offset) * entry_gain);
       sign_stream.push_back(front_end(x, entry_offset, entry_gain) < 0);
     end
     beat.cycle = cycle + 3;
@@ -237,9 +224,13 @@ module tb_slicer #(
     for (int i = 0; i < K; i++) begin
       int position = base + (i + 1) * int'(SPACING) - 1;
       int n = position - int'(NUM_PRE);
-      int chain_values[CHAIN];
-      int chain_levels[CHAIN];
-      for (int c = 0; c < CHAIN; c++) chain_values[c] = equalize(n - (CHAIN - 1 - c), bank.taps);
+      int y0 = equalize(n, bank.taps);
+      int y1 = equalize(n - 1, bank.taps);
+      int y2 = equalize(n - 2, bank.taps);
+      int y3 = equalize(n - 3, bank.taps);
+      int chain_values[4];
+      int l3, l2, l1, l0;
+      chain_values = '{y3, y2, y1, y0};
       for (int model = 0; model < NUM_MODELS; model++) begin
         int best_metric = -1;
         // A decision-feedback pass for each level assumed before the oldest symbol; the
@@ -247,8 +238,8 @@ module tb_slicer #(
         for (int assumed = 0; assumed < 4; assumed++) begin
           int previous = assumed;
           int metric = 0;
-          int decisions[CHAIN];
-          for (int c = 0; c < CHAIN; c++) begin
+          int decisions[4];
+          for (int c = 0; c < 4; c++) begin
             decisions[c] = decide(chain_values[c], previous, bank, model);
             metric += min_value(
                 abs_value(chain_values[c] - model_level(bank, model, decisions[c], previous)), 31
@@ -257,25 +248,25 @@ module tb_slicer #(
           end
           if (best_metric < 0 || metric < best_metric) begin
             best_metric = metric;
-            if (model == beat.model) chain_levels = decisions;
+            if (model == beat.model) begin
+              l3 = decisions[0];
+              l2 = decisions[1];
+              l1 = decisions[2];
+              l0 = decisions[3];
+            end
           end
         end
-        if (i % FIT_SPACING == 0) fit[model] += best_metric;
+        fit[model] += best_metric;
       end
-      beat.pos[i].level = 2'(chain_levels[CHAIN-1]);
-      beat.pos[i].level_prev = 2'(chain_levels[CHAIN-2]);
-      beat.pos[i].err = ERR_W'(saturate(
-          chain_values[CHAIN-1] - expected_level(bank, chain_levels[CHAIN-1], chain_levels[CHAIN-2]),
-          ERR_W));
-      beat.pos[i].err_prev = ERR_W'(saturate(
-          chain_values[CHAIN-2] - expected_level(bank, chain_levels[CHAIN-2], chain_levels[CHAIN-3]),
-          ERR_W));
-      beat.pos[i].value = EQ_W'(chain_values[CHAIN-1]);
+      beat.pos[i].level = 2'(l0);
+      beat.pos[i].level_prev = 2'(l1);
+      beat.pos[i].err = ERR_W'(saturate(y0 - expected_level(bank, l0, l1), ERR_W));
+      beat.pos[i].err_prev = ERR_W'(saturate(y1 - expected_level(bank, l1, l2), ERR_W));
+      beat.pos[i].value = EQ_W'(y0);
       beat.pos[i].x_sign = '0;
       for (int j = 0; j < NUM_TAPS; j++) beat.pos[i].x_sign[j] = sign_at(position - j);
-      if (n - int'(CHAIN) + 1 < 0 || n >= sent_stream.size()) begin
-        beat.clean = 1'b0;
-      end else if (!chain_sent(n)) begin
+      if (n - 3 < 0 || n >= sent_stream.size() || sent_stream[n] < 0 || sent_stream[n-1] < 0 ||
+          sent_stream[n-2] < 0 || sent_stream[n-3] < 0) begin
         beat.clean = 1'b0;
       end else begin
         beat.sent[i] = sent_stream[n];
