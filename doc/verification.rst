@@ -565,7 +565,9 @@ middle case takes the master down in the beat after F has first been read
 half way from its value before the step to the value of the new offset,
 and the settled case once F has stayed within 5 % of that way from it for
 2,048 beats. At P = 32 F wanders by about 1.5 % of the way once settled,
-so a tighter bound would not be met. In ``_second``, ``PREF_MASTER`` names
+so a tighter bound would not be met. In these two cases the lane that holds
+the role at that point is taken down, which is the first master unless the
+step itself has moved the role. In ``_second``, ``PREF_MASTER`` names
 the lane that is to take over, and that lane loses its signal 16 beats
 after it shows the master flag, well inside the first hold. It is the spare
 in the 2 + 1 build, where no other payload lane would be left, and the
@@ -575,10 +577,15 @@ From the step to the end, two marker periods after the last handoff, the
 test checks in every cycle that each surviving lane shows signal detect,
 CDR lock and marker lock on ``lm_status`` and is not failed (a mapped lane
 must also be aligned), and that no surviving logical lane is erased. Every
-move of the master flag must leave a lane that the test took down, for the
-lane that the election gives: ``PREF_MASTER`` if it is healthy, or else the
-lowest-numbered healthy lane. The scoreboard is strict at 26 dB and counts
-symbol errors at 19.45 dB, as in the jitter tests.
+move of the master flag must go to the lane that the election gives:
+``PREF_MASTER`` if it is healthy, or else the lowest-numbered healthy lane.
+A quality alarm also takes a lane out of the election but shows only in
+``LANE_STATUS``, so when the flag leaves a lane that the test did not take
+down, or passes over a lane that ``lm_status`` shows CDR-locked and not
+failed, the test reads that lane's ``LANE_STATUS`` at once and fails unless
+it shows the quality alarm, a failure or no CDR lock. The scoreboard is
+strict at 26 dB and counts symbol errors at 19.45 dB, as in the jitter
+tests.
 
 F is read from ``FREQ_STATUS`` in back-to-back APB reads, one every three
 beats. Every eighth read is ``MASTER_STATUS`` instead, which must show F
@@ -587,15 +594,22 @@ must show no phase or quality alarm and no failure. These checks are made
 on F:
 
 * Between two reads F moves by at most 256 (1/256 code) per beat.
-* Every read from 4 beats after the first master drop seen on
-  ``lm_status`` to 4 beats before the end of the hold gives the same F. The
-  hold ends 64 beats after the last drop of a chain of drops each within 64
-  beats of the one before, and the 4 beats at each end cover the status and
-  read registers.
-* Except in the settled case, F moves again within 128 beats of the last
-  drop, as the new master's transfer starts.
+* Every read from 4 beats after a move of the master flag on ``lm_status``
+  to 4 beats before the end of the hold gives the same F. The hold ends 64
+  beats after the last move of a chain of moves each within 64 beats of the
+  one before, and the 4 beats at each end cover the status and read
+  registers. Every chain is checked, those that a step causes before the
+  master's failure included.
+* After a chain that leaves a new master, F moves again within 128 beats of
+  its last move, as the new master's transfer starts. The settled case's
+  own handoff is left out, since its new master's integrator holds almost
+  nothing.
 * At the end F lies within 5 % of the way, plus 512, of -δ·P·64·2^16 for
   the new offset δ (-67,109 at +100 ppm and P = 160, -13,422 at P = 32).
+
+For 48 beats from the step and from the master's failure the log gives,
+beat by beat, each lane's move against the common phase since the step and
+its sampling offset from the partner's symbol centres, both in codes.
 
 Short soft resets and signal-detect glitches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
