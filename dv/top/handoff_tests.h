@@ -68,6 +68,7 @@ class HandoffRig {
     down_.assign(cfg_.phys(), false);
     bad_.assign(cfg_.phys(), false);
     alarm_noted_.assign(cfg_.phys(), false);
+    candidate_from_.assign(cfg_.phys(), -1);
     erased_.assign(cfg_.lanes, 0);
     master_ = current_master();
     bench.set_monitor([this] { watch(); });
@@ -234,6 +235,14 @@ class HandoffRig {
       if (master >= 0 && master == next_victim_ && !down_[master]) take_down(master, now + 16);
     }
 
+    for (int p = 0; p < cfg_.phys(); ++p) {
+      if (!candidate(p)) {
+        candidate_from_[p] = -1;
+      } else if (candidate_from_[p] < 0) {
+        candidate_from_[p] = now;
+      }
+    }
+
     // Phases against the common phase, from their values at the step
     if (base_.empty())
       for (int p = 0; p < cfg_.phys(); ++p) base_.push_back(bench_.pi_phase(p) - bench_.ref_phase());
@@ -328,9 +337,12 @@ class HandoffRig {
       // No master, or F cleared, is right only while no lane is healthy, so
       // every lane that lm_status shows healthy is read for its quality alarm
       uint32_t status = bench_.read(reg::MASTER_STATUS);
+      // A lane that has just become healthy may be elected a beat or two after
+      // the register was read, so only lanes healthy for 8 beats count
       if ((status & 0x30) != 0x30 && watch_from_ >= 0 && bench_.cycle() >= watch_from_) {
         for (int p = 0; p < cfg_.phys(); ++p)
-          if (candidate(p)) unconfirmed_.push_back({bench_.cycle(), p, -1, -1, status});
+          if (candidate(p) && candidate_from_[p] >= 0 && bench_.cycle() - candidate_from_[p] >= 8)
+            unconfirmed_.push_back({bench_.cycle(), p, -1, -1, status});
       }
       return;
     }
@@ -378,7 +390,7 @@ class HandoffRig {
   int master_ = -1;
   int next_victim_ = -1;
   int64_t watch_from_ = -1, widest_phase_ = 0, wrong_words_ = 0, lost_words_ = 0;
-  std::vector<int64_t> base_, traces_;
+  std::vector<int64_t> base_, traces_, candidate_from_;
   struct Unconfirmed {
     int64_t cycle;
     int phys, from, to;
