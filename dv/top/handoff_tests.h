@@ -315,10 +315,15 @@ class HandoffRig {
       uint32_t status = bench_.read(reg::lane(lane.phys, reg::LANE_STATUS));
       bool healthy = !(status & (reg::ST_QUALITY_ALARM | reg::ST_FAILED)) && (status & reg::ST_CDR);
       if (healthy && lane.master_status >= 0 && !idle_reported_) {
-        bench_.fail("MASTER_STATUS 0x%08X at cycle %lld shows no master or F not valid, while lane %d is healthy "
-                    "by lm_status and by LANE_STATUS 0x%08X",
-                    uint32_t(lane.master_status), (long long)lane.cycle, lane.phys, status);
-        idle_reported_ = true;
+        // The lane may have turned healthy after the first read, so MASTER_STATUS
+        // is read again now that the lane has been seen healthy
+        uint32_t again = bench_.read(reg::MASTER_STATUS);
+        if ((again & 0x30) != 0x30) {
+          bench_.fail("MASTER_STATUS 0x%08X at cycle %lld and 0x%08X again now show no master or F not valid, while "
+                      "lane %d is healthy by lm_status and by LANE_STATUS 0x%08X read between them",
+                      uint32_t(lane.master_status), (long long)lane.cycle, again, lane.phys, status);
+          idle_reported_ = true;
+        }
       } else if (healthy && lane.master_status < 0) {
         bench_.fail("master moved from lane %d to %d at cycle %lld past lane %d, which is healthy by lm_status and "
                     "by LANE_STATUS 0x%08X read %lld beats later (PREF_MASTER %d)",
