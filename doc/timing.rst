@@ -135,54 +135,56 @@ of its own (``healthy``, ``good_now`` and the other signals with shares in
 the design chapter) is covered by the rows of the registers it is formed
 from, whose worst slack is a lower bound of the slack of its path.
 
-``make synth`` ran once on e0f8088 on three threads, in 7.7 minutes of CPU
-time (synthesis's own count) and a peak of 14.8 GB by synthesis's count
-(16.8 GB resident by the system's count). The design comes to 20,696,988
-cells, 1,926,030 of them registers. Every unit meets the clock before
-repair, and so does every one of the 47 rows of the signals between units,
-the worst by 32 ps (the lane manager's ``keep`` and its outputs). The target
-fails on the layout estimate alone, at -69 ps. ``make synth-repeat`` was not
-run on this commit.
+``make synth-repeat`` ran on fffa291 on three threads. The first run took
+585 s of CPU time (synthesis's own count) at a peak of 14.8 GB by
+synthesis's count. SECOND_RUN The design comes to 20,678,900 cells,
+1,976,043 of them registers. Every unit meets the clock before repair,
+the timing branch by the smallest margin (+68 ps), and so does every one
+of the 47 rows of the signals between units, the worst by 112 ps
+(clock recovery's ``step`` across the lane's border). The target fails on
+the layout estimate alone, at -21 ps, on the path from the lane's
+``mse_status`` into ``lane_stat``.
 
-==================== ========== =================================================================================
+==================== ========== ===============================================================================
 Unit                 Slack (ps) End point
-==================== ========== =================================================================================
-(top)                +990       ``good_status[3]$_DFF_PN0_/D``
-u_csr                +1218      ``u_csr.decode_q[0]$_DFFE_PN0P_/D``
-u_deskew             +559       ``u_deskew.g_lane[7].u_lane.delay[4]$_DFFE_PN0P_/D``
-u_eye_hist           +1259      ``u_eye_hist.hits[16]$_DFF_P_/D``
-u_freq_share         +550       ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
+==================== ========== ===============================================================================
+(top)                +1029      ``good_status[3]$_DFF_PN0_/D``
+u_csr                +1225      ``u_csr.lane_regs[771]$_DFFE_PN0P_/D``
+u_deskew             +474       ``u_deskew.g_lane[4].u_lane.delay[3]$_DFFE_PN0P_/D``
+u_eye_hist           +1264      ``u_eye_hist.hits[220]$_DFF_P_/D``
+u_freq_share         +944       ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
 u_lane               +1982      ``g_lane[0].u_lane/signal_q$_DFF_PN0_/D``
-u_lane/u_adapt       +468       ``g_lane[0].u_lane/u_adapt.tap_acc[9][19]$_DFFE_PN0P_/D``
+u_lane/u_adapt       +649       ``g_lane[2].u_lane/u_adapt.tap_acc[10][2]$_DFFE_PN0P_/D``
 u_lane/u_cdr         +109       ``g_lane[0].u_lane/u_cdr.drift[1]$_DFF_PN0_/D``
-u_lane/u_ffe         +812       ``g_lane[0].u_lane/u_ffe.products[3022]$_DFF_P_/D``
-u_lane/u_frontend    +376       ``g_lane[0].u_lane/u_frontend.fe_data[1076]$_DFF_P_/D``
-u_lane/u_health      +382       ``g_lane[0].u_lane/u_health.limit[28]$_DFF_PN1_/D``
-u_lane/u_marker      +300       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
-u_lane/u_mlse        +574       ``g_lane[0].u_lane/u_mlse.g_block[4].u_block.g_step[10].branch_q[58]$_DFF_P_/D``
-u_lane/u_phase_watch +671       ``g_lane[0].u_lane/u_phase_watch.diff[0]$_DFF_PN0_/D``
-u_lane/u_slicer      +75        ``g_lane[0].u_lane/u_slicer.pd[600]$_DFF_P_/D``
-u_lane_mgr           +32        ``u_lane_mgr.u_repair.keep[6]$_DFF_PN0_/D``
+u_lane/u_ffe         +744       ``g_lane[4].u_lane/u_ffe.products[12814]$_DFF_P_/D``
+u_lane/u_frontend    +340       ``g_lane[0].u_lane/u_frontend.fe_data[28]$_DFF_P_/D``
+u_lane/u_health      +426       ``g_lane[0].u_lane/u_health.limit[28]$_DFF_PN1_/D``
+u_lane/u_marker      +358       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +569       ``g_lane[0].u_lane/u_mlse.g_block[8].u_block.g_step[5].branch_q[58]$_DFF_P_/D``
+u_lane/u_phase_watch +704       ``g_lane[2].u_lane/u_phase_watch.diff[22]$_DFF_PN0_/D``
+u_lane/u_slicer      +68        ``g_lane[0].u_lane/u_slicer.pd[825]$_DFF_P_/D``
+u_lane_mgr           +240       ``u_lane_mgr.u_repair.keep[2]$_DFF_PN0_/D``
 u_reset_sync         +2869      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
-u_xbar               +285       ``u_xbar.m_axis_tdata[1406]$_DFF_PN0_/D``
-==================== ========== =================================================================================
+u_xbar               +359       ``u_xbar.m_axis_tdata[2059]$_DFF_PN0_/D``
+==================== ========== ===============================================================================
 
-The timing branch meets the clock before repair by 75 ps in this draw,
-although its text did not change. On a0fd7c1 it missed by 48 ps in its
-decision stage, on a path from its ``values`` copies to ``pd`` that runs
-inside the branch. The same text synthesized alone at P = 160 (``make synth
-SYNTH_TOP=ajr_slicer SYNTH_KEEP= SYNTH_UNITS="'(top)'"``, two threads,
-3.6 minutes, 3.6 GB), with a margin file in ``SYNTH_MARGINS`` that gives
-``pd`` the shipped build's 150 ps, came to 945,836 cells and 48,122
-registers and met the clock before repair by 37 ps, and with 300 ps by
-50 ps. The lane manager's ``keep``, which synthesis builds with a margin of
-200 ps, lands at +32 ps against +181 ps on a0fd7c1. These moves lie inside the spread that the
-reading notes above give for a new draw.
+The timing branch meets the clock before repair by 68 ps here, and by
+75 ps in the run on e0f8088 before it, although its text has not changed
+since a0fd7c1, where it missed by 48 ps in its decision stage, on a path
+from its ``values`` copies to ``pd`` that runs inside the branch. The same
+text synthesized alone at P = 160 (``make synth SYNTH_TOP=ajr_slicer
+SYNTH_KEEP= SYNTH_UNITS="'(top)'"``, two threads, 3.6 minutes, 3.6 GB), with
+a margin file in ``SYNTH_MARGINS`` that gives ``pd`` the shipped build's
+150 ps, came to 945,836 cells and 48,122 registers and met the clock before
+repair by 37 ps. These moves lie inside the spread that the reading notes
+above give for a new draw. A smaller timing branch (case T21) missed the
+clock before repair by 382 ps in the first run of ``make synth-repeat`` on
+its text, so it was not kept.
 
-Among the signals between units the worst are the lane manager's outputs
-(``lane_mgr_out``, +32 ps), clock recovery's ``step`` (+109 ps) and ``pd``
-across the lane's border (+134 ps). The new rows ``lane_stat`` (+1,897 ps),
-``status_flags`` (+2,174 ps) and ``eye_pd`` (+2,745 ps) cover the registers
+Among the signals between units the worst are clock recovery's ``step``
+(+112 ps), ``pd`` across the lane's border (+165 ps) and the lane manager's
+outputs (``lane_mgr_out``, +240 ps). The rows ``lane_stat`` (+2,004 ps),
+``status_flags`` (+2,240 ps) and ``eye_pd`` (+2,745 ps) cover the registers
 of case T19 on both sides of the border.
 
 Paths across the lane's border
@@ -208,29 +210,29 @@ towards the eye histogram, and by 2.5 ps from the lane manager's
 ``LANE_STATUS`` now come from registers in the top, loaded from the lane's
 ``good_now`` and status, and the eye histogram takes every lane's
 decisions through a register stage in the top, one beat late (case T19).
-In the run on e0f8088 none of the first three paths is among the
-estimate's four latest paths of its kind, the last of which is at -19 ps,
-so their slack is above that but not known. Synthesis reports no more than
-four paths of each kind. The estimate's worst paths are now these.
+In the runs on e0f8088 and fffa291 none of the first three paths is among
+the estimate's four latest paths of its kind, so their slack is above the
+fourth's but not known. Synthesis reports no more than four paths of each
+kind. The estimate's worst paths in the first run on fffa291 are these.
 
 ================================================ ========== ====================================
 Path                                             Slack (ps) Note
 ================================================ ========== ====================================
-clock recovery's ``tracking`` to the lane's      -69        the register's clock arrives 202 ps
-``tracking`` port                                           after the edge in the estimate
-``mse_status`` to ``lane_stat`` (three bits)     -19 to -20 register and one inverter, 7.6 fF
-``hold_failed`` through the lane to ``good_now`` -4.0       15.4 fF on the port
-the lane manager's ``hunt_restart`` into the     -4.3 to    register and one inverter, 3.7 fF
-lane (lanes 7, 0, 2 and 3)                       -4.6
+``mse_status`` to ``lane_stat`` (four bits)      -21.0 to   register and one inverter
+                                                 -21.4
+the lane manager's ``hunt_restart`` into the     -13.1 to   register and one inverter, 5.7 fF
+lane (lanes 1, 8, 7 and 5)                       -13.5
+``hold_failed`` through the lane to ``good_now`` -8.4
 ================================================ ========== ====================================
 
-The ``tracking`` and ``mse_status`` paths did not change and were not among
-the worst on a0fd7c1, so they moved with the new draw of the cells. The
-port ``good_now`` now also feeds the good flag's register in the top, which
-may explain its load. Synthesis's closing note on the run says that a
-higher effort meets two misses of this size in three, in three to six times
-the time, which on this design would be 23 to 46 minutes of CPU time a run.
-That was not tried.
+On e0f8088 the worst was clock recovery's ``tracking`` into the lane's port
+(-69 ps), which this draw meets, so the border's worst path moves with each
+draw of the cells. ``mse_status`` could go past the border like the status
+flags of case T19, and ``hunt_restart`` likewise into the lane, but a
+further path would likely take their place. Synthesis's closing note on
+the run says that a higher effort meets two misses of this size in three,
+in three to six times the time (about 30 to 60 minutes of CPU time a run on
+this design). That was not tried.
 
 How the design meets the clock
 ------------------------------
@@ -590,15 +592,13 @@ top's netlist is not laid out.
 Known limits
 ------------
 
-* ``make synth`` of the shipped build fails on e0f8088 on the layout
-  estimate alone (-69 ps), at paths across the lane's border (section
+* ``make synth`` of the shipped build fails on fffa291 on the layout
+  estimate alone (-21 ps), at paths across the lane's border (section
   "Paths across the lane's border"). Every unit and every signal between
-  units meets the clock before repair, the worst by 32 ps (the lane
-  manager). Each change of the text moves the estimate's worst border paths
-  to other registers, so the paths of case T19 are not the last. The
-  lane manager's ``hunt_restart`` into the lane (-4.6 ps) was not changed.
-  A higher synthesis effort, which synthesis suggests for this miss, was
-  not tried, and ``make synth-repeat`` was not run on e0f8088.
+  units meets the clock before repair, the worst unit by 68 ps (the timing
+  branch). Each change of the text moves the estimate's worst border paths
+  to other registers, so the paths of case T19 are not the last. A higher
+  synthesis effort, which synthesis suggests for this miss, was not tried.
 * The margins stay in the layout estimate, so the estimate is pessimistic
   by up to the margin on those paths. They are sized to the spread of the
   draws seen so far, and a new draw can still take a unit without a margin
