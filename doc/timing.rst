@@ -137,7 +137,9 @@ from, whose worst slack is a lower bound of the slack of its path.
 
 ``make synth-repeat`` ran on fffa291 on three threads. The first run took
 585 s of CPU time (synthesis's own count) at a peak of 14.8 GB by
-synthesis's count. SECOND_RUN The design comes to 20,678,900 cells,
+synthesis's count, and the second 563 s at 14.9 GB. Both runs had the same
+record of inputs and gave the same netlist, unit table and signal table.
+The design comes to 20,678,900 cells,
 1,976,043 of them registers. Every unit meets the clock before repair,
 the timing branch by the smallest margin (+68 ps), and so does every one
 of the 47 rows of the signals between units, the worst by 112 ps
