@@ -404,10 +404,17 @@ p160_t12            gains of 0 to 1,023 and offsets of -128 to 127 that
                     another gain than the new ones, the model choice of
                     every beat (each model must be chosen), and exact
                     decisions with zero error on a noiseless 1+0.6D signal
-                    wherever the target decides
+                    wherever the target decides. A run fails unless it
+                    reaches a value on a threshold, two passes with the
+                    same sum and other decisions, an early model kept
+                    off by the late model's lower average, and a late
+                    model chosen only through its bias
 slicer_noise_p160   The same checks on 10,000 beats, with noise of 4.2 LSB
 _t12                on the 1+0.6D part, and the share of wrong decisions
                     reported
+slicer_extreme_p32  The same checks with a quarter of the swapped banks
+_t8, p160_t12       drawn with expected levels and levels over their whole
+                    ranges, so that the pulse models' levels saturate
 eye_p32_l1, p64_l4, Every bin at the end of each window against a count,
 p160_l8             the exact ``done`` time, zero and one-beat windows, a
                     lane out of range, restarts, saturation, and a start in

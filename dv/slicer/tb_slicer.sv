@@ -98,6 +98,14 @@ module tb_slicer #(
   int unsigned clean_checked = 0;
   int unsigned level_histogram[4];
   int unsigned saturated_errors = 0;
+
+  // Corners of the decision rule seen in the stimulus
+  int unsigned threshold_ties = 0;
+  int unsigned pass_ties = 0;
+  int unsigned shifted_saturations = 0;
+  int unsigned choice_ties = 0;
+  int unsigned early_beaten_on_average = 0;
+  int unsigned late_by_bias = 0;
   logic last_checked_tag = 1'b0;
 
   function automatic int sample_at(int index);
@@ -139,6 +147,14 @@ module tb_slicer #(
     return saturate(expected_level(bank, a, b) - ((3 * shift + 8) >>> 4), EXP_W);
   endfunction
 
+  function automatic bit model_level_saturates(ajr_bank_t bank, int model, int a, int b);
+    int level_a = int'($signed(bank.levels[a]));
+    int level_b = int'($signed(bank.levels[b]));
+    int shift = model == 1 ? level_a - level_b : (model == 2 ? level_b : 0);
+    int level = expected_level(bank, a, b) - ((3 * shift + 8) >>> 4);
+    return level != saturate(level, EXP_W);
+  endfunction
+
   // 1+aD slicer of a model given the previous decision b: one step up per threshold passed
   function automatic int decide(int y, int b, ajr_bank_t bank, int model);
     int level = 0;
@@ -176,9 +192,12 @@ module tb_slicer #(
         next[m] = excess_average[m] + ((4 * excess[m] - excess_average[m]) >>> 2);
         excess_average[m] = next[m];
       end
+      if (next[1] < 0 && excess[1] < 0 && next[1] == next[2]) choice_ties++;
+      if (next[1] < 0 && excess[1] < 0 && next[1] > next[2]) early_beaten_on_average++;
       if (next[1] < 0 && excess[1] < 0 && next[1] <= next[2]) model_choice = 1;
       else if (next[2] < int'(16 * K) && excess[2] < int'(4 * K) && next[2] < next[1]) model_choice = 2;
       else model_choice = 0;
+      if (model_choice == 2 && (next[2] >= 0 || excess[2] >= 0)) late_by_bias++;
     end
   endtask
 
@@ -233,13 +252,26 @@ module tb_slicer #(
       chain_values = '{y3, y2, y1, y0};
       for (int model = 0; model < NUM_MODELS; model++) begin
         int best_metric = -1;
+        int best_decisions[4];
+        bit best_tie = 1'b0;
+        bit best_saturates = 1'b0;
+        bit pass_tie = 1'b0;
         // A decision-feedback pass for each level assumed before the oldest symbol; the
         // pass with the smallest sum of errors, each limited to 31, wins, the first on a tie
         for (int assumed = 0; assumed < 4; assumed++) begin
           int previous = assumed;
           int metric = 0;
           int decisions[4];
+          bit tie = 1'b0;
+          bit saturates = 1'b0;
           for (int c = 0; c < 4; c++) begin
+            for (int a = 0; a < 4; a++) begin
+              if (model_level_saturates(bank, model, a, previous)) saturates = 1'b1;
+              if (a < 3 && 2 * chain_values[c] == model_level(bank, model, a, previous) +
+                  model_level(bank, model, a + 1, previous)) begin
+                tie = 1'b1;
+              end
+            end
             decisions[c] = decide(chain_values[c], previous, bank, model);
             metric += min_value(
                 abs_value(chain_values[c] - model_level(bank, model, decisions[c], previous)), 31
@@ -248,13 +280,22 @@ module tb_slicer #(
           end
           if (best_metric < 0 || metric < best_metric) begin
             best_metric = metric;
-            if (model == beat.model) begin
-              l3 = decisions[0];
-              l2 = decisions[1];
-              l1 = decisions[2];
-              l0 = decisions[3];
-            end
+            best_decisions = decisions;
+            best_tie = tie;
+            best_saturates = saturates;
+            pass_tie = 1'b0;
+          end else if (metric == best_metric && decisions != best_decisions) begin
+            pass_tie = 1'b1;
           end
+        end
+        if (model == beat.model) begin
+          l3 = best_decisions[0];
+          l2 = best_decisions[1];
+          l1 = best_decisions[2];
+          l0 = best_decisions[3];
+          if (best_tie) threshold_ties++;
+          if (pass_tie) pass_ties++;
+          if (best_saturates && model != 0) shifted_saturations++;
         end
         fit[model] += best_metric;
       end
@@ -382,6 +423,18 @@ module tb_slicer #(
     return bank;
   endfunction
 
+  // Expected levels and levels drawn apart over their whole ranges, so that the shifted levels
+  // of the pulse models reach the 9-bit rails
+  bit extreme_banks = 1'b0;
+
+  function automatic ajr_bank_t make_extreme_bank();
+    ajr_bank_t bank;
+    bank = make_bank(127, 0, 1'b0);
+    for (int a = 0; a < 4; a++) bank.levels[a] = LEVEL_W'(rand_range(-128, 127));
+    for (int e = 0; e < NUM_EXPECTED; e++) bank.expected[e] = EXP_W'(rand_range(-256, 255));
+    return bank;
+  endfunction
+
   // Transmit state of the clean 1+aD source. It is sent at half scale through a gain of 2.0,
   // so its expected levels are twice the half-scale ones and every value lands on a level.
   localparam int CLEAN_GAIN = 2 << GAIN_FRAC;
@@ -429,6 +482,7 @@ module tb_slicer #(
     if ($value$plusargs("seed=%d", seed)) rng_state = 32'h9E37_79B9 ^ seed;
     void'($value$plusargs("beats=%d", beats));
     if ($value$plusargs("noise=%d", sigma_tenths)) noise_sigma = real'(sigma_tenths) / 10.0;
+    if ($test$plusargs("extreme_banks")) extreme_banks = 1'b1;
     void'(rand32());
 
     banks[0] = make_bank(40, 8, 1'b0);
@@ -487,7 +541,8 @@ module tb_slicer #(
         if (phase == 0 || phase == 2) begin
           active_sel = (rand32() & 1) != 0;
         end else if (--swap_gap <= 0) begin
-          banks[!active_sel] = make_bank((rand32() % 2 == 0) ? 127 : 30, 16, 1'b0);
+          if (extreme_banks && rand32() % 4 == 0) banks[!active_sel] = make_extreme_bank();
+          else banks[!active_sel] = make_bank((rand32() % 2 == 0) ? 127 : 30, 16, 1'b0);
           active_sel = !active_sel;
           swap_gap = rand_range(2, 6);
         end
@@ -532,6 +587,15 @@ module tb_slicer #(
       $display("ERROR: no saturated slicer error seen");
       errors++;
     end
+    if (threshold_ties == 0 || pass_ties == 0 || early_beaten_on_average == 0 || late_by_bias == 0)
+    begin
+      $display("ERROR: a corner of the model choice or of the passes was never reached");
+      errors++;
+    end
+    if (extreme_banks && shifted_saturations == 0) begin
+      $display("ERROR: no shifted level saturated");
+      errors++;
+    end
     for (int m = 0; m < NUM_MODELS; m++) begin
       if (model_histogram[m] == 0) begin
         $display("ERROR: model %0d never chosen", m);
@@ -544,6 +608,12 @@ module tb_slicer #(
         errors++;
       end
     end
+    $display("cover threshold tie: %0d", threshold_ties);
+    $display("cover pass tie: %0d", pass_ties);
+    $display("cover saturated shifted level: %0d", shifted_saturations);
+    $display("cover choice tie: %0d", choice_ties);
+    $display("cover early beaten on average: %0d", early_beaten_on_average);
+    $display("cover late by bias: %0d", late_by_bias);
     $display(
         "P=%0d taps=%0d K=%0d: %0d beats, %0d tag changes, %0d clean positions, %0d saturated errors, beats by model %0d %0d %0d",
         P, NUM_TAPS, K, checked_beats, tag_changes, clean_checked, saturated_errors,
