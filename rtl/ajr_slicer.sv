@@ -1,13 +1,10 @@
 // Timing branch: tentative decisions and errors at K positions per beat.
-// The branch starts from the ADC samples, beside the front end, so that the front end's input
-// stage and two stages of our own fit in the timing loop's round trip. The taps of the bank
-// are scaled by the beat's gain a cycle ahead, so each equalized value is sum t * (x - offset)
-// * G with no rounding in between. The products stage reduces every value to two carry-save
-// rows, the values stage adds them to the offset term and rounds, and the decision stage runs
-// four decision-feedback paths along each chain of CHAIN values and keeps the path with the
-// smallest summed error. It does so for three pulse models (the target, and the target as it is
-// seen about a quarter UI early and late), and a beat leaves with the decisions of the model
-// that fitted the recent beats best, so the decisions stay right far from the eye centre.
+// The branch starts from the ADC samples, beside the front end, with the bank's taps scaled by
+// the beat's gain a cycle ahead and rounded to COEF_W bits. The products stage reduces every
+// value to two carry-save rows and the values stage adds the exact offset term and rounds. The
+// decision stage runs four decision-feedback paths along each chain of CHAIN values with the
+// levels of the pulse model chosen from recent beats, and FIT_K positions also run the other
+// two models, whose fits make that choice.
 module ajr_slicer #(
     parameter ajr_pkg::ajr_cfg_t CFG = ajr_pkg::AJR_CFG_DEFAULT
 ) (
@@ -42,6 +39,8 @@ module ajr_slicer #(
   localparam int unsigned HIST = NUM_TAPS + CHAIN - 1 - SPACING;
   localparam int unsigned WINDOW = P + HIST;
   localparam int unsigned SCALE_W = TAP_W + GAIN_W;
+  localparam int unsigned COEF_SHIFT = 7;
+  localparam int unsigned COEF_W = SCALE_W - COEF_SHIFT;
   localparam int unsigned OFFSET_PROD_W = OFFSET_W + GAIN_W;
   localparam int unsigned TAP_SUM_W = TAP_W + $clog2(MAX_TAPS);
   localparam int unsigned SUM_W = 30;
@@ -50,8 +49,6 @@ module ajr_slicer #(
   localparam int unsigned DIFF_W = EXP_W + 1;
   localparam int unsigned COST_W = 5;
   localparam int unsigned METRIC_W = COST_W + $clog2(CHAIN);
-  localparam int unsigned GROUP = 1;
-  localparam int unsigned NUM_COPIES = (K + GROUP - 1) / GROUP;
 
   // Pulse models of the decisions: the target itself, and the target as it is seen about a
   // quarter UI early (MODEL_SHARE of the main cursor moved onto the post-cursor) and a quarter
@@ -62,7 +59,11 @@ module ajr_slicer #(
   localparam int unsigned MODEL_LATE = 2;
   localparam int MODEL_SHARE = 3;
   localparam int unsigned MODEL_W = $clog2(NUM_MODELS);
-  localparam int unsigned FIT_W = METRIC_W + $clog2(K);
+
+  // Positions that run all three models, one every FIT_SPACING from position 0
+  localparam int unsigned FIT_K = K < 8 ? K : 8;
+  localparam int unsigned FIT_SPACING = K / FIT_K;
+  localparam int unsigned FIT_W = METRIC_W + $clog2(FIT_K);
 
   typedef logic [1:0] level_t;
   typedef logic signed [EQ_W-1:0] value_t;
@@ -73,6 +74,7 @@ module ajr_slicer #(
   typedef logic [METRIC_W-1:0] metric_t;
   typedef logic [COST_W:0] pair_t;
   typedef logic signed [SCALE_W-1:0] scale_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [OFFSET_PROD_W-1:0] offset_prod_t;
   typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
   typedef logic [SUM_W-1:0] sum_t;
@@ -93,6 +95,15 @@ module ajr_slicer #(
     return sum - (SCALE_W'(gain & {GAIN_W{tap[TAP_W-1]}}) << (TAP_W - 1));
   endfunction
 
+  // Tap times gain, rounded to COEF_W bits. The offset term stays exact.
+  function automatic coef_t coefficient(logic signed [TAP_W-1:0] tap, logic [GAIN_W-1:0] gain);
+    // verilator lint_off UNUSEDSIGNAL
+    scale_t rounded;
+    // verilator lint_on UNUSEDSIGNAL
+    rounded = scale_product(tap, gain) + SCALE_W'(1 << (COEF_SHIFT - 1));
+    return rounded[SCALE_W-1:COEF_SHIFT];
+  endfunction
+
   function automatic sum_t offset_product(offset_prod_t offset, tap_sum_t split);
     sum_t extended;
     sum_t sum;
@@ -108,6 +119,12 @@ module ajr_slicer #(
   // the rows left over pass to the next level.
   localparam int unsigned ROWS = NUM_TAPS * ADC_W;
   localparam int unsigned CARRY_ROWS = 2;
+
+  // The tree works modulo 2^TREE_W. Shifted by COEF_SHIFT its rows are exact modulo 2^SUM_W,
+  // which holds every value.
+  localparam int unsigned TREE_W = SUM_W - COEF_SHIFT;
+
+  typedef logic [TREE_W-1:0] tree_t;
 
   function automatic int unsigned rows_at(int unsigned level);
     int unsigned count;
@@ -146,12 +163,13 @@ module ajr_slicer #(
   // Each product x * C is written as ADC_W rows, C masked by one bit of x. The sign bit of
   // every row is inverted and the row taken as unsigned, the row of the sign bit of x is
   // subtracted, and the corrections of all rows and the rounding go into one constant.
-  localparam longint ROW_BIAS = -(longint'(1) << (SCALE_W - 1)) * ((longint'(1) << ADC_W) - 1) +
+  localparam longint ROW_BIAS = -(longint'(1) << (COEF_W - 1)) * ((longint'(1) << ADC_W) - 1) +
       (longint'(1) << (ADC_W - 1));
-  localparam longint SUM_BIAS = (longint'(1) << (SUM_FRAC - 1)) + longint'(NUM_TAPS) * ROW_BIAS;
+  localparam longint SUM_BIAS = (longint'(1) << (SUM_FRAC - 1)) +
+      ((longint'(NUM_TAPS) * ROW_BIAS) <<< COEF_SHIFT);
 
   // Scale stage: the entering bank's taps times the gain of the beat in the next cycle and of
-  // the last beat before it, the tap sums for the offset term and the offset times the gain.
+  // the last beat before it, rounded, the tap sums for the offset term and the offset times the gain.
   // It runs in every cycle, on the bank read two cycles and the scale one cycle before the
   // samples arrive.
   logic entering;
@@ -159,10 +177,10 @@ module ajr_slicer #(
   logic [GAIN_W-1:0] factor_last;
   offset_prod_t offset_now;
   offset_prod_t offset_last;
-  scale_t [NUM_TAPS-1:0] scale_new;
-  scale_t [NUM_TAPS-1:0] scale_entered;
-  scale_t [NUM_TAPS-1:0] scale_held;
-  scale_t [NUM_TAPS-1:0] scale_history;
+  coef_t [NUM_TAPS-1:0] scale_new;
+  coef_t [NUM_TAPS-1:0] scale_entered;
+  coef_t [NUM_TAPS-1:0] scale_held;
+  coef_t [NUM_TAPS-1:0] scale_history;
   logic last_entered;
   tap_sum_t [NUM_TAPS:0] split_new;
   tap_sum_t [NUM_TAPS:0] split_history;
@@ -203,9 +221,9 @@ module ajr_slicer #(
     // registered valid. In_valid arrives with the ADC word's input delay, and synthesis
     // moved a select here in front of the multiplier.
     always_ff @(posedge clk) begin
-      scale_new[j] <= scale_product(taps[j], scale_factor);
-      scale_entered[j] <= scale_product(taps[j], factor_now);
-      scale_held[j] <= scale_product(taps[j], factor_last);
+      scale_new[j] <= coefficient(taps[j], scale_factor);
+      scale_entered[j] <= coefficient(taps[j], factor_now);
+      scale_held[j] <= coefficient(taps[j], factor_last);
     end
 
     assign scale_history[j] = last_entered ? scale_entered[j] : scale_held[j];
@@ -299,12 +317,13 @@ module ajr_slicer #(
   // only on how many of its taps fall on the new beat (split m).
   logic [HIST-1:0][ADC_W-1:0] history;
   logic [WINDOW-1:0][ADC_W-1:0] window;
-  sum_t [K-1:0][CHAIN-1:0][CARRY_ROWS-1:0] carry_rows;
+  tree_t [K-1:0][CHAIN-1:0][CARRY_ROWS-1:0] carry_rows;
   sum_t [NUM_TAPS:0] offset_new;
   sum_t [NUM_TAPS:0] offset_history;
   logic products_valid;
   logic products_tag;
   expected_t [NUM_MODELS-1:0][NUM_EXPECTED-1:0] products_expected;
+  thresh_t [NUM_MODELS-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] products_thresholds;
 
   assign window = {in_data, history};
 
@@ -331,27 +350,27 @@ module ajr_slicer #(
     for (genvar c = 0; c < CHAIN; c++) begin : g_chain
       // All levels share one array, which the simulator must split to see that no level
       // reads itself
-      sum_t tree[TREE_SIZE]  /*verilator split_var*/;
+      tree_t tree[TREE_SIZE]  /*verilator split_var*/;
 
       // Rows of every product
       for (genvar j = 0; j < NUM_TAPS; j++) begin : g_product
         localparam int unsigned INDEX = POS - c + HIST - j;
 
         logic [ADC_W-1:0] sample;
-        scale_t scale;
+        coef_t scale;
 
         assign sample = window[INDEX];
         assign scale  = (INDEX < HIST) ? scale_history[j] : scale_new[j];
 
         for (genvar b = 0; b < ADC_W; b++) begin : g_row
-          logic [SCALE_W-1:0] masked;
+          logic [COEF_W-1:0] masked;
 
-          assign masked = scale & {SCALE_W{sample[b]}};
+          assign masked = scale & {COEF_W{sample[b]}};
 
           if (b == ADC_W - 1) begin : g_negative
-            assign tree[j*ADC_W+b] = sum_t'({masked[SCALE_W-1], ~masked[SCALE_W-2:0]}) << b;
+            assign tree[j*ADC_W+b] = tree_t'({masked[COEF_W-1], ~masked[COEF_W-2:0]}) << b;
           end else begin : g_positive
-            assign tree[j*ADC_W+b] = sum_t'({~masked[SCALE_W-1], masked[SCALE_W-2:0]}) << b;
+            assign tree[j*ADC_W+b] = tree_t'({~masked[COEF_W-1], masked[COEF_W-2:0]}) << b;
           end
         end
       end
@@ -363,9 +382,9 @@ module ajr_slicer #(
         localparam int unsigned GROUPS = rows_at(l) / 3;
 
         for (genvar g = 0; g < GROUPS; g++) begin : g_adder
-          sum_t a;
-          sum_t b;
-          sum_t d;
+          tree_t a;
+          tree_t b;
+          tree_t d;
 
           assign a = tree[IN_BASE+3*g];
           assign b = tree[IN_BASE+3*g+1];
@@ -395,6 +414,17 @@ module ajr_slicer #(
     products_expected <= entry_expected;
   end
 
+  for (genvar m = 0; m < NUM_MODELS; m++) begin : g_thresh_model
+    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
+      for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
+        always_ff @(posedge clk) begin
+          products_thresholds[m][b][a] <= THRESH_W'($signed(entry_expected[m][4*a+b])) +
+              THRESH_W'($signed(entry_expected[m][4*(a+1)+b]));
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       products_valid <= 1'b0;
@@ -407,8 +437,8 @@ module ajr_slicer #(
 
   // Values stage: the carry-save rows, the offset term and the rounding in one sum, then the
   // saturation to EQ_W. The signs of the front end's samples arrive in this cycle.
+  value_t [K-1:0][CHAIN-1:0] value_next;
   value_t [K-1:0][CHAIN-1:0] values;
-  value_t [NUM_MODELS-1:0][NUM_LEVELS-1:0][K-1:0][CHAIN-1:0] value_copy;
   logic [K-1:0][MAX_TAPS-1:0] signs;
   logic [HIST-1:0] sign_history;
   logic [WINDOW-1:0] sign_window;
@@ -440,7 +470,7 @@ module ajr_slicer #(
       always_comb begin
         sum = sum_t'(SUM_BIAS) + offset_new[SPLIT] + offset_history[SPLIT];
         for (int r = 0; r < CARRY_ROWS; r++) begin
-          sum = sum + carry_rows[i][c][r];
+          sum = sum + (sum_t'(carry_rows[i][c][r]) << COEF_SHIFT);
         end
       end
 
@@ -456,21 +486,7 @@ module ajr_slicer #(
         end
       end
 
-      always_ff @(posedge clk) begin
-        values[i][c] <= clipped;
-      end
-
-      // Decision copies, one for each model and previous level. A single register drove about a
-      // hundred compares and subtracters through one small inverter, over 500 ps before repair.
-      // The keep stops synthesis from joining the equal copies.
-      for (genvar m = 0; m < NUM_MODELS; m++) begin : g_copy_model
-        for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_copy_prev
-          (* keep *)
-          always_ff @(posedge clk) begin
-            value_copy[m][b][i][c] <= clipped;
-          end
-        end
-      end
+      assign value_next[i][c] = clipped;
     end
 
     for (genvar j = 0; j < MAX_TAPS; j++) begin : g_sign
@@ -484,30 +500,8 @@ module ajr_slicer #(
     end
   end
 
-  // Bank constants: thresholds as sums of adjacent expected levels, and the expected levels, of
-  // every model. They come with the beat from the scale stage, so they belong to the bank of its
-  // taps. Each group of GROUP positions gets its own copy to keep the fan-out of every bit low,
-  // and the keep stops synthesis from joining the equal copies, as it did without one.
-  thresh_t [NUM_COPIES-1:0][NUM_MODELS-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
-  expected_t [NUM_COPIES-1:0][NUM_MODELS-1:0][NUM_EXPECTED-1:0] expected;
-
-  for (genvar g = 0; g < NUM_COPIES; g++) begin : g_copy
-    (* keep *)
-    always_ff @(posedge clk) begin
-      expected[g] <= products_expected;
-    end
-
-    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_thresh_model
-      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_thresh_prev
-        for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_thresh_level
-          (* keep *)
-          always_ff @(posedge clk) begin
-            thresholds[g][m][b][a] <= THRESH_W'($signed(products_expected[m][4*a+b])) +
-                THRESH_W'($signed(products_expected[m][4*(a+1)+b]));
-          end
-        end
-      end
-    end
+  always_ff @(posedge clk) begin
+    values <= value_next;
   end
 
   logic value_valid;
@@ -546,36 +540,97 @@ module ajr_slicer #(
     return magnitude > DIFF_W'(COST_MAX) ? COST_MAX : magnitude[COST_W-1:0];
   endfunction
 
-  // Decision stage. Every model decides each chain on its own. The errors are always taken
-  // against the target's levels, so only the decisions differ between the models, and the beat
-  // leaves with the decisions of the model chosen from the fits of an earlier beat.
-  ajr_pd_pos_t [K-1:0] decided;
-  fit_t [NUM_MODELS-1:0][K-1:0] position_fit;
+  // Decision stage. Every position decides with the chosen model, whose levels and thresholds
+  // the values stage loads with the choice that holds in the decision cycle. A position that
+  // fits all three models decides each chain with each of them and keeps the chosen model's
+  // paths. The errors are always taken against the target's levels, so only the decisions
+  // differ between the models.
+  model_t choice;
+  model_t choice_next;
   model_t model_sel;
+  ajr_pd_pos_t [K-1:0] decided;
+  metric_t [NUM_MODELS-1:0][FIT_K-1:0] position_fit;
 
   for (genvar i = 0; i < K; i++) begin : g_decide
-    localparam int unsigned COPY = i / GROUP;
+    localparam bit FITS = i % FIT_SPACING == 0;
+    localparam int unsigned MODELS_HERE = FITS ? NUM_MODELS : 1;
+
+    value_t [MODELS_HERE-1:0][NUM_LEVELS-1:0][CHAIN-1:0] copy;
+    thresh_t [MODELS_HERE-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
+    expected_t [MODELS_HERE-1:0][NUM_EXPECTED-1:0] expected;
+    expected_t [NUM_EXPECTED-1:0] target;
+
+    // Value copies, one for each model run here and previous level. A single register drove
+    // about a hundred compares and subtracters through one small inverter. The keep stops
+    // synthesis from joining the equal copies, here and on the constants below.
+    for (genvar m = 0; m < MODELS_HERE; m++) begin : g_copy_model
+      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_copy_prev
+        (* keep *)
+        always_ff @(posedge clk) begin
+          copy[m][b] <= value_next[i];
+        end
+      end
+    end
+
+    if (FITS) begin : g_all_models
+      (* keep *)
+      always_ff @(posedge clk) begin
+        expected   <= products_expected;
+        thresholds <= products_thresholds;
+      end
+
+      assign target = expected[MODEL_NOMINAL];
+    end else begin : g_chosen_model
+      // Each position reads its own copy of the choice, for the fan-out
+      model_t load_sel;
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          load_sel <= model_t'(MODEL_NOMINAL);
+        end else begin
+          load_sel <= choice_next;
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        case (load_sel)
+          model_t'(MODEL_EARLY): begin
+            expected[0]   <= products_expected[MODEL_EARLY];
+            thresholds[0] <= products_thresholds[MODEL_EARLY];
+          end
+          model_t'(MODEL_LATE): begin
+            expected[0]   <= products_expected[MODEL_LATE];
+            thresholds[0] <= products_thresholds[MODEL_LATE];
+          end
+          default: begin
+            expected[0]   <= products_expected[MODEL_NOMINAL];
+            thresholds[0] <= products_thresholds[MODEL_NOMINAL];
+          end
+        endcase
+        target <= products_expected[MODEL_NOMINAL];
+      end
+    end
 
     logic signed [1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] level_err;
-    logic [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_best;
-    level_t [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_level;
-    level_t [NUM_MODELS-1:0][NUM_LEVELS-1:0] model_level_prev;
-    logic signed [NUM_MODELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err;
-    logic signed [NUM_MODELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err_prev;
+    logic [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_best;
+    level_t [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_level;
+    level_t [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_level_prev;
+    logic signed [MODELS_HERE-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err;
+    logic signed [MODELS_HERE-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err_prev;
 
     // Errors against the target's levels of the position's symbol and the one before it, for
     // every previous level
     for (genvar c = 0; c < 2; c++) begin : g_error
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
         for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
-          assign level_err[c][b][a] = saturate(
-              difference(value_copy[MODEL_NOMINAL][b][i][c], expected[COPY][MODEL_NOMINAL][4*a+b])
-          );
+          assign level_err[c][b][a] = saturate(difference(copy[0][b][c], target[4*a+b]));
         end
       end
     end
 
-    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_model
+    for (genvar m = 0; m < MODELS_HERE; m++) begin : g_model
       level_t [CHAIN-1:0][NUM_LEVELS-1:0] candidate;
       logic signed [1:0][NUM_LEVELS-1:0][ERR_W-1:0] error;
       cost_t [CHAIN-1:0][NUM_LEVELS-1:0] cost;
@@ -593,13 +648,11 @@ module ajr_slicer #(
           cost_t [NUM_LEVELS-1:0] level_cost;
 
           for (genvar a = 0; a < NUM_LEVELS - 1; a++) begin : g_compare
-            assign above[a] = (THRESH_W'(value_copy[m][b][i][c]) <<< 1) > thresholds[COPY][m][b][a];
+            assign above[a] = (THRESH_W'(copy[m][b][c]) <<< 1) > thresholds[m][b][a];
           end
 
           for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
-            assign level_cost[a] = limit(
-                difference(value_copy[m][b][i][c], expected[COPY][m][4*a+b])
-            );
+            assign level_cost[a] = limit(difference(copy[m][b][c], expected[m][4*a+b]));
           end
 
           // Disordered levels are allowed, so the passed thresholds are counted
@@ -614,8 +667,7 @@ module ajr_slicer #(
 
       // One decision-feedback path for each level assumed before the oldest symbol. The two
       // newest steps are composed for every decision of the second oldest symbol beside the
-      // first two steps, so each path ends in one select. In a chain of four selects the last
-      // cost reached the sum of the path after all of them.
+      // first two steps, so each path ends in one select.
       level_t [NUM_LEVELS-1:0] newest_level;
       logic signed [NUM_LEVELS-1:0][ERR_W-1:0] newest_err;
       pair_t [NUM_LEVELS-1:0] newest_cost;
@@ -660,11 +712,13 @@ module ajr_slicer #(
         end
       end
 
-      always_comb begin
-        position_fit[m][i] = '0;
-        for (int h = 0; h < NUM_LEVELS; h++) begin
-          if (best[h]) begin
-            position_fit[m][i] = position_fit[m][i] | FIT_W'(metric[h]);
+      if (FITS) begin : g_fit
+        always_comb begin
+          position_fit[m][i/FIT_SPACING] = '0;
+          for (int h = 0; h < NUM_LEVELS; h++) begin
+            if (best[h]) begin
+              position_fit[m][i/FIT_SPACING] = position_fit[m][i/FIT_SPACING] | metric[h];
+            end
           end
         end
       end
@@ -678,41 +732,48 @@ module ajr_slicer #(
       end
     end
 
-    // The choice has a fourth code that never occurs, and it selects the target
-    model_t pick;
-
-    always_comb begin
-      case (model_sel)
-        model_t'(MODEL_EARLY): pick = model_t'(MODEL_EARLY);
-        model_t'(MODEL_LATE): pick = model_t'(MODEL_LATE);
-        default: pick = model_t'(MODEL_NOMINAL);
-      endcase
-    end
-
-    // The chosen model's paths are selected first, from the registered choice, and only its
-    // four best flags arrive late. Selecting each model's best path first put the flags in
-    // front of all twenty output bits and the fit.
     logic [NUM_LEVELS-1:0] chosen_best;
     level_t [NUM_LEVELS-1:0] chosen_level;
     level_t [NUM_LEVELS-1:0] chosen_level_prev;
     logic signed [NUM_LEVELS-1:0][ERR_W-1:0] chosen_err;
     logic signed [NUM_LEVELS-1:0][ERR_W-1:0] chosen_err_prev;
 
-    always_comb begin
-      chosen_best = '0;
-      chosen_level = '0;
-      chosen_level_prev = '0;
-      chosen_err = '0;
-      chosen_err_prev = '0;
-      for (int m = 0; m < NUM_MODELS; m++) begin
-        if (32'(pick) == m) begin
-          chosen_best = model_best[m];
-          chosen_level = model_level[m];
-          chosen_level_prev = model_level_prev[m];
-          chosen_err = model_err[m];
-          chosen_err_prev = model_err_prev[m];
+    if (FITS) begin : g_pick
+      // The chosen model's paths are selected first, from the registered choice, and only its
+      // four best flags arrive late. The choice has a fourth code that never occurs, and it
+      // selects the target.
+      model_t pick;
+
+      always_comb begin
+        case (model_sel)
+          model_t'(MODEL_EARLY): pick = model_t'(MODEL_EARLY);
+          model_t'(MODEL_LATE): pick = model_t'(MODEL_LATE);
+          default: pick = model_t'(MODEL_NOMINAL);
+        endcase
+      end
+
+      always_comb begin
+        chosen_best = '0;
+        chosen_level = '0;
+        chosen_level_prev = '0;
+        chosen_err = '0;
+        chosen_err_prev = '0;
+        for (int m = 0; m < NUM_MODELS; m++) begin
+          if (32'(pick) == m) begin
+            chosen_best = model_best[m];
+            chosen_level = model_level[m];
+            chosen_level_prev = model_level_prev[m];
+            chosen_err = model_err[m];
+            chosen_err_prev = model_err_prev[m];
+          end
         end
       end
+    end else begin : g_single
+      assign chosen_best = model_best[0];
+      assign chosen_level = model_level[0];
+      assign chosen_level_prev = model_level_prev[0];
+      assign chosen_err = model_err[0];
+      assign chosen_err_prev = model_err_prev[0];
     end
 
     always_comb begin
@@ -730,12 +791,14 @@ module ajr_slicer #(
     end
   end
 
-  // Model choice. The fits of a beat are summed in the cycle after its decisions, and each
-  // model's excess over the target's fit is averaged over about 2^FIT_AVERAGE_SHIFT beats. The
-  // lower of the two averages decides from the next beat on, if it is below its model's bias
-  // and the model also fitted the last beat better than the target less its bias.
-  // The average keeps a model from being chosen on the noise of one beat, and the sampling
-  // phase moves by at most four codes a beat, so the three beats of delay cost little.
+  // Model choice. The fits of a beat are registered in the cycle after its decisions and summed
+  // in the next, where each model's excess over the target's fit is averaged over about
+  // 2^FIT_AVERAGE_SHIFT beats. The lower of the two averages decides from the cycle after on,
+  // if it is below its model's bias and the model also fitted the last beat better than the
+  // target less its bias. The average keeps a model from being chosen on the noise of one beat,
+  // and the sampling phase moves by at most four codes a beat, so the three beats of delay cost
+  // little. The choice is registered a cycle ahead of the decisions it serves, so the values
+  // stage can load the chosen model's levels with it.
   localparam int unsigned FIT_AVERAGE_SHIFT = 2;
   localparam int unsigned EXCESS_W = FIT_W + 1;
   localparam int unsigned AVERAGE_W = EXCESS_W + FIT_AVERAGE_SHIFT;
@@ -744,7 +807,7 @@ module ajr_slicer #(
   // pre-cursor, which no decision-feedback pass can take out, leaves every model fitting about
   // equally badly, and the late model's decisions still pull the lane back where the target's
   // hardly do.
-  localparam int LATE_BIAS = (1 << FIT_AVERAGE_SHIFT) * CHAIN * K;
+  localparam int LATE_BIAS = (1 << FIT_AVERAGE_SHIFT) * CHAIN * FIT_K;
 
   typedef logic signed [EXCESS_W-1:0] excess_t;
   typedef logic signed [AVERAGE_W-1:0] average_t;
@@ -752,36 +815,28 @@ module ajr_slicer #(
   localparam average_t LATE_LIMIT = AVERAGE_W'(LATE_BIAS);
   localparam excess_t LATE_BEAT_LIMIT = EXCESS_W'(LATE_BIAS >> FIT_AVERAGE_SHIFT);
 
-  fit_t [NUM_MODELS-1:0][K-1:0] fit;
-  fit_t [NUM_MODELS-1:0] fit_total;
+  metric_t [NUM_MODELS-1:0][FIT_K-1:0] fit;
+  fit_t [NUM_MODELS-1:0] fit_sum;
+  excess_t [NUM_MODELS-1:1] excess;
   average_t [NUM_MODELS-1:1] excess_average;
   average_t [NUM_MODELS-1:1] excess_next;
   logic fit_valid;
-  logic total_valid;
 
   always_ff @(posedge clk) begin
     fit <= position_fit;
   end
 
-  fit_t [NUM_MODELS-1:0] fit_sum;
-
   always_comb begin
     for (int m = 0; m < NUM_MODELS; m++) begin
       fit_sum[m] = '0;
-      for (int i = 0; i < K; i++) begin
-        fit_sum[m] = fit_sum[m] + fit[m][i];
+      for (int f = 0; f < FIT_K; f++) begin
+        fit_sum[m] = fit_sum[m] + FIT_W'(fit[m][f]);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    fit_total <= fit_sum;
-  end
-
-  excess_t [NUM_MODELS-1:1] excess;
-
   for (genvar m = 1; m < NUM_MODELS; m++) begin : g_excess
-    assign excess[m] = EXCESS_W'(fit_total[m]) - EXCESS_W'(fit_total[MODEL_NOMINAL]);
+    assign excess[m] = EXCESS_W'(fit_sum[m]) - EXCESS_W'(fit_sum[MODEL_NOMINAL]);
     assign excess_next[m] = excess_average[m] +
         ((AVERAGE_W'(excess[m]) <<< FIT_AVERAGE_SHIFT) - excess_average[m] >>> FIT_AVERAGE_SHIFT);
   end
@@ -797,28 +852,37 @@ module ajr_slicer #(
   assign late_wins = excess_next[MODEL_LATE] < LATE_LIMIT && excess[MODEL_LATE] < LATE_BEAT_LIMIT &&
       excess_next[MODEL_LATE] < excess_next[MODEL_EARLY];
 
+  always_comb begin
+    if (soft_reset) begin
+      choice_next = model_t'(MODEL_NOMINAL);
+    end else if (!fit_valid) begin
+      choice_next = choice;
+    end else if (early_wins) begin
+      choice_next = model_t'(MODEL_EARLY);
+    end else if (late_wins) begin
+      choice_next = model_t'(MODEL_LATE);
+    end else begin
+      choice_next = model_t'(MODEL_NOMINAL);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fit_valid <= 1'b0;
-      total_valid <= 1'b0;
       excess_average <= '0;
-      model_sel <= model_t'(MODEL_NOMINAL);
-    end else if (soft_reset) begin
-      fit_valid <= 1'b0;
-      total_valid <= 1'b0;
-      excess_average <= '0;
+      choice <= model_t'(MODEL_NOMINAL);
       model_sel <= model_t'(MODEL_NOMINAL);
     end else begin
-      fit_valid   <= value_valid;
-      total_valid <= fit_valid;
-      if (total_valid) begin
-        excess_average <= excess_next;
-        if (early_wins) begin
-          model_sel <= model_t'(MODEL_EARLY);
-        end else if (late_wins) begin
-          model_sel <= model_t'(MODEL_LATE);
-        end else begin
-          model_sel <= model_t'(MODEL_NOMINAL);
+      choice <= choice_next;
+      if (soft_reset) begin
+        fit_valid <= 1'b0;
+        excess_average <= '0;
+        model_sel <= model_t'(MODEL_NOMINAL);
+      end else begin
+        fit_valid <= value_valid;
+        model_sel <= choice;
+        if (fit_valid) begin
+          excess_average <= excess_next;
         end
       end
     end
@@ -849,6 +913,8 @@ module ajr_slicer #(
     else $error("carry-save reduction incomplete");
     assert (OFFSET_W == TAP_W)
     else $error("the offset product takes the offset as an 8-bit tap");
+    assert (K % FIT_K == 0)
+    else $error("fitted positions must divide K");
   end
 
   property p_tag_travels;
@@ -894,26 +960,44 @@ module ajr_slicer #(
   assert property (p_history_gain);
 
   for (genvar i = 0; i < K; i++) begin : g_check
-    for (genvar m = 0; m < NUM_MODELS; m++) begin : g_model_check
+    for (genvar m = 0; m < ((i % FIT_SPACING == 0) ? NUM_MODELS : 1); m++) begin : g_model_check
       a_one_best_path :
       assert property (@(posedge clk) disable iff (!rst_n) value_valid |-> $onehot(
           g_decide[i].g_model[m].best
       ));
-    end
-  end
 
-  for (genvar m = 0; m < NUM_MODELS; m++) begin : g_copy_check
-    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev_check
-      a_value_copy :
-      assert property (@(posedge clk) disable iff (!rst_n) value_copy[m][b] == values);
+      for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev_check
+        a_value_copy :
+        assert property (@(posedge clk) disable iff (!rst_n) g_decide[i].copy[m][b] == values[i]);
+      end
+    end
+
+    // A position that runs one model holds the levels of the model that decides, as position 0
+    // holds them beside the other two
+    if (i % FIT_SPACING != 0) begin : g_chosen_check
+      a_chosen_levels :
+      assert property (@(posedge clk) disable iff (!rst_n) value_valid |->
+          g_decide[i].expected[0] == g_decide[0].expected[model_sel] &&
+          g_decide[i].thresholds[0] == g_decide[0].thresholds[model_sel] &&
+          g_decide[i].target == g_decide[0].expected[MODEL_NOMINAL]);
     end
   end
 
   a_model_known :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(model_sel) < NUM_MODELS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(choice) < NUM_MODELS);
+
+  // Decisions take the choice that was registered in the cycle before
+  property p_choice_leads;
+    @(posedge clk) disable iff (!rst_n) value_valid |-> model_sel == $past(
+        choice
+    );
+  endproperty
+  a_choice_leads :
+  assert property (p_choice_leads);
 
   property p_soft_reset_nominal;
-    @(posedge clk) disable iff (!rst_n) soft_reset |=> model_sel == model_t'(MODEL_NOMINAL);
+    @(posedge clk) disable iff (!rst_n)
+    soft_reset |=> model_sel == model_t'(MODEL_NOMINAL) && choice == model_t'(MODEL_NOMINAL);
   endproperty
   a_soft_reset_nominal :
   assert property (p_soft_reset_nominal);
