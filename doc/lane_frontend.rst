@@ -172,78 +172,75 @@ cycle in which the front end corrects it, so that its first stage runs beside
 the front end's input stage and the timing loop keeps its round trip of 5 beats
 (chapter "Lane adaptation and clock recovery", section "Timing"). Within a
 beat the front end is affine in x, so the gain and offset can go into the taps.
-Symbol n gets
+Each tap is multiplied by the gain of the beat and rounded to an 11-bit
+coefficient
 
-  y(n) = sat8(floor((sum over j of t_j · (x - o) · G + 2^12) / 2^13))
+  C_j = floor((t_j · G + 64) / 128)
 
-with x = x[n + NUM_PRE - j], t_j tap j of the bank (64 for the main tap), and
-o and G the offset and gain of the beat that x came in. The sum is exact and
-rounded once, at the end. Two stages run ahead of the word, in every cycle,
-and three stages take it:
+with t_j tap j of the bank (64 for the main tap) and G the beat's
+``scale_factor``. Symbol n then gets
+
+  y(n) = sat8(floor((128 · sum over j of x_j · C_j - sum over j of o_j · G_j · t_j + 2^12) / 2^13))
+
+with x_j = x[n + NUM_PRE - j] the ADC word (signed, 7 bits) and o_j and G_j
+the offset and gain of the beat that x_j came in, which also give that
+sample's C_j. The offset term is exact, and the sum is rounded once, at the
+end. For example, at a gain of 2.0 (G = 256) a tap of 5 gives C = 10 and
+the main tap C = 128, both exact, while at G = 300 a tap of 5 gives
+1500 / 128 = 11.72, rounded to C = 12.
+
+The coefficient's step of 1/64 of an output LSB per ADC step is the tap
+step of the FFE at unit gain, so the branch keeps the taps' own resolution
+at every gain of 1.0 or more. Against the exact sum the value moves by
+x_j · (C_j - t_j · G / 128) / 64 for each tap, at most 1/128 of an LSB per
+ADC step of x_j. For a signal of 20 ADC steps RMS, uniform rounding gives
+about 0.3 LSB RMS over twelve taps. Two stages run ahead of the word, in every cycle, and three stages
+take it:
 
 1. The bank stage, two cycles ahead of the word, registers the taps, the
-   expected levels and the tag of the active bank.
+   expected levels, the levels and the tag of the active bank.
 2. The scale stage, one cycle ahead, takes the front end's ``scale_factor``
-   and ``scale_offset`` and registers t_j · G for the new beat and for the
-   last valid beat (whose samples are the history of the first positions),
-   o · G of the new beat, and the negated sums of the taps that fall on the
-   new beat and on the last one for each split between them.
+   and ``scale_offset`` and registers C_j for the new beat and for the last
+   valid beat (whose samples are the history of the first positions),
+   o · G of the new beat, the negated sums of the taps that fall on the
+   new beat and on the last one for each split between them, and the
+   expected levels of the three pulse models (below).
 3. The products stage works beside the front end's input stage. Each product
-   x · t_j · G is written as seven rows, t_j · G masked by one bit of x, and a
-   tree of 3:2 counters takes the 7 · NUM_TAPS rows of a value down to two
-   carry-save rows, with no carry chain. The two offset products of every
-   split are formed here from the registered sums, o · G of each beat times
-   the negated sum of its taps.
-4. The values stage adds the two rows, the two offset products of the value's
-   split and one constant for the row encoding and the rounding, and
-   saturates. It also registers the sign bits of the front end's samples under each tap of
-   the position's own value, which arrive from the front end's output
-   register in this cycle, and two sets of bank constants: the sixteen
-   expected levels, and the sums of adjacent expected levels E[4a + b] +
-   E[4(a + 1) + b] that serve as decision thresholds. We form the constants
-   here so that the decision stage starts from registers alone. Every group
-   of four positions has its own copy of the constants, so each bit drives
-   sixteen comparators or subtracters instead of a tree of buffers.
+   x · C_j is written as seven rows, C_j masked by one bit of x, and a tree
+   of 3:2 counters takes the 7 · NUM_TAPS rows of a value down to two
+   carry-save rows of 23 bits, with no carry chain. The two offset products
+   of every split are formed here from the registered sums, o · G of each
+   beat times the negated sum of its taps. The stage also registers the
+   thresholds E[4a + b] + E[4(a + 1) + b] of every model.
+4. The values stage adds the two rows, shifted up by seven bits, the two
+   offset products of the value's split and one constant for the row
+   encoding and the rounding, and saturates. It also registers the sign bits
+   of the front end's samples under each tap of the position's own value,
+   which arrive from the front end's output register in this cycle, and,
+   for every position, the thresholds and expected levels of the model
+   chosen for the next cycle and the target's expected levels, so that the
+   decision stage starts from registers alone. Each value is loaded into a
+   register copy of its own for each previous level and each model that its
+   position runs, because a single register drove about a hundred compares
+   and subtracters.
+5. The decision stage, below.
 
 For example, at P = 160 position 0 (FFE output 4) has taps 5 to 11 on the
 last beat's samples for its own value, and taps 2 to 11 for the value three
-symbols back. Those products take the last beat's t_j · G, and the two
+symbols back. Those products take the last beat's C_j, and the two
 values' offset products take the last beat's o · G times the negated sum of
 those taps.
 
 The value is not always the FFE's output for the same symbol. The FFE sums
 the front end's samples, each already rounded to an integer and saturated to
 8 bits, and rounds again. Where no sample is saturated the two sums differ
-by at most the sum of ``|t_j|`` / 128 before the final rounding, which is about one LSB
-at the usual taps, and the rounding can add one more. Where the front end saturates a sample, the timing branch
-uses the sample as it would be without saturation. The branch never feeds the
-data output. Its values and errors go to clock recovery, the LMS and level
-adaptation, the health monitor's MSE and the eye histogram.
-
-The timing loop sees no difference at its operating points. With the branch
-started from the ADC word, the runs of ``make test-long`` gave the figures
-below, against those of the branch that took the front end's output (chapter
-"Lane adaptation and clock recovery"). The ci runs of ``make test``
-(``timing_cold_lock``, ``timing_seeded_lock``, ``timing_jitter`` and the 0 ppm
-runs) moved by no more than their run-to-run spread, and ``timing_round_trip``
-still measures 5 beats.
-
-========================= ======================= =========================
-Test                      Before (RMS, UI)        From the ADC word (RMS, UI)
-========================= ======================= =========================
-timing_jitter_low_snr     0.0180 to 0.0183        0.0181 to 0.0183
-timing_jitter_long        0.0159 to 0.0163        0.0159 to 0.0163
-timing_jitter_lms_long    0.0197 and 0.0199       0.0196 and 0.0200
-========================= ======================= =========================
-
-Every run had no slip and no lock loss. The LMS runs stay under 0.02 UI, as
-the test requires, but the second one only just (it prints as 0.0200). An
-earlier version of the change, which read the bank one cycle later, gave
-0.0195 and 0.0198 there, so the LMS figure moves by a few ten-thousandths of
-a UI with the bank's timing alone. The two runs without LMS were made on that
-earlier version. Its values are the same, and with LMS off the bank's timing
-does not reach the loop, which the ci run of ``timing_jitter`` on the final
-text confirms (0.0159 and 0.0160 UI, as before).
+by at most the sum of ``|t_j|`` / 128 before the final rounding, plus the
+coefficients' rounding above, which together come to about one LSB at the
+usual taps, and the final rounding can add one more. Where the front end
+saturates a sample, the timing branch uses the sample as it would be
+without saturation. The branch never feeds the data output. Its values and
+errors go to clock recovery, the LMS and level adaptation, the health
+monitor's MSE and the eye histogram.
 
 The decision stage decides the chain of four symbols. The rule for one symbol
 is a 1+αD slicer: given the previous decision b, a symbol with value y gets
@@ -274,10 +271,9 @@ post-cursor, and a quarter UI late about 1.0 and 0.43, with 0.25 on the
 first pre-cursor. With the target's levels about 30% of the tentative
 decisions are then wrong at -0.25 UI, and the errors of the wrong ones turn
 the timing detector's pull around (chapter "Lane adaptation and clock
-recovery", section "Detector S-curve"). So the stage runs the four passes
-once for each of three pulse models, each with its own expected levels and
-thresholds, formed in the scale stage from the bank's expected levels E and
-levels L:
+recovery", section "Detector S-curve"). So the branch decides with one of
+three pulse models, each with its own expected levels and thresholds, formed
+in the scale stage from the bank's expected levels E and levels L:
 
 ========= ==================================== ===========================
 Model     Expected level for a after b         Pulse it stands for
@@ -289,15 +285,18 @@ late      E[4a + b] - ((3·L[b] + 8) >> 4)      3/16 taken off the
                                                post-cursor
 ========= ==================================== ===========================
 
-Each shifted level saturates to 9 bits like E. The fit F of a model in a beat
-is the sum over the K positions of its winning pass's sum. In the cycle after
-the decisions the fits are summed, and in the next cycle each of the two other
-models updates the average A of its excess over the target's fit, A ← A +
+Each shifted level saturates to 9 bits like E. Every position decides with
+the chosen model, and FIT_K = min(K, 8) positions, every (K / FIT_K)-th from
+position 0, run the four passes once for each of the three models, so that
+the choice can be made. The fit F of a model in a beat is the sum over those
+FIT_K positions of its winning pass's sum. The fits are registered in the
+cycle after the decisions, and in the next cycle each of the two other models
+updates the average A of its excess over the target's fit, A ← A +
 ((4·(F - F_target) - A) >>> 2), so A is four times the mean excess. With a
 bias B per beat, a model decides from then on when A < 4·B, F - F_target < B
 in the beat just summed, and its A is the lower of the two (the early one on a
 tie). Otherwise the target decides. B is zero for the early model and one LSB
-per symbol (4·K) for the late one, because past a quarter UI late the first
+per symbol (4·FIT_K) for the late one, because past a quarter UI late the first
 pre-cursor, which no decision-feedback pass can take out, leaves every model
 fitting about equally badly, and the late model's decisions still pull the
 lane back.
@@ -308,7 +307,13 @@ lane is back at the eye centre. Without that condition a model kept on by its
 average after the lane had crossed the centre pulled the lane on past it, by
 up to 0.23 UI at P = 160. A beat that enters in cycle t is decided with the
 choice left by the beats that entered in cycle t - 3 or before. The sampling
-phase moves by at most four codes per beat, so the delay costs little.
+phase moves by at most four codes per beat, so the delay costs little. The
+choice is registered one cycle before the decisions that use it, so the values
+stage loads the chosen model's thresholds and levels with it at every position
+that runs one model. In the branch that took the FFE's values (case T21 of
+the design review), four fitted positions let ``timing_jitter_lms_long``
+rise to 0.0199 and 0.0201 UI, over its limit, where eight gave 0.0198 in
+both runs.
 ``rst_n`` and ``soft_reset`` return the choice to the target and clear the
 averages. Near the eye centre the target fits best, and in
 ``timing_scurve_p32`` at 19.45 dB no other model was chosen from 5 codes early
