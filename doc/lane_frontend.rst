@@ -280,12 +280,14 @@ Model     Expected level for a after b         Pulse it stands for
 ========= ==================================== ===========================
 target    E[4a + b]                            1 + αD
 early     E[4a + b] - ((3·(L[a] - L[b]) + 8)   3/16 of the main cursor
-          >> 4)                                moved onto the post-cursor
-late      E[4a + b] - ((3·L[b] + 8) >> 4)      3/16 taken off the
+          >>> 4)                               moved onto the post-cursor
+late      E[4a + b] - ((3·L[b] + 8) >>> 4)     3/16 taken off the
                                                post-cursor
 ========= ==================================== ===========================
 
-Each shifted level saturates to 9 bits like E. Every position decides with
+The shift is arithmetic (the floor of a division by 16), and each shifted
+level saturates to 9 bits like E. A model's passes take their thresholds and
+costs from that model's own saturated levels. Every position decides with
 the chosen model, and FIT_K = min(K, 8) positions, every (K / FIT_K)-th from
 position 0, run the four passes once for each of the three models, so that
 the choice can be made. The fit F of a model in a beat is the sum over those
@@ -315,6 +317,8 @@ the design review), four fitted positions let ``timing_jitter_lms_long``
 rise to 0.0199 and 0.0201 UI, over its limit, where eight gave 0.0198 in
 both runs.
 ``rst_n`` and ``soft_reset`` return the choice to the target and clear the
+averages, and a beat whose ADC word arrives while ``soft_reset`` is high, or
+one or two cycles before, leaves no valid output. Only valid beats move the
 averages. Near the eye centre the target fits best, and in
 ``timing_scurve_p32`` at 19.45 dB no other model was chosen from 5 codes early
 to 2 codes late of the lock point. The errors are always taken against the
