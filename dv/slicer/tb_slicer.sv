@@ -11,6 +11,8 @@ module tb_slicer #(
   localparam int unsigned NUM_PRE = CFG.NUM_PRE;
   localparam int unsigned K = CFG.K;
   localparam int unsigned SPACING = P / K;
+  localparam int unsigned FIT_K = K < 8 ? K : 8;
+  localparam int unsigned FIT_SPACING = K / FIT_K;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -85,8 +87,11 @@ module tb_slicer #(
   real noise_sigma = 0.0;
   int unsigned noisy_checked = 0;
   int unsigned noisy_wrong = 0;
-  // Each sample as (x - offset) * gain of its own beat, and the sign of the front end's sample
+  // Each ADC sample with the offset and gain of its own beat, and the sign of the front end's
+  // sample
   int stream[$];
+  int offset_stream[$];
+  int gain_stream[$];
   bit sign_stream[$];
   int sent_stream[$];
   beat_t expected[$];
@@ -108,21 +113,31 @@ module tb_slicer #(
   int unsigned late_by_bias = 0;
   logic last_checked_tag = 1'b0;
 
-  function automatic int sample_at(int index);
-    return (index >= 0 && index < stream.size()) ? stream[index] : 0;
+  // Cleared history: no sample and no offset, so it adds nothing
+  function automatic bit sample_held(int index);
+    return index >= 0 && index < stream.size();
   endfunction
 
   function automatic bit sign_at(int index);
     return (index >= 0 && index < sign_stream.size()) ? sign_stream[index] : 1'b0;
   endfunction
 
-  // Equalized symbol n: tap j multiplies x[n + NUM_PRE - j], main tap fixed at 1.0. The sum of
-  // tap * (x - offset) * gain is rounded once, with TAP_FRAC + GAIN_FRAC fraction bits.
+  // Equalized symbol n: tap j takes x[n + NUM_PRE - j], main tap fixed at 1.0. Each tap times
+  // the gain of the sample's beat is rounded to a coefficient with 7 fraction bits, the offset
+  // term is exact, and the sum is rounded once, with TAP_FRAC + GAIN_FRAC fraction bits.
+  function automatic int coefficient(int tap, int gain);
+    return (tap * gain + 64) >>> 7;
+  endfunction
+
   function automatic int equalize(int n, logic [MAX_TAPS-1:0][TAP_W-1:0] taps);
     longint acc = 0;
     for (int j = 0; j < NUM_TAPS; j++) begin
       int tap = (j == NUM_PRE) ? 64 : int'($signed(taps[j]));
-      acc += longint'(tap) * longint'(sample_at(n + NUM_PRE - j));
+      int index = n + int'(NUM_PRE) - j;
+      if (sample_held(index)) begin
+        acc += 128 * longint'(stream[index]) * longint'(coefficient(tap, gain_stream[index]));
+        acc -= longint'(offset_stream[index]) * longint'(gain_stream[index]) * longint'(tap);
+      end
     end
     return saturate(int'((acc + (longint'(1) << 12)) >>> 13), EQ_W);
   endfunction
@@ -164,8 +179,9 @@ module tb_slicer #(
     return level;
   endfunction
 
-  // Model choice: each model's fit of a beat less the target's, averaged by a quarter per beat,
-  // the late model preferred by one LSB per symbol (16·K in the average's units), a model taken
+  // Model choice: each model's fit of a beat less the target's, over the FIT_K positions that
+  // run every model, averaged by a quarter per beat, the late model preferred by one LSB per
+  // symbol (16·FIT_K in the average's units), a model taken
   // only while it also fits the last beat better than the target less that bias, and a beat
   // decided with the choice left by the beats that entered three cycles or more before it
   int model_choice = 0;
@@ -195,7 +211,8 @@ module tb_slicer #(
       if (next[1] < 0 && excess[1] < 0 && next[1] == next[2]) choice_ties++;
       if (next[1] < 0 && excess[1] < 0 && next[1] > next[2]) early_beaten_on_average++;
       if (next[1] < 0 && excess[1] < 0 && next[1] <= next[2]) model_choice = 1;
-      else if (next[2] < int'(16 * K) && excess[2] < int'(4 * K) && next[2] < next[1]) model_choice = 2;
+      else if (next[2] < int'(16 * FIT_K) && excess[2] < int'(4 * FIT_K) && next[2] < next[1])
+        model_choice = 2;
       else model_choice = 0;
       if (model_choice == 2 && (next[2] >= 0 || excess[2] >= 0)) late_by_bias++;
     end
@@ -231,7 +248,9 @@ module tb_slicer #(
     base = stream.size();
     for (int k = 0; k < P; k++) begin
       int x = int'($signed(in_data[k]));
-      stream.push_back((x - entry_offset) * entry_gain);
+      stream.push_back(x);
+      offset_stream.push_back(entry_offset);
+      gain_stream.push_back(entry_gain);
       sign_stream.push_back(front_end(x, entry_offset, entry_gain) < 0);
     end
     beat.cycle = cycle + 3;
@@ -297,7 +316,7 @@ module tb_slicer #(
           if (pass_tie) pass_ties++;
           if (best_saturates && model != 0) shifted_saturations++;
         end
-        fit[model] += best_metric;
+        if (i % int'(FIT_SPACING) == 0) fit[model] += best_metric;
       end
       beat.pos[i].level = 2'(l0);
       beat.pos[i].level_prev = 2'(l1);
@@ -323,6 +342,8 @@ module tb_slicer #(
 
   task automatic reference_reset();
     stream.delete();
+    offset_stream.delete();
+    gain_stream.delete();
     sign_stream.delete();
     sent_stream.delete();
     expected.delete();
