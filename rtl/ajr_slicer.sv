@@ -41,6 +41,8 @@ module ajr_slicer #(
   localparam int unsigned SCALE_W = TAP_W + GAIN_W;
   localparam int unsigned COEF_SHIFT = 7;
   localparam int unsigned COEF_W = SCALE_W - COEF_SHIFT;
+  localparam int unsigned PAIR_W = COEF_W + 1;
+  localparam int unsigned NUM_PAIRS = (NUM_TAPS + 1) / 2;
   localparam int unsigned OFFSET_PROD_W = OFFSET_W + GAIN_W;
   localparam int unsigned TAP_SUM_W = TAP_W + $clog2(MAX_TAPS);
   localparam int unsigned SUM_W = 30;
@@ -75,6 +77,7 @@ module ajr_slicer #(
   typedef logic [COST_W:0] pair_t;
   typedef logic signed [SCALE_W-1:0] scale_t;
   typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [PAIR_W-1:0] pair_sum_t;
   typedef logic signed [OFFSET_PROD_W-1:0] offset_prod_t;
   typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
   typedef logic [SUM_W-1:0] sum_t;
@@ -117,7 +120,7 @@ module ajr_slicer #(
 
   // Carry-save reduction of the products stage. Every 3:2 level turns three rows into two, and
   // the rows left over pass to the next level.
-  localparam int unsigned ROWS = NUM_TAPS * ADC_W;
+  localparam int unsigned ROWS = NUM_PAIRS * ADC_W;
   localparam int unsigned CARRY_ROWS = 2;
 
   // The tree works modulo 2^TREE_W. Shifted by COEF_SHIFT its rows are exact modulo 2^SUM_W,
@@ -160,13 +163,15 @@ module ajr_slicer #(
   localparam int unsigned TREE_SIZE = level_base(LEVELS + 1);
   localparam int unsigned OUT_BASE = level_base(LEVELS);
 
-  // Each product x * C is written as ADC_W rows, C masked by one bit of x. The sign bit of
-  // every row is inverted and the row taken as unsigned, the row of the sign bit of x is
+  // The products of two neighbouring taps are written together as ADC_W rows. Row b holds
+  // the first coefficient, the second or their sum, as bit b of the two samples selects, so a
+  // row bit is one AND-OR cell where two AND rows cost two cells and a full adder. The sign bit
+  // of every row is inverted and the row taken as unsigned, the row of the sign bits of x is
   // subtracted, and the corrections of all rows and the rounding go into one constant.
-  localparam longint ROW_BIAS = -(longint'(1) << (COEF_W - 1)) * ((longint'(1) << ADC_W) - 1) +
+  localparam longint ROW_BIAS = -(longint'(1) << (PAIR_W - 1)) * ((longint'(1) << ADC_W) - 1) +
       (longint'(1) << (ADC_W - 1));
   localparam longint SUM_BIAS = (longint'(1) << (SUM_FRAC - 1)) +
-      ((longint'(NUM_TAPS) * ROW_BIAS) <<< COEF_SHIFT);
+      ((longint'(NUM_PAIRS) * ROW_BIAS) <<< COEF_SHIFT);
 
   // Scale stage: the entering bank's taps times the gain of the beat in the next cycle and of
   // the last beat before it, rounded, the tap sums for the offset term and the offset times the gain.
@@ -181,6 +186,13 @@ module ajr_slicer #(
   coef_t [NUM_TAPS-1:0] scale_entered;
   coef_t [NUM_TAPS-1:0] scale_held;
   coef_t [NUM_TAPS-1:0] scale_history;
+  pair_sum_t [NUM_PAIRS-1:0] pair_new;
+  pair_sum_t [NUM_PAIRS-1:0] pair_entered;
+  pair_sum_t [NUM_PAIRS-1:0] pair_held;
+  pair_sum_t [NUM_PAIRS-1:0] pair_history;
+  pair_sum_t [NUM_PAIRS-1:0] straddle_entered;
+  pair_sum_t [NUM_PAIRS-1:0] straddle_held;
+  pair_sum_t [NUM_PAIRS-1:0] straddle_history;
   logic last_entered;
   tap_sum_t [NUM_TAPS:0] split_new;
   tap_sum_t [NUM_TAPS:0] split_history;
@@ -227,6 +239,42 @@ module ajr_slicer #(
     end
 
     assign scale_history[j] = last_entered ? scale_entered[j] : scale_held[j];
+  end
+
+  // Sums of the two coefficients of every pair: both on the new beat, both on the last one, and
+  // the first on the new beat with the second on the last, where a value's window crosses the
+  // beat between them. A lone last tap pairs with zero.
+  for (genvar g = 0; g < NUM_PAIRS; g++) begin : g_pair
+    localparam int unsigned FIRST = 2 * g;
+    localparam int unsigned SECOND = 2 * g + 1;
+
+    pair_sum_t first_new;
+    pair_sum_t second_new;
+    pair_sum_t second_entered;
+    pair_sum_t second_held;
+
+    assign first_new = PAIR_W'(coefficient(taps[FIRST], scale_factor));
+
+    if (SECOND < NUM_TAPS) begin : g_two
+      assign second_new = PAIR_W'(coefficient(taps[SECOND], scale_factor));
+      assign second_entered = PAIR_W'(coefficient(taps[SECOND], factor_now));
+      assign second_held = PAIR_W'(coefficient(taps[SECOND], factor_last));
+    end else begin : g_one
+      assign second_new = '0;
+      assign second_entered = '0;
+      assign second_held = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      pair_new[g] <= first_new + second_new;
+      pair_entered[g] <= PAIR_W'(coefficient(taps[FIRST], factor_now)) + second_entered;
+      pair_held[g] <= PAIR_W'(coefficient(taps[FIRST], factor_last)) + second_held;
+      straddle_entered[g] <= first_new + second_entered;
+      straddle_held[g] <= first_new + second_held;
+    end
+
+    assign pair_history[g] = last_entered ? pair_entered[g] : pair_held[g];
+    assign straddle_history[g] = last_entered ? straddle_entered[g] : straddle_held[g];
   end
 
   // Tap sums of every split, negated so that the offset times the gain needs no negation
@@ -352,25 +400,53 @@ module ajr_slicer #(
       // reads itself
       tree_t tree[TREE_SIZE]  /*verilator split_var*/;
 
-      // Rows of every product
-      for (genvar j = 0; j < NUM_TAPS; j++) begin : g_product
-        localparam int unsigned INDEX = POS - c + HIST - j;
+      // Rows of every pair of products
+      for (genvar g = 0; g < NUM_PAIRS; g++) begin : g_product
+        localparam int unsigned FIRST = 2 * g;
+        localparam int unsigned SECOND = 2 * g + 1;
+        localparam int unsigned INDEX = POS - c + HIST - FIRST;
 
-        logic [ADC_W-1:0] sample;
-        coef_t scale;
+        logic [ADC_W-1:0] first_sample;
+        logic [ADC_W-1:0] second_sample;
+        pair_sum_t first;
+        pair_sum_t second;
+        pair_sum_t both;
 
-        assign sample = window[INDEX];
-        assign scale  = (INDEX < HIST) ? scale_history[j] : scale_new[j];
+        assign first_sample = window[INDEX];
+
+        if (SECOND < NUM_TAPS) begin : g_two
+          assign second_sample = window[INDEX-1];
+          if (INDEX < HIST) begin : g_history
+            assign first  = PAIR_W'(scale_history[FIRST]);
+            assign second = PAIR_W'(scale_history[SECOND]);
+            assign both   = pair_history[g];
+          end else if (INDEX == HIST) begin : g_straddle
+            assign first  = PAIR_W'(scale_new[FIRST]);
+            assign second = PAIR_W'(scale_history[SECOND]);
+            assign both   = straddle_history[g];
+          end else begin : g_new
+            assign first  = PAIR_W'(scale_new[FIRST]);
+            assign second = PAIR_W'(scale_new[SECOND]);
+            assign both   = pair_new[g];
+          end
+        end else begin : g_one
+          assign second_sample = '0;
+          assign second = '0;
+          assign first = PAIR_W'((INDEX < HIST) ? scale_history[FIRST] : scale_new[FIRST]);
+          assign both = first;
+        end
 
         for (genvar b = 0; b < ADC_W; b++) begin : g_row
-          logic [COEF_W-1:0] masked;
+          logic [PAIR_W-1:0] picked;
 
-          assign masked = scale & {COEF_W{sample[b]}};
+          assign picked = (first & {PAIR_W{first_sample[b] & !second_sample[b]}}) |
+              (second & {PAIR_W{!first_sample[b] & second_sample[b]}}) |
+              (both & {PAIR_W{first_sample[b] & second_sample[b]}});
 
           if (b == ADC_W - 1) begin : g_negative
-            assign tree[j*ADC_W+b] = tree_t'({masked[COEF_W-1], ~masked[COEF_W-2:0]}) << b;
+            assign tree[g*ADC_W+b] = tree_t'({picked[PAIR_W-1], ~picked[PAIR_W-2:0]}) << b;
           end else begin : g_positive
-            assign tree[j*ADC_W+b] = tree_t'({~masked[COEF_W-1], masked[COEF_W-2:0]}) << b;
+            assign tree[g*ADC_W+b] = tree_t'({~picked[PAIR_W-1], picked[PAIR_W-2:0]}) << b;
           end
         end
       end
