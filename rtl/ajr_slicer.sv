@@ -189,10 +189,13 @@ module ajr_slicer #(
   pair_sum_t [NUM_PAIRS-1:0] pair_new;
   pair_sum_t [NUM_PAIRS-1:0] pair_entered;
   pair_sum_t [NUM_PAIRS-1:0] pair_held;
-  pair_sum_t [NUM_PAIRS-1:0] pair_history;
   pair_sum_t [NUM_PAIRS-1:0] straddle_entered;
   pair_sum_t [NUM_PAIRS-1:0] straddle_held;
+  // Not every pair falls on the last beat, or across the beats, at every P
+  // verilator lint_off UNUSEDSIGNAL
+  pair_sum_t [NUM_PAIRS-1:0] pair_history;
   pair_sum_t [NUM_PAIRS-1:0] straddle_history;
+  // verilator lint_on UNUSEDSIGNAL
   logic last_entered;
   tap_sum_t [NUM_TAPS:0] split_new;
   tap_sum_t [NUM_TAPS:0] split_history;
