@@ -201,13 +201,18 @@ take it:
    expected levels, the levels and the tag of the active bank.
 2. The scale stage, one cycle ahead, takes the front end's ``scale_factor``
    and ``scale_offset`` and registers C_j for the new beat and for the last
-   valid beat (whose samples are the history of the first positions),
+   valid beat (whose samples are the history of the first positions), the
+   sums C_2p + C_2p+1 of every pair of taps on the new beat, on the last
+   beat, and with the first tap on the new beat and the second on the last,
    o · G of the new beat, the negated sums of the taps that fall on the
    new beat and on the last one for each split between them, and the
    expected levels of the three pulse models (below).
-3. The products stage works beside the front end's input stage. Each product
-   x · C_j is written as seven rows, C_j masked by one bit of x, and a tree
-   of 3:2 counters takes the 7 · NUM_TAPS rows of a value down to two
+3. The products stage works beside the front end's input stage. The two
+   products of a pair of taps (2p and 2p + 1) are written as seven rows of
+   12 bits, one for each bit of the two samples. A row holds zero, C_2p,
+   C_2p+1 or their sum, as the two sample bits select, so each row bit is a
+   single AND-OR cell. A lone last tap pairs with zero. A tree of 3:2
+   counters takes the rows of a value (42 at 12 taps) down to two
    carry-save rows of 23 bits, with no carry chain. The two offset products
    of every split are formed here from the registered sums, o · G of each
    beat times the negated sum of its taps. The stage also registers the
