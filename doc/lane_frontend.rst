@@ -323,8 +323,12 @@ rise to 0.0199 and 0.0201 UI, over its limit, where eight gave 0.0198 in
 both runs.
 ``rst_n`` and ``soft_reset`` return the choice to the target and clear the
 averages, and a beat whose ADC word arrives while ``soft_reset`` is high, or
-one or two cycles before, leaves no valid output. Only valid beats move the
-averages. Near the eye centre the target fits best, and in
+one or two cycles before, leaves no valid output. The soft reset also drops
+the fits of beats that have not reached the averages yet, so the first
+average after it comes from a beat that entered after it. Only valid beats
+move the averages, and A stays within ±4 · 124 · FIT_K, so it never wraps.
+After ``rst_n`` or ``soft_reset`` the history samples count as zero, in x
+and in o · G alike, until the first valid beat. Near the eye centre the target fits best, and in
 ``timing_scurve_p32`` at 19.45 dB no other model was chosen from 5 codes early
 to 2 codes late of the lock point. The errors are always taken against the
 target's levels, so the fields below mean the same whichever model decided.
