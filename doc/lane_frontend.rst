@@ -433,6 +433,9 @@ _t12                on the 1+0.6D part, and the share of wrong decisions
 slicer_extreme_p32  The same checks with a quarter of the swapped banks
 _t8, p160_t12       drawn with expected levels and levels over their whole
                     ranges, so that the pulse models' levels saturate
+slicer_p32_t9,      The same checks at odd tap counts, where the last tap
+p64_t13             of a value has no partner in the paired products (the
+                    second also with the banks above)
 eye_p32_l1, p64_l4, Every bin at the end of each window against a count,
 p160_l8             the exact ``done`` time, zero and one-beat windows, a
                     lane out of range, restarts, saturation, and a start in
