@@ -172,29 +172,30 @@ cycle in which the front end corrects it, so that its first stage runs beside
 the front end's input stage and the timing loop keeps its round trip of 5 beats
 (chapter "Lane adaptation and clock recovery", section "Timing"). Within a
 beat the front end is affine in x, so the gain and offset can go into the taps.
-Each tap is multiplied by the gain of the beat and rounded to an 11-bit
+Each tap is multiplied by the gain of the beat and rounded to a 13-bit
 coefficient
 
-  C_j = floor((t_j · G + 64) / 128)
+  C_j = floor((t_j · G + 16) / 32)
 
 with t_j tap j of the bank (64 for the main tap) and G the beat's
 ``scale_factor``. Symbol n then gets
 
-  y(n) = sat8(floor((128 · sum over j of x_j · C_j - sum over j of o_j · G_j · t_j + 2^12) / 2^13))
+  y(n) = sat8(floor((32 · sum over j of x_j · C_j - sum over j of o_j · G_j · t_j + 2^12) / 2^13))
 
 with x_j = x[n + NUM_PRE - j] the ADC word (signed, 7 bits) and o_j and G_j
 the offset and gain of the beat that x_j came in, which also give that
 sample's C_j. The offset term is exact, and the sum is rounded once, at the
-end. For example, at a gain of 2.0 (G = 256) a tap of 5 gives C = 10 and
-the main tap C = 128, both exact, while at G = 300 a tap of 5 gives
-1500 / 128 = 11.72, rounded to C = 12.
+end. For example, at a gain of 2.0 (G = 256) a tap of 5 gives C = 40 and
+the main tap C = 512, both exact, while at G = 300 a tap of 5 gives
+1500 / 32 = 46.875, rounded to C = 47.
 
-The coefficient's step of 1/64 of an output LSB per ADC step is the tap
-step of the FFE at unit gain, so the branch keeps the taps' own resolution
-at every gain of 1.0 or more. Against the exact sum the value moves by
-x_j · (C_j - t_j · G / 128) / 64 for each tap, at most 1/128 of an LSB per
+The coefficient's step is 1/256 of an output LSB per ADC step, a quarter of
+the FFE's tap step at unit gain. Against the exact sum the value moves by
+x_j · (C_j - t_j · G / 32) / 256 for each tap, at most 1/512 of an LSB per
 ADC step of x_j. For a signal of 20 ADC steps RMS, uniform rounding gives
-about 0.3 LSB RMS over twelve taps. Two stages run ahead of the word, in every cycle, and three stages
+about 0.08 LSB RMS over twelve taps. A step four times as coarse kept every
+ci timing-loop result but not the LMS jitter run (case T22 of the design
+review). Two stages run ahead of the word, in every cycle, and three stages
 take it:
 
 1. The bank stage, two cycles ahead of the word, registers the taps, the
@@ -209,15 +210,15 @@ take it:
    expected levels of the three pulse models (below).
 3. The products stage works beside the front end's input stage. The two
    products of a pair of taps (2p and 2p + 1) are written as seven rows of
-   12 bits, one for each bit of the two samples. A row holds zero, C_2p,
+   14 bits, one for each bit of the two samples. A row holds zero, C_2p,
    C_2p+1 or their sum, as the two sample bits select, so each row bit is a
    single AND-OR cell. A lone last tap pairs with zero. A tree of 3:2
    counters takes the rows of a value (42 at 12 taps) down to two
-   carry-save rows of 23 bits, with no carry chain. The two offset products
+   carry-save rows of 25 bits, with no carry chain. The two offset products
    of every split are formed here from the registered sums, o · G of each
    beat times the negated sum of its taps. The stage also registers the
    thresholds E[4a + b] + E[4(a + 1) + b] of every model.
-4. The values stage adds the two rows, shifted up by seven bits, the two
+4. The values stage adds the two rows, shifted up by five bits, the two
    offset products of the value's split and one constant for the row
    encoding and the rounding, and saturates. It also registers the sign bits
    of the front end's samples under each tap of the position's own value,

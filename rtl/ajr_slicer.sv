@@ -39,7 +39,7 @@ module ajr_slicer #(
   localparam int unsigned HIST = NUM_TAPS + CHAIN - 1 - SPACING;
   localparam int unsigned WINDOW = P + HIST;
   localparam int unsigned SCALE_W = TAP_W + GAIN_W;
-  localparam int unsigned COEF_SHIFT = 7;
+  localparam int unsigned COEF_SHIFT = 5;
   localparam int unsigned COEF_W = SCALE_W - COEF_SHIFT;
   localparam int unsigned PAIR_W = COEF_W + 1;
   localparam int unsigned NUM_PAIRS = (NUM_TAPS + 1) / 2;
