@@ -123,10 +123,13 @@ module tb_slicer #(
   endfunction
 
   // Equalized symbol n: tap j takes x[n + NUM_PRE - j], main tap fixed at 1.0. Each tap times
-  // the gain of the sample's beat is rounded to a coefficient with 7 fraction bits, the offset
-  // term is exact, and the sum is rounded once, with TAP_FRAC + GAIN_FRAC fraction bits.
+  // the gain of the sample's beat is rounded to a coefficient with COEFF_DROP fraction bits
+  // dropped, the offset term is exact, and the sum is rounded once, with TAP_FRAC + GAIN_FRAC
+  // fraction bits.
+  localparam int COEFF_DROP = 5;
+
   function automatic int coefficient(int tap, int gain);
-    return (tap * gain + 64) >>> 7;
+    return (tap * gain + (1 << (COEFF_DROP - 1))) >>> COEFF_DROP;
   endfunction
 
   function automatic int equalize(int n, logic [MAX_TAPS-1:0][TAP_W-1:0] taps);
@@ -135,7 +138,8 @@ module tb_slicer #(
       int tap = (j == NUM_PRE) ? 64 : int'($signed(taps[j]));
       int index = n + int'(NUM_PRE) - j;
       if (sample_held(index)) begin
-        acc += 128 * longint'(stream[index]) * longint'(coefficient(tap, gain_stream[index]));
+        acc += (longint'(stream[index]) * longint'(coefficient(tap, gain_stream[index])))
+            <<< COEFF_DROP;
         acc -= longint'(offset_stream[index]) * longint'(gain_stream[index]) * longint'(tap);
       end
     end
