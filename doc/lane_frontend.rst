@@ -437,6 +437,9 @@ _t8, p160_t12       drawn with expected levels and levels over their whole
 slicer_p32_t9,      The same checks at odd tap counts, where the last tap
 p64_t13             of a value has no partner in the paired products (the
                     second also with the banks above)
+slicer_ties_p32_t8  The same checks on 60,000 beats, which must reach equal
+                    early and late averages with the early model eligible
+                    (24 times with seed 30)
 eye_p32_l1, p64_l4, Every bin at the end of each window against a count,
 p160_l8             the exact ``done`` time, zero and one-beat windows, a
                     lane out of range, restarts, saturation, and a start in

@@ -617,6 +617,10 @@ module tb_slicer #(
       $display("ERROR: a corner of the model choice or of the passes was never reached");
       errors++;
     end
+    if ($test$plusargs("require_choice_tie") && choice_ties == 0) begin
+      $display("ERROR: the early and late averages were never equal with the early model eligible");
+      errors++;
+    end
     if (extreme_banks && shifted_saturations == 0) begin
       $display("ERROR: no shifted level saturated");
       errors++;
