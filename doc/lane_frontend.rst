@@ -248,6 +248,36 @@ without saturation. The branch never feeds the data output. Its values and
 errors go to clock recovery, the LMS and level adaptation, the health
 monitor's MSE and the eye histogram.
 
+The timing loop's figures stay within the run-to-run spread of those of the
+branch before (exact sums of 18-bit t_j · G, every position running all three
+models). The table gives the runs of ``make test`` and ``make test-long`` on
+both, with the same seeds, on the same machine. Every run had no slip and no
+lock loss, and ``timing_round_trip`` measures 5 beats on both.
+
+=============================== ======================== ========================
+Test                            Before                   Now
+=============================== ======================== ========================
+timing_jitter (RMS, UI)         0.0161 and 0.0159        0.0159 and 0.0159
+timing_jitter_low_snr           0.0181 to 0.0184         0.0183 to 0.0184
+timing_jitter_long              0.0158 to 0.0165         0.0158 to 0.0166
+timing_jitter_lms_long          0.0199 and 0.0198        0.0200 and 0.0198
+timing_cold_lock (worst beats)  4,795                    4,854
+timing_cold_lock_long           3,654 to 4,802           3,650 to 4,802
+timing_seeded_lock              496                      492
+timing_zero_ppm_cold, _seeded   802 and 1,918            639 and 857
+timing_step_quarter_* (largest  0.288 to 0.318 UI,       0.288 to 0.313 UI,
+error, back within 0.03 UI)     69 to 77 beats           69 to 76 beats
+timing_scurve_* (early edge)    -0.34 to -0.48 UI        -0.34 to -0.45 UI
+=============================== ======================== ========================
+
+The LMS run is the one close to its limit of 0.02 UI on both. It prints
+0.0200 here for 0.01998 UI. Over its seeds 51 to 55, two runs each and
+printed to five digits on a copy of the testbench, the mean was 0.01986 UI
+before and 0.01985 UI now, and the branch before reached 0.02004 UI on
+seed 53, so the test's margin lies inside its own spread. Coefficients
+rounded to 11 bits (a step of 1/64 LSB) gave a mean of 0.01993 UI there and
+0.0200 and 0.0200 at the test's seed, over the limit.
+
 The decision stage decides the chain of four symbols. The rule for one symbol
 is a 1+αD slicer: given the previous decision b, a symbol with value y gets
 the level

@@ -266,13 +266,14 @@ change and the test that covers it.
   (T10). Its loop registers, its sums of F and its ``drift`` carry the
   synthesis margins above (T10, T13).
 * The timing branch splits its entry into a products stage and a values
-  stage (T8). Its decision stage runs three pulse models without a register
-  inside, because one would make the round trip six beats. The values stage
-  loads twelve register copies of every value, one for each model and
-  previous level, every position has its own copy of the thresholds and
+  stage (T8). Its decision stage runs the chosen pulse model at every
+  position and all three at eight positions, without a register inside,
+  because one would make the round trip six beats. The values stage loads a
+  register copy of every value for each previous level and each model that
+  its position runs, every position has its own copy of the thresholds and
   expected levels, each path composes its two newest steps from tables,
-  and the registered model choice selects the chosen model's paths before
-  their best-path flags arrive (T18).
+  and at the eight positions the registered model choice selects the chosen
+  model's paths before their best-path flags arrive (T18, T22).
 * The marker search finds the earliest candidate within each group of 16
   offsets in its first stage, so the second stage only picks the earliest
   group (T2).
