@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T21. C1 is a change of clock recovery made after its S-curve and its late
+to T22. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
@@ -1297,4 +1297,28 @@ so.
        by 165 ps at ``pd``. Taking the timing branch's values from an FFE
        that sums in one stage, so that the branch keeps only its decision
        stage, was not tried.
-     - Open: the timing branch keeps its size
+     - Open: see T22
+
+   * - T22
+     - Second attempt at case T21: a timing branch no larger than the FFE in
+       the layout's synthesis at P = 160, with every timing-loop result
+       kept and +100 ps before repair alone with the 150 ps margin on
+       ``pd``.
+     - Medium
+     - The values keep the structure of T21's branch (carry-save rows from
+       the ADC word, one rounding after the offset term), with each tap
+       times the gain rounded to a 13-bit coefficient and the products of
+       each pair of taps written as seven rows that select C_2p, C_2p+1 or
+       their sum, one AND-OR cell per row bit. The decision stage is the one
+       of T21's first attempt: the chosen pulse model at every position and
+       all three at eight. SIZE_RESULT Coefficients of 11 bits kept
+       every ci timing-loop test but gave 0.0200 and 0.0200 UI in
+       ``timing_jitter_lms_long``, over its limit, and 12 bits gave
+       0.0201 there, so the coefficient stays at 13 bits. Radix-4 recoding
+       of the sample gave more cells than AND rows for one value in
+       synthesis, because each row bit then needs a select and an
+       inversion.
+     - ``slicer_*`` against the model of the rounded coefficients,
+       ``timing_*`` ci and long (chapter "Lane front end, equalizer, timing
+       branch and eye histogram", section
+       "Timing branch"). STATUS_RESULT

@@ -1,7 +1,7 @@
 // Timing branch: tentative decisions and errors at K positions per beat.
 // The branch starts from the ADC samples, beside the front end, with the bank's taps scaled by
 // the beat's gain a cycle ahead and rounded to COEF_W bits. The products stage reduces every
-// value to two carry-save rows and the values stage adds the exact offset term and rounds. The
+// value to one sum and the values stage adds the exact offset term and rounds. The
 // decision stage runs four decision-feedback paths along each chain of CHAIN values with the
 // levels of the pulse model chosen from recent beats, and FIT_K positions also run the other
 // two models, whose fits make that choice.
@@ -118,50 +118,12 @@ module ajr_slicer #(
     return sum - ((extended & {SUM_W{split[TAP_SUM_W-1]}}) << (TAP_SUM_W - 1));
   endfunction
 
-  // Carry-save reduction of the products stage. Every 3:2 level turns three rows into two, and
-  // the rows left over pass to the next level.
+  // Rows of the products stage. Their sum is taken modulo 2^ROW_SUM_W, and shifted by
+  // COEF_SHIFT it is exact modulo 2^SUM_W, which holds every value.
   localparam int unsigned ROWS = NUM_PAIRS * ADC_W;
-  localparam int unsigned CARRY_ROWS = 2;
+  localparam int unsigned ROW_SUM_W = SUM_W - COEF_SHIFT;
 
-  // The tree works modulo 2^TREE_W. Shifted by COEF_SHIFT its rows are exact modulo 2^SUM_W,
-  // which holds every value.
-  localparam int unsigned TREE_W = SUM_W - COEF_SHIFT;
-
-  typedef logic [TREE_W-1:0] tree_t;
-
-  function automatic int unsigned rows_at(int unsigned level);
-    int unsigned count;
-    count = ROWS;
-    for (int l = 0; l < level; l++) begin
-      count = count / 3 * 2 + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned num_levels();
-    int unsigned count;
-    int unsigned level;
-    count = ROWS;
-    level = 0;
-    while (count > CARRY_ROWS) begin
-      count = count / 3 * 2 + count % 3;
-      level++;
-    end
-    return level;
-  endfunction
-
-  function automatic int unsigned level_base(int unsigned level);
-    int unsigned base;
-    base = 0;
-    for (int l = 0; l < level; l++) begin
-      base += rows_at(l);
-    end
-    return base;
-  endfunction
-
-  localparam int unsigned LEVELS = num_levels();
-  localparam int unsigned TREE_SIZE = level_base(LEVELS + 1);
-  localparam int unsigned OUT_BASE = level_base(LEVELS);
+  typedef logic [ROW_SUM_W-1:0] row_t;
 
   // The products of two neighbouring taps are written together as ADC_W rows. Row b holds
   // the first coefficient, the second or their sum, as bit b of the two samples selects, so a
@@ -368,7 +330,7 @@ module ajr_slicer #(
   // only on how many of its taps fall on the new beat (split m).
   logic [HIST-1:0][ADC_W-1:0] history;
   logic [WINDOW-1:0][ADC_W-1:0] window;
-  tree_t [K-1:0][CHAIN-1:0][CARRY_ROWS-1:0] carry_rows;
+  row_t [K-1:0][CHAIN-1:0] products;
   sum_t [NUM_TAPS:0] offset_new;
   sum_t [NUM_TAPS:0] offset_history;
   logic products_valid;
@@ -399,9 +361,8 @@ module ajr_slicer #(
     localparam int unsigned POS = (i + 1) * SPACING - 1;
 
     for (genvar c = 0; c < CHAIN; c++) begin : g_chain
-      // All levels share one array, which the simulator must split to see that no level
-      // reads itself
-      tree_t tree[TREE_SIZE]  /*verilator split_var*/;
+      row_t rows[ROWS];
+      row_t row_sum;
 
       // Rows of every pair of products
       for (genvar g = 0; g < NUM_PAIRS; g++) begin : g_product
@@ -447,44 +408,24 @@ module ajr_slicer #(
               (both & {PAIR_W{first_sample[b] & second_sample[b]}});
 
           if (b == ADC_W - 1) begin : g_negative
-            assign tree[g*ADC_W+b] = tree_t'({picked[PAIR_W-1], ~picked[PAIR_W-2:0]}) << b;
+            assign rows[g*ADC_W+b] = row_t'({picked[PAIR_W-1], ~picked[PAIR_W-2:0]}) << b;
           end else begin : g_positive
-            assign tree[g*ADC_W+b] = tree_t'({~picked[PAIR_W-1], picked[PAIR_W-2:0]}) << b;
+            assign rows[g*ADC_W+b] = row_t'({~picked[PAIR_W-1], picked[PAIR_W-2:0]}) << b;
           end
         end
       end
 
-      // 3:2 levels
-      for (genvar l = 0; l < LEVELS; l++) begin : g_level
-        localparam int unsigned IN_BASE = level_base(l);
-        localparam int unsigned NEXT_BASE = level_base(l + 1);
-        localparam int unsigned GROUPS = rows_at(l) / 3;
-
-        for (genvar g = 0; g < GROUPS; g++) begin : g_adder
-          tree_t a;
-          tree_t b;
-          tree_t d;
-
-          assign a = tree[IN_BASE+3*g];
-          assign b = tree[IN_BASE+3*g+1];
-          assign d = tree[IN_BASE+3*g+2];
-          assign tree[NEXT_BASE+2*g] = a ^ b ^ d;
-          assign tree[NEXT_BASE+2*g+1] = ((a & b) | (a & d) | (b & d)) << 1;
-        end
-
-        for (genvar r = 0; r < rows_at(l) % 3; r++) begin : g_pass
-          assign tree[NEXT_BASE+2*GROUPS+r] = tree[IN_BASE+3*GROUPS+r];
+      // Synthesis's own adder tree, which packs the sparse columns of the rows into full
+      // adders. A tree of 3:2 rows of the full width spent half adders on them.
+      always_comb begin
+        row_sum = '0;
+        for (int r = 0; r < ROWS; r++) begin
+          row_sum = row_sum + rows[r];
         end
       end
 
-      for (genvar r = 0; r < CARRY_ROWS; r++) begin : g_out
-        if (r < rows_at(LEVELS)) begin : g_used
-          always_ff @(posedge clk) begin
-            carry_rows[i][c][r] <= tree[OUT_BASE+r];
-          end
-        end else begin : g_empty
-          assign carry_rows[i][c][r] = '0;
-        end
+      always_ff @(posedge clk) begin
+        products[i][c] <= row_sum;
       end
     end
   end
@@ -514,7 +455,7 @@ module ajr_slicer #(
     end
   end
 
-  // Values stage: the carry-save rows, the offset term and the rounding in one sum, then the
+  // Values stage: the products, the offset term and the rounding in one sum, then the
   // saturation to EQ_W. The signs of the front end's samples arrive in this cycle.
   value_t [K-1:0][CHAIN-1:0] value_next;
   value_t [K-1:0][CHAIN-1:0] values;
@@ -548,9 +489,7 @@ module ajr_slicer #(
 
       always_comb begin
         sum = sum_t'(SUM_BIAS) + offset_new[SPLIT] + offset_history[SPLIT];
-        for (int r = 0; r < CARRY_ROWS; r++) begin
-          sum = sum + (sum_t'(carry_rows[i][c][r]) << COEF_SHIFT);
-        end
+        sum = sum + (sum_t'(products[i][c]) << COEF_SHIFT);
       end
 
       assign rounded = (SUM_W - SUM_FRAC)'($signed(sum) >>> SUM_FRAC);
@@ -635,6 +574,7 @@ module ajr_slicer #(
     localparam int unsigned MODELS_HERE = FITS ? NUM_MODELS : 1;
 
     value_t [MODELS_HERE-1:0][NUM_LEVELS-1:0][CHAIN-1:0] copy;
+    value_t [NUM_LEVELS-1:0][1:0] error_copy;
     thresh_t [MODELS_HERE-1:0][NUM_LEVELS-1:0][NUM_LEVELS-2:0] thresholds;
     expected_t [MODELS_HERE-1:0][NUM_EXPECTED-1:0] expected;
     expected_t [NUM_EXPECTED-1:0] target;
@@ -648,6 +588,15 @@ module ajr_slicer #(
         always_ff @(posedge clk) begin
           copy[m][b] <= value_next[i];
         end
+      end
+    end
+
+    // The errors against the target read copies of their own, so the decision copies on the
+    // path into pd drive only the compares and costs
+    for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_error_copy
+      (* keep *)
+      always_ff @(posedge clk) begin
+        error_copy[b] <= value_next[i][1:0];
       end
     end
 
@@ -704,7 +653,7 @@ module ajr_slicer #(
     for (genvar c = 0; c < 2; c++) begin : g_error
       for (genvar b = 0; b < NUM_LEVELS; b++) begin : g_prev
         for (genvar a = 0; a < NUM_LEVELS; a++) begin : g_level
-          assign level_err[c][b][a] = saturate(difference(copy[0][b][c], target[4*a+b]));
+          assign level_err[c][b][a] = saturate(difference(error_copy[b][c], target[4*a+b]));
         end
       end
     end
@@ -988,8 +937,6 @@ module ajr_slicer #(
   initial begin
     assert (P % K == 0 && SPACING <= NUM_TAPS + CHAIN - 2 && HIST <= P)
     else $error("phase-detector spacing out of range");
-    assert (rows_at(LEVELS) <= CARRY_ROWS)
-    else $error("carry-save reduction incomplete");
     assert (OFFSET_W == TAP_W)
     else $error("the offset product takes the offset as an 8-bit tap");
     assert (K % FIT_K == 0)
