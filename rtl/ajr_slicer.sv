@@ -1,7 +1,7 @@
 // Timing branch: tentative decisions and errors at K positions per beat.
 // The branch starts from the ADC samples, beside the front end, with the bank's taps scaled by
 // the beat's gain a cycle ahead and rounded to COEF_W bits. The products stage reduces every
-// value to one sum and the values stage adds the exact offset term and rounds. The
+// value to two carry-save rows and the values stage adds the exact offset term and rounds. The
 // decision stage runs four decision-feedback paths along each chain of CHAIN values with the
 // levels of the pulse model chosen from recent beats, and FIT_K positions also run the other
 // two models, whose fits make that choice.
@@ -118,12 +118,50 @@ module ajr_slicer #(
     return sum - ((extended & {SUM_W{split[TAP_SUM_W-1]}}) << (TAP_SUM_W - 1));
   endfunction
 
-  // Rows of the products stage. Their sum is taken modulo 2^ROW_SUM_W, and shifted by
-  // COEF_SHIFT it is exact modulo 2^SUM_W, which holds every value.
+  // Carry-save reduction of the products stage. Every 3:2 level turns three rows into two, and
+  // the rows left over pass to the next level.
   localparam int unsigned ROWS = NUM_PAIRS * ADC_W;
-  localparam int unsigned ROW_SUM_W = SUM_W - COEF_SHIFT;
+  localparam int unsigned CARRY_ROWS = 2;
 
-  typedef logic [ROW_SUM_W-1:0] row_t;
+  // The tree works modulo 2^TREE_W. Shifted by COEF_SHIFT its rows are exact modulo 2^SUM_W,
+  // which holds every value.
+  localparam int unsigned TREE_W = SUM_W - COEF_SHIFT;
+
+  typedef logic [TREE_W-1:0] tree_t;
+
+  function automatic int unsigned rows_at(int unsigned level);
+    int unsigned count;
+    count = ROWS;
+    for (int l = 0; l < level; l++) begin
+      count = count / 3 * 2 + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned num_levels();
+    int unsigned count;
+    int unsigned level;
+    count = ROWS;
+    level = 0;
+    while (count > CARRY_ROWS) begin
+      count = count / 3 * 2 + count % 3;
+      level++;
+    end
+    return level;
+  endfunction
+
+  function automatic int unsigned level_base(int unsigned level);
+    int unsigned base;
+    base = 0;
+    for (int l = 0; l < level; l++) begin
+      base += rows_at(l);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned LEVELS = num_levels();
+  localparam int unsigned TREE_SIZE = level_base(LEVELS + 1);
+  localparam int unsigned OUT_BASE = level_base(LEVELS);
 
   // The products of two neighbouring taps are written together as ADC_W rows. Row b holds
   // the first coefficient, the second or their sum, as bit b of the two samples selects, so a
@@ -330,7 +368,7 @@ module ajr_slicer #(
   // only on how many of its taps fall on the new beat (split m).
   logic [HIST-1:0][ADC_W-1:0] history;
   logic [WINDOW-1:0][ADC_W-1:0] window;
-  row_t [K-1:0][CHAIN-1:0] products;
+  tree_t [K-1:0][CHAIN-1:0][CARRY_ROWS-1:0] carry_rows;
   sum_t [NUM_TAPS:0] offset_new;
   sum_t [NUM_TAPS:0] offset_history;
   logic products_valid;
@@ -361,8 +399,9 @@ module ajr_slicer #(
     localparam int unsigned POS = (i + 1) * SPACING - 1;
 
     for (genvar c = 0; c < CHAIN; c++) begin : g_chain
-      row_t rows[ROWS];
-      row_t row_sum;
+      // All levels share one array, which the simulator must split to see that no level
+      // reads itself
+      tree_t tree[TREE_SIZE]  /*verilator split_var*/;
 
       // Rows of every pair of products
       for (genvar g = 0; g < NUM_PAIRS; g++) begin : g_product
@@ -408,24 +447,44 @@ module ajr_slicer #(
               (both & {PAIR_W{first_sample[b] & second_sample[b]}});
 
           if (b == ADC_W - 1) begin : g_negative
-            assign rows[g*ADC_W+b] = row_t'({picked[PAIR_W-1], ~picked[PAIR_W-2:0]}) << b;
+            assign tree[g*ADC_W+b] = tree_t'({picked[PAIR_W-1], ~picked[PAIR_W-2:0]}) << b;
           end else begin : g_positive
-            assign rows[g*ADC_W+b] = row_t'({~picked[PAIR_W-1], picked[PAIR_W-2:0]}) << b;
+            assign tree[g*ADC_W+b] = tree_t'({~picked[PAIR_W-1], picked[PAIR_W-2:0]}) << b;
           end
         end
       end
 
-      // Synthesis's own adder tree, which packs the sparse columns of the rows into full
-      // adders. A tree of 3:2 rows of the full width spent half adders on them.
-      always_comb begin
-        row_sum = '0;
-        for (int r = 0; r < ROWS; r++) begin
-          row_sum = row_sum + rows[r];
+      // 3:2 levels
+      for (genvar l = 0; l < LEVELS; l++) begin : g_level
+        localparam int unsigned IN_BASE = level_base(l);
+        localparam int unsigned NEXT_BASE = level_base(l + 1);
+        localparam int unsigned GROUPS = rows_at(l) / 3;
+
+        for (genvar g = 0; g < GROUPS; g++) begin : g_adder
+          tree_t a;
+          tree_t b;
+          tree_t d;
+
+          assign a = tree[IN_BASE+3*g];
+          assign b = tree[IN_BASE+3*g+1];
+          assign d = tree[IN_BASE+3*g+2];
+          assign tree[NEXT_BASE+2*g] = a ^ b ^ d;
+          assign tree[NEXT_BASE+2*g+1] = ((a & b) | (a & d) | (b & d)) << 1;
+        end
+
+        for (genvar r = 0; r < rows_at(l) % 3; r++) begin : g_pass
+          assign tree[NEXT_BASE+2*GROUPS+r] = tree[IN_BASE+3*GROUPS+r];
         end
       end
 
-      always_ff @(posedge clk) begin
-        products[i][c] <= row_sum;
+      for (genvar r = 0; r < CARRY_ROWS; r++) begin : g_out
+        if (r < rows_at(LEVELS)) begin : g_used
+          always_ff @(posedge clk) begin
+            carry_rows[i][c][r] <= tree[OUT_BASE+r];
+          end
+        end else begin : g_empty
+          assign carry_rows[i][c][r] = '0;
+        end
       end
     end
   end
@@ -455,7 +514,7 @@ module ajr_slicer #(
     end
   end
 
-  // Values stage: the products, the offset term and the rounding in one sum, then the
+  // Values stage: the carry-save rows, the offset term and the rounding in one sum, then the
   // saturation to EQ_W. The signs of the front end's samples arrive in this cycle.
   value_t [K-1:0][CHAIN-1:0] value_next;
   value_t [K-1:0][CHAIN-1:0] values;
@@ -489,7 +548,9 @@ module ajr_slicer #(
 
       always_comb begin
         sum = sum_t'(SUM_BIAS) + offset_new[SPLIT] + offset_history[SPLIT];
-        sum = sum + (sum_t'(products[i][c]) << COEF_SHIFT);
+        for (int r = 0; r < CARRY_ROWS; r++) begin
+          sum = sum + (sum_t'(carry_rows[i][c][r]) << COEF_SHIFT);
+        end
       end
 
       assign rounded = (SUM_W - SUM_FRAC)'($signed(sum) >>> SUM_FRAC);
@@ -937,6 +998,8 @@ module ajr_slicer #(
   initial begin
     assert (P % K == 0 && SPACING <= NUM_TAPS + CHAIN - 2 && HIST <= P)
     else $error("phase-detector spacing out of range");
+    assert (rows_at(LEVELS) <= CARRY_ROWS)
+    else $error("carry-save reduction incomplete");
     assert (OFFSET_W == TAP_W)
     else $error("the offset product takes the offset as an 8-bit tap");
     assert (K % FIT_K == 0)
