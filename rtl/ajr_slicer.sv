@@ -704,6 +704,7 @@ module ajr_slicer #(
 
     logic signed [1:0][NUM_LEVELS-1:0][NUM_LEVELS-1:0][ERR_W-1:0] level_err;
     logic [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_best;
+    logic [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_best_errors;
     level_t [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_level;
     level_t [MODELS_HERE-1:0][NUM_LEVELS-1:0] model_level_prev;
     logic signed [MODELS_HERE-1:0][NUM_LEVELS-1:0][ERR_W-1:0] model_err;
@@ -728,6 +729,7 @@ module ajr_slicer #(
       logic signed [NUM_LEVELS-1:0][ERR_W-1:0] path_err_prev;
       metric_t [NUM_LEVELS-1:0] metric;
       logic [NUM_LEVELS-1:0] best;
+      (* keep *) logic [NUM_LEVELS-1:0] best_errors;
 
       // Decision and cost of every symbol for every previous level. The differences to all
       // four levels are formed beside the threshold compares, and the decision only selects.
@@ -801,6 +803,22 @@ module ajr_slicer #(
         end
       end
 
+      // The same flags again for the error fields. One set drove all twenty output bits and the
+      // fit from the end of the stage.
+      always_comb begin
+        for (int h = 0; h < NUM_LEVELS; h++) begin
+          best_errors[h] = 1'b1;
+          for (int j = 0; j < NUM_LEVELS; j++) begin
+            if (j < h && metric[j] <= metric[h]) begin
+              best_errors[h] = 1'b0;
+            end
+            if (j > h && metric[j] < metric[h]) begin
+              best_errors[h] = 1'b0;
+            end
+          end
+        end
+      end
+
       if (FITS) begin : g_fit
         always_comb begin
           position_fit[m][i/FIT_SPACING] = '0;
@@ -814,6 +832,7 @@ module ajr_slicer #(
 
       for (genvar h = 0; h < NUM_LEVELS; h++) begin : g_outcome
         assign model_best[m][h] = best[h];
+        assign model_best_errors[m][h] = best_errors[h];
         assign model_level[m][h] = path[h][0];
         assign model_level_prev[m][h] = path[h][1];
         assign model_err[m][h] = path_err[h];
@@ -822,6 +841,7 @@ module ajr_slicer #(
     end
 
     logic [NUM_LEVELS-1:0] chosen_best;
+    logic [NUM_LEVELS-1:0] chosen_best_errors;
     level_t [NUM_LEVELS-1:0] chosen_level;
     level_t [NUM_LEVELS-1:0] chosen_level_prev;
     logic signed [NUM_LEVELS-1:0][ERR_W-1:0] chosen_err;
@@ -843,6 +863,7 @@ module ajr_slicer #(
 
       always_comb begin
         chosen_best = '0;
+        chosen_best_errors = '0;
         chosen_level = '0;
         chosen_level_prev = '0;
         chosen_err = '0;
@@ -850,6 +871,7 @@ module ajr_slicer #(
         for (int m = 0; m < NUM_MODELS; m++) begin
           if (32'(pick) == m) begin
             chosen_best = model_best[m];
+            chosen_best_errors = model_best_errors[m];
             chosen_level = model_level[m];
             chosen_level_prev = model_level_prev[m];
             chosen_err = model_err[m];
@@ -859,6 +881,7 @@ module ajr_slicer #(
       end
     end else begin : g_single
       assign chosen_best = model_best[0];
+      assign chosen_best_errors = model_best_errors[0];
       assign chosen_level = model_level[0];
       assign chosen_level_prev = model_level_prev[0];
       assign chosen_err = model_err[0];
@@ -871,6 +894,8 @@ module ajr_slicer #(
         if (chosen_best[h]) begin
           decided[i].level = decided[i].level | chosen_level[h];
           decided[i].level_prev = decided[i].level_prev | chosen_level_prev[h];
+        end
+        if (chosen_best_errors[h]) begin
           decided[i].err = decided[i].err | chosen_err[h];
           decided[i].err_prev = decided[i].err_prev | chosen_err_prev[h];
         end
