@@ -1311,14 +1311,30 @@ so.
        each pair of taps written as seven rows that select C_2p, C_2p+1 or
        their sum, one AND-OR cell per row bit. The decision stage is the one
        of T21's first attempt: the chosen pulse model at every position and
-       all three at eight. SIZE_RESULT Coefficients of 11 bits kept
+       all three at eight. Each position keeps extra value copies for its
+       errors against the target, and the error fields of ``pd`` have their
+       own best-path flags. On d2ce09b the synthesis step of ``make
+       pnr-unit PNR_UNIT=ajr_slicer`` gives 499,577 cells and 33,889
+       registers at P = 160, against 267,051 and 30,812 for ``ajr_ffe`` in
+       the same step on the same commit, so the branch is 1.87 times the
+       FFE (3.5 times before). Alone with the 150 ps margin on ``pd`` it
+       meets the clock before repair by 13 ps at ``pd`` and by 51 ps in the
+       products stage, short of the +100 ps asked. By synthesis's rough
+       count the 3:2 rows of the values take about a third of the gates
+       and the level differences of the decision stage an eighth. At
+       13-bit coefficients each of the 128 values sums 42 rows of 14 bits,
+       which costs about as much as one of the FFE's 160 values, so the
+       FFE's size cannot be reached while the branch keeps 128 values of
+       twelve taps and a decision stage of its own. Coefficients of 11 bits kept
        every ci timing-loop test but gave 0.0200 and 0.0200 UI in
        ``timing_jitter_lms_long``, over its limit, and 12 bits gave
        0.0201 there, so the coefficient stays at 13 bits. Radix-4 recoding
        of the sample gave more cells than AND rows for one value in
        synthesis, because each row bit then needs a select and an
-       inversion.
+       inversion. Synthesis's own adder tree in place of the 3:2 rows saved
+       5% but missed the clock by 618 ps from the ADC word.
      - ``slicer_*`` against the model of the rounded coefficients,
        ``timing_*`` ci and long (chapter "Lane front end, equalizer, timing
        branch and eye histogram", section
-       "Timing branch"). STATUS_RESULT
+       "Timing branch"). Open: the branch is larger than the FFE and its
+       slack alone is under +100 ps

@@ -227,8 +227,9 @@ take it:
    chosen for the next cycle and the target's expected levels, so that the
    decision stage starts from registers alone. Each value is loaded into a
    register copy of its own for each previous level and each model that its
-   position runs, because a single register drove about a hundred compares
-   and subtracters.
+   position runs, and the two newest values of a chain once more for each
+   previous level for the errors against the target, because a single
+   register drove about a hundred compares and subtracters.
 5. The decision stage, below.
 
 For example, at P = 160 position 0 (FFE output 4) has taps 5 to 11 on the

@@ -183,6 +183,26 @@ above give for a new draw. A smaller timing branch (case T21) missed the
 clock before repair by 382 ps in the first run of ``make synth-repeat`` on
 its text, so it was not kept.
 
+The timing branch of case T22 (commit d2ce09b), with 13-bit coefficients,
+paired products and the chosen pulse model at every position, was
+synthesized alone the same way, with ``SYNTH_MARGINS`` set to
+``syn/synth_margins_slicer.txt``, which gives ``pd`` the shipped build's
+150 ps. The run took 1.8 minutes on three threads at 2.2 GB.
+
+======================================= ========= ========= ===========
+Run at P = 160                          Cells     Registers Slack (ps)
+======================================= ========= ========= ===========
+``make synth``, alone, ``pd`` margin    501,031   34,104    +13
+synthesis step of ``make pnr-unit``     499,577   33,889
+``ajr_ffe`` in the same step            267,051   30,812
+======================================= ========= ========= ===========
+
+The worst path alone runs from a decision copy of the values into the error
+fields of ``pd``, and the products stage follows at +51 ps from the ADC
+word. Both are short of the +100 ps that the branch needs alone to stay
+positive in the shipped build's draw, so neither the shipped build's
+synthesis nor the layout was run on it.
+
 Among the signals between units the worst are clock recovery's ``step``
 (+112 ps), ``pd`` across the lane's border (+165 ps) and the lane manager's
 outputs (``lane_mgr_out``, +240 ps). The rows ``lane_stat`` (+2,004 ps),
