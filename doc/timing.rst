@@ -183,6 +183,26 @@ above give for a new draw. A smaller timing branch (case T21) missed the
 clock before repair by 382 ps in the first run of ``make synth-repeat`` on
 its text, so it was not kept.
 
+The timing branch of case T22 (commit d2ce09b), with 13-bit coefficients,
+paired products and the chosen pulse model at every position, was
+synthesized alone the same way, with ``SYNTH_MARGINS`` set to
+``syn/synth_margins_slicer.txt``, which gives ``pd`` the shipped build's
+150 ps. The run took 1.8 minutes on three threads at 2.2 GB.
+
+======================================= ========= ========= ===========
+Run at P = 160                          Cells     Registers Slack (ps)
+======================================= ========= ========= ===========
+``make synth``, alone, ``pd`` margin    501,031   34,104    +13
+synthesis step of ``make pnr-unit``     499,577   33,889
+``ajr_ffe`` in the same step            267,051   30,812
+======================================= ========= ========= ===========
+
+The worst path alone runs from a decision copy of the values into the error
+fields of ``pd``, and the products stage follows at +51 ps from the ADC
+word. Both are short of the +100 ps that the branch needs alone to stay
+positive in the shipped build's draw, so neither the shipped build's
+synthesis nor the layout was run on it.
+
 Among the signals between units the worst are clock recovery's ``step``
 (+112 ps), ``pd`` across the lane's border (+165 ps) and the lane manager's
 outputs (``lane_mgr_out``, +240 ps). The rows ``lane_stat`` (+2,004 ps),
@@ -266,13 +286,14 @@ change and the test that covers it.
   (T10). Its loop registers, its sums of F and its ``drift`` carry the
   synthesis margins above (T10, T13).
 * The timing branch splits its entry into a products stage and a values
-  stage (T8). Its decision stage runs three pulse models without a register
-  inside, because one would make the round trip six beats. The values stage
-  loads twelve register copies of every value, one for each model and
-  previous level, every position has its own copy of the thresholds and
+  stage (T8). Its decision stage runs the chosen pulse model at every
+  position and all three at eight positions, without a register inside,
+  because one would make the round trip six beats. The values stage loads a
+  register copy of every value for each previous level and each model that
+  its position runs, every position has its own copy of the thresholds and
   expected levels, each path composes its two newest steps from tables,
-  and the registered model choice selects the chosen model's paths before
-  their best-path flags arrive (T18).
+  and at the eight positions the registered model choice selects the chosen
+  model's paths before their best-path flags arrive (T18, T22).
 * The marker search finds the earliest candidate within each group of 16
   offsets in its first stage, so the second stage only picks the earliest
   group (T2).
