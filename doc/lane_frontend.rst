@@ -401,7 +401,9 @@ the front end's output. At 4.2 LSB a PAM4 slicer with exact feedback would
 have a symbol error rate of about 1e-4. The ``slicer_noise_p160_t12`` test of
 ``make test`` repeats the 4.2 LSB case over 10,000 beats at K = 32, now with
 noise of 2.1 ADC steps added to the ADC word, and gave 2.0e-3 (125 of
-63,936, and 125 of 63,904 with the pulse models below). A single pass started from the nearest of the sixteen expected levels
+63,936, and 125 of 63,904 with the pulse models below) on the branch with
+exact sums, and 2.1e-3 (134 of 63,904) with 13-bit coefficients and eight
+fitted positions. A single pass started from the nearest of the sixteen expected levels
 gave 3.9e-2 at 3.0 LSB.
 
 ============ ============================ =================================
