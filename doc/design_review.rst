@@ -9,13 +9,13 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T22. C1 is a change of clock recovery made after its S-curve and its late
+to T23. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
 the merged design. H7 to H10 come from the quarter-UI step runs, which erased
 the stepped lane for two marker periods or more, and from register writes
-that fired a check. V22 and V23 come from the shipped build's master
+that fired a check. V22 to V24 come from the shipped build's master
 failure during a frequency step at the operating SNR. Each row
 gives the failing case, its severity, the fix in the design, and the test or
 run that covers it. "Open" in the last column means that the covering test
@@ -1270,6 +1270,36 @@ so.
        codes of the common phase, and ``top_handoff_start_shipped`` (26 dB)
        comes back at the same beat. Both still fail on the erasures of case
        V22: open
+   * - V24
+     - Second attempt at case V22. A +100 ppm step of the partner at
+       P = 160 moves every lane's phase 0.115 to 0.141 UI before the loop
+       turns, and the error energy of the surviving lanes peaks at 44.2 to
+       59.7 per error against the limit of 48, so most lanes are erased in
+       quality hold when the master fails during the step
+       (``top_handoff_start_low_snr_shipped``: 20,173 erased beats).
+     - High
+     - None kept. A common move was built and measured on a branch that
+       was not merged: frequency sharing watched every healthy lane's
+       corrected detector sum, and when at least four lanes fed and every
+       sum was beyond ±16 on the same side, it doubled every tracking
+       lane's proportional gain for the step two beats later. It kept the
+       jitter (``top_jitter_low_snr`` 0.0185 UI), took the energy peaks to
+       31.7 to 44.8 per error and the phase moves to 0.090 to 0.140 UI,
+       passed ``top_master_fail_step_low_snr_shipped``, and cut the
+       erasure of ``top_handoff_start_low_snr_shipped`` to 2,883 beats on
+       one lane. But lanes that now rode the step let the symbol errors of
+       its first excursion leave unflagged (1 and 2 of 160 symbols in
+       single words at 26 dB, 42 wrong symbols in 563 beats on one lane at
+       19.45 dB against about 9 from noise), and some lanes still tripped
+       in every shipped handoff case. The first excursion lasts about ten
+       beats, before any common path can act, because the loop first
+       answers five beats after the step. A common value added to every
+       lane's step rang before it helped enough. Flagged erasure is kept
+       rather than unflagged errors, so the design is unchanged. A shorter
+       loop delay, or a check that catches the excursion's errors, would
+       be needed.
+     - ``top_handoff_*_shipped``, ``top_master_fail_step_low_snr_shipped``
+       (``make test-long``), listed known issues. Open
    * - T21
      - The timing branch at P = 160 came to 944,712 cells in the layout's
        synthesis (1,108,856 after layout, 47,906 registers), 3.5 times the
@@ -1338,3 +1368,25 @@ so.
        branch and eye histogram", section
        "Timing branch"). Open: the branch is larger than the FFE and its
        slack alone is under +100 ps
+   * - T23
+     - ``make synth`` of the shipped build passes every unit and every
+       signal row but fails on the layout estimate at the lane's border.
+       On fffa291 it missed by 21 ps (``mse_status`` into ``lane_stat``),
+       and on the design with the timing branch of case T22 by 54.8 ps
+       (clock recovery's ``tracking``, 22 loads at the border), 34.0 ps
+       (``mse_status``) and 9.8 ps (``hold_failed`` into ``good_now``).
+       Synthesis gives a lane port that a register drives straight into
+       logic on the far side about 127 ps after the edge, and the kit's
+       only flip-flop with an asynchronous reset, of the smallest drive,
+       and one inverter reach a loaded port up to 30 ps after that, so
+       every such port sits near zero and the worst moves with each draw.
+     - Low
+     - None kept. On a branch that was not merged, every status and control
+       signal of the lane's own logic met a register on the far side of
+       the border (status and events one cycle later at the registers,
+       hunt values copied in each lane). That cleared the status paths,
+       but the estimate then missed by 34.6 ps at ``beat_marker`` into
+       the deskew buffer, and the draw put the lane manager at -133 ps
+       before repair and its signal row at -104 ps. A higher synthesis
+       effort moved the border paths of a 2 + 1 build by less than 2 ps.
+     - ``make synth``, ``make synth-repeat``. Open
