@@ -135,59 +135,48 @@ of its own (``healthy``, ``good_now`` and the other signals with shares in
 the design chapter) is covered by the rows of the registers it is formed
 from, whose worst slack is a lower bound of the slack of its path.
 
-``make synth-repeat`` ran on fffa291 on three threads. The first run took
-585 s of CPU time (synthesis's own count) at a peak of 14.8 GB by
-synthesis's count, and the second 563 s at 14.9 GB. Both runs had the same
-record of inputs and gave the same netlist, unit table and signal table.
-The design comes to 20,678,900 cells,
-1,976,043 of them registers. Every unit meets the clock before repair,
-the timing branch by the smallest margin (+68 ps), and so does every one
-of the 47 rows of the signals between units, the worst by 112 ps
-(clock recovery's ``step`` across the lane's border). The target fails on
-the layout estimate alone, at -21 ps, on the path from the lane's
-``mse_status`` into ``lane_stat``.
+``make synth-repeat`` ran on 43ba981 on three threads. The first run took
+321 s of CPU time (synthesis's own count) at a peak of 10.8 GB by
+synthesis's count, and the second 321 s at 10.6 GB, 13.5 minutes for both.
+Both runs had the same record of inputs and gave the same netlist, unit
+table and signal table. The design comes to 16,793,500 cells, 1,800,201 of
+them registers (20,678,900 and 1,976,043 on fffa291, before the timing
+branch of case T22). Every unit meets the clock before repair, clock
+recovery by the smallest margin (+23 ps), and so does every one of the 47
+rows of the signals between units, the worst by 24 ps (clock recovery's
+``step`` across the lane's border). The target fails on the layout estimate
+alone, at -55 ps, on the path from clock recovery's ``tracking`` out of the
+lane (next section).
 
-==================== ========== ===============================================================================
+==================== ========== ================================================================================
 Unit                 Slack (ps) End point
-==================== ========== ===============================================================================
-(top)                +1029      ``good_status[3]$_DFF_PN0_/D``
-u_csr                +1225      ``u_csr.lane_regs[771]$_DFFE_PN0P_/D``
-u_deskew             +474       ``u_deskew.g_lane[4].u_lane.delay[3]$_DFFE_PN0P_/D``
-u_eye_hist           +1264      ``u_eye_hist.hits[220]$_DFF_P_/D``
-u_freq_share         +944       ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
+==================== ========== ================================================================================
+(top)                +1033      ``good_status[3]$_DFF_PN0_/D``
+u_csr                +1154      ``u_csr.decode_q[0]$_DFFE_PN0P_/D``
+u_deskew             +312       ``u_deskew.g_lane[0].u_lane.state[0]$_DFFE_PN0P_/D``
+u_eye_hist           +1180      ``u_eye_hist.hits[16]$_DFF_P_/D``
+u_freq_share         +796       ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
 u_lane               +1982      ``g_lane[0].u_lane/signal_q$_DFF_PN0_/D``
-u_lane/u_adapt       +649       ``g_lane[2].u_lane/u_adapt.tap_acc[10][2]$_DFFE_PN0P_/D``
-u_lane/u_cdr         +109       ``g_lane[0].u_lane/u_cdr.drift[1]$_DFF_PN0_/D``
-u_lane/u_ffe         +744       ``g_lane[4].u_lane/u_ffe.products[12814]$_DFF_P_/D``
-u_lane/u_frontend    +340       ``g_lane[0].u_lane/u_frontend.fe_data[28]$_DFF_P_/D``
-u_lane/u_health      +426       ``g_lane[0].u_lane/u_health.limit[28]$_DFF_PN1_/D``
-u_lane/u_marker      +358       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
-u_lane/u_mlse        +569       ``g_lane[0].u_lane/u_mlse.g_block[8].u_block.g_step[5].branch_q[58]$_DFF_P_/D``
-u_lane/u_phase_watch +704       ``g_lane[2].u_lane/u_phase_watch.diff[22]$_DFF_PN0_/D``
-u_lane/u_slicer      +68        ``g_lane[0].u_lane/u_slicer.pd[825]$_DFF_P_/D``
-u_lane_mgr           +240       ``u_lane_mgr.u_repair.keep[2]$_DFF_PN0_/D``
+u_lane/u_adapt       +478       ``g_lane[1].u_lane/u_adapt.tap_acc[11][2]$_DFFE_PN0P_/D``
+u_lane/u_cdr         +23        ``g_lane[0].u_lane/u_cdr.drift[1]$_DFF_PN0_/D``
+u_lane/u_ffe         +784       ``g_lane[0].u_lane/u_ffe.products[1646]$_DFF_P_/D``
+u_lane/u_frontend    +462       ``g_lane[0].u_lane/u_frontend.fe_data[1146]$_DFF_P_/D``
+u_lane/u_health      +347       ``g_lane[0].u_lane/u_health.limit[28]$_DFF_PN1_/D``
+u_lane/u_marker      +565       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +518       ``g_lane[0].u_lane/u_mlse.g_block[1].u_block.g_step[18].branch_q[70]$_DFF_P_/D``
+u_lane/u_phase_watch +785       ``g_lane[2].u_lane/u_phase_watch.diff[1]$_DFF_PN0_/D``
+u_lane/u_slicer      +136       ``g_lane[0].u_lane/u_slicer.pd[1218]$_DFF_P_/D``
+u_lane_mgr           +174       ``u_lane_mgr.u_repair.keep[0]$_DFF_PN0_/D``
 u_reset_sync         +2869      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
-u_xbar               +359       ``u_xbar.m_axis_tdata[2059]$_DFF_PN0_/D``
-==================== ========== ===============================================================================
+u_xbar               +303       ``u_xbar.m_axis_tdata[1282]$_DFF_PN0_/D``
+==================== ========== ================================================================================
 
-The timing branch meets the clock before repair by 68 ps here, and by
-75 ps in the run on e0f8088 before it, although its text has not changed
-since a0fd7c1, where it missed by 48 ps in its decision stage, on a path
-from its ``values`` copies to ``pd`` that runs inside the branch. The same
-text synthesized alone at P = 160 (``make synth SYNTH_TOP=ajr_slicer
-SYNTH_KEEP= SYNTH_UNITS="'(top)'"``, two threads, 3.6 minutes, 3.6 GB), with
-a margin file in ``SYNTH_MARGINS`` that gives ``pd`` the shipped build's
-150 ps, came to 945,836 cells and 48,122 registers and met the clock before
-repair by 37 ps. These moves lie inside the spread that the reading notes
-above give for a new draw. A smaller timing branch (case T21) missed the
-clock before repair by 382 ps in the first run of ``make synth-repeat`` on
-its text, so it was not kept.
-
-The timing branch of case T22 (commit d2ce09b), with 13-bit coefficients,
-paired products and the chosen pulse model at every position, was
-synthesized alone the same way, with ``SYNTH_MARGINS`` set to
-``syn/synth_margins_slicer.txt``, which gives ``pd`` the shipped build's
-150 ps. The run took 1.8 minutes on three threads at 2.2 GB.
+The timing branch of case T22 meets the clock before repair by 136 ps here
+(+68 ps for the branch before it on fffa291). Alone at P = 160, with
+``SYNTH_MARGINS`` set to ``syn/synth_margins_slicer.txt``, which gives
+``pd`` the shipped build's 150 ps, it met by 13 ps at ``pd`` and by 51 ps
+in its products stage, on d2ce09b. The run took 1.8 minutes on three
+threads at 2.2 GB.
 
 ======================================= ========= ========= ===========
 Run at P = 160                          Cells     Registers Slack (ps)
@@ -197,17 +186,16 @@ synthesis step of ``make pnr-unit``     499,577   33,889
 ``ajr_ffe`` in the same step            267,051   30,812
 ======================================= ========= ========= ===========
 
-The worst path alone runs from a decision copy of the values into the error
-fields of ``pd``, and the products stage follows at +51 ps from the ADC
-word. Both are short of the +100 ps that the branch needs alone to stay
-positive in the shipped build's draw, so neither the shipped build's
-synthesis nor the layout was run on it.
+The branch before it came to 944,712 cells and 47,906 registers in the
+synthesis step of ``make pnr-unit``. The worst path alone runs from a
+decision copy of the values into the error fields of ``pd``. Clock
+recovery, whose text did not change, fell from +109 ps on fffa291 to
++23 ps in this draw, which lies inside the spread that the reading notes
+above give.
 
 Among the signals between units the worst are clock recovery's ``step``
-(+112 ps), ``pd`` across the lane's border (+165 ps) and the lane manager's
-outputs (``lane_mgr_out``, +240 ps). The rows ``lane_stat`` (+2,004 ps),
-``status_flags`` (+2,240 ps) and ``eye_pd`` (+2,745 ps) cover the registers
-of case T19 on both sides of the border.
+(+24 ps), ``pd`` across the lane's border (+126 ps) and the lane manager's
+outputs (``lane_mgr_out``, +174 ps).
 
 Paths across the lane's border
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -235,26 +223,25 @@ decisions through a register stage in the top, one beat late (case T19).
 In the runs on e0f8088 and fffa291 none of the first three paths is among
 the estimate's four latest paths of its kind, so their slack is above the
 fourth's but not known. Synthesis reports no more than four paths of each
-kind. The estimate's worst paths in the first run on fffa291 are these.
+kind. The estimate's worst paths in the first run on 43ba981 are these.
 
 ================================================ ========== ====================================
 Path                                             Slack (ps) Note
 ================================================ ========== ====================================
-``mse_status`` to ``lane_stat`` (four bits)      -21.0 to   register and one inverter
-                                                 -21.4
-the lane manager's ``hunt_restart`` into the     -13.1 to   register and one inverter, 5.7 fF
-lane (lanes 1, 8, 7 and 5)                       -13.5
-``hold_failed`` through the lane to ``good_now`` -8.4
+clock recovery's ``tracking`` out of the lane    -54.8      register and an INVx8, 22 loads
+``mse_status`` to ``lane_stat`` (three bits)     -33.3 to   register and one inverter
+                                                 -34.0
+``hold_failed`` through the lane to ``good_now`` -9.8
 ================================================ ========== ====================================
 
-On e0f8088 the worst was clock recovery's ``tracking`` into the lane's port
-(-69 ps), which this draw meets, so the border's worst path moves with each
-draw of the cells. ``mse_status`` could go past the border like the status
-flags of case T19, and ``hunt_restart`` likewise into the lane, but a
-further path would likely take their place. Synthesis's closing note on
-the run says that a higher effort meets two misses of this size in three,
-in three to six times the time (about 30 to 60 minutes of CPU time a run on
-this design). That was not tried.
+On fffa291 the worst was ``mse_status`` at -21 ps and ``tracking`` met, and
+on e0f8088 ``tracking`` missed by 69 ps, so the border's worst path moves
+with each draw of the cells. Moving every status and control signal of the
+lane past the border (case T23) cleared the status paths in one run, but
+the estimate then missed by 34.6 ps at the marker unit's ``beat_marker``
+into the deskew buffer and the lane manager fell to -133 ps before repair,
+so that change was not kept. A higher synthesis effort moved the border
+paths of a 2 + 1 build by less than 2 ps.
 
 How the design meets the clock
 ------------------------------
