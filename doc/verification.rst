@@ -360,6 +360,25 @@ top_handoff_second, each also                   way, or once F has settled. In `
                                                 election, and F, read about every three beats,
                                                 keeps the clamp, the hold of 64 beats and the new
                                                 master's transfer (see below)
+top_freq_step,                  ci, long        The same step of +100 ppm or -100 ppm (``_minus``)
+top_freq_step_minus, each also  (``_shipped``)  with no lane taken down, at 26 and 19.45 dB
+``_low_snr`` and ``_shipped``                   (``_low_snr``) on the 2 + 1 and shipped builds.
+                                                Every lane must ride it under the checks of the
+                                                handoff tests, the master must keep its role, and F
+                                                must settle on the new offset
+top_phase_step_others,          ci, long        The sampling phase of one lane steps by +0.25 UI
+top_phase_step_others_low_snr,  (``_shipped``)  and, three marker periods later, by -0.25 UI. The
+top_phase_step_others_master,                   stepped lane is the highest payload lane that is
+each also ``_shipped``                          not the master, or in ``_master`` the master after
+                                                it has been moved off the spare. Every other lane
+                                                is held to the checks of the handoff tests from the
+                                                first step to three marker periods after the
+                                                second, must end locked, aligned (if mapped) and
+                                                good without an alarm in ``LANE_STATUS``, and must
+                                                count no lock loss. The master must keep its role
+                                                unless it is the stepped lane, and F must hold over
+                                                every handoff. The stepped lane itself is left to
+                                                ``top_phase_step_quarter``
 top_marker_on_swap,             ci              Three software bank swaps on lane 0, one per marker
 top_marker_on_swap_late                         period, aimed by the specified count so that the
                                                 first word on the new bank is the word before the
@@ -582,7 +601,9 @@ step itself has moved the role. In ``_second``, ``PREF_MASTER`` names
 the lane that is to take over, and that lane loses its signal 16 beats
 after it shows the master flag, well inside the first hold. It is the spare
 in the 2 + 1 build, where no other payload lane would be left, and the
-highest other payload lane in the shipped build.
+highest other payload lane in the shipped build. The case ``none``
+(``top_freq_step``) takes no lane down and waits until F has settled as
+the settled case does, and then for two more marker periods.
 
 From the step to the end, two marker periods after the last handoff, the
 test checks in every cycle that each surviving lane shows signal detect,
@@ -601,8 +622,11 @@ tests.
 F is read from ``FREQ_STATUS`` in back-to-back APB reads, one every three
 beats. Every eighth read is ``MASTER_STATUS`` instead, which must show F
 valid and a master, or ``LANE_STATUS`` of the next surviving lane, which
-must show no phase or quality alarm and no failure. These checks are made
-on F:
+must show no phase or quality alarm and no failure. At 19.45 dB a
+surviving lane may leave at most 32 wrong symbols unflagged within 563
+beats (256 beats and the longest path to the output) of the step and of
+the master's failure, as in the step tests. The channel alone leaves about
+9 there at P = 160. These checks are made on F:
 
 * Between two reads F moves by at most 256 (1/256 code) per beat.
 * Every read from 4 beats after a move of the master flag on ``lm_status``
@@ -611,10 +635,11 @@ on F:
   one before, and the 4 beats at each end cover the status and read
   registers. Every chain is checked, those that a step causes before the
   master's failure included.
-* After a chain that leaves a new master, F moves again within 128 beats of
-  its last move, as the new master's transfer starts. The settled case's
-  own handoff is left out, since its new master's integrator holds almost
-  nothing.
+* After a chain that leaves a new master, F moves again within 80 beats of
+  its last move. The new master's first transfer lands 64 beats after the
+  move, and up to four other reads may come between two reads of F. The
+  settled case's own handoff is left out, since its new master's integrator
+  holds almost nothing.
 * At the end F lies within 5 % of the way, plus 512, of -δ·P·64·2^16 for
   the new offset δ (-67,109 at +100 ppm and P = 160, -13,422 at P = 32).
 

@@ -25,8 +25,8 @@ inline int64_t freq_field(uint32_t value) {
 // beat, downward for a fast partner
 inline double freq_for_ppm(const BuildConfig& cfg, double ppm) { return -ppm * 1e-6 * cfg.p * 64.0 * 65536.0; }
 
-// Master failure points against the step
-enum class HandoffTiming { start, middle, settled, second };
+// Master failure points against the step, or none
+enum class HandoffTiming { start, middle, settled, second, none };
 
 struct HandoffCase {
   HandoffTiming timing = HandoffTiming::start;
@@ -40,7 +40,8 @@ inline bool parse_handoff_case(const std::string& variant, HandoffCase& out) {
   const std::pair<const char*, HandoffTiming> names[] = {{"start", HandoffTiming::start},
                                                          {"middle", HandoffTiming::middle},
                                                          {"settled", HandoffTiming::settled},
-                                                         {"second", HandoffTiming::second}};
+                                                         {"second", HandoffTiming::second},
+                                                         {"none", HandoffTiming::none}};
   bool known = false;
   for (const auto& name : names)
     if (timing == name.first) {
@@ -62,14 +63,22 @@ class HandoffRig {
   static constexpr int64_t kHold = 64;
   // Cycles allowed at each end of the hold for the status and read registers
   static constexpr int64_t kEdge = 4;
+  // The new master's first transfer lands 64 edges after the role changed.
+  // Reads of other registers come between those of FREQ_STATUS, so the first
+  // read that shows it may come up to four reads later.
+  static constexpr int64_t kResume = kHold + kEdge + 12;
 
   HandoffRig(Bench<Dut>& bench, uint32_t map, int pref)
       : bench_(bench), cfg_(bench.cfg()), map_(map), pref_(pref) {
     down_.assign(cfg_.phys(), false);
+    excused_.assign(cfg_.phys(), false);
     bad_.assign(cfg_.phys(), false);
     alarm_noted_.assign(cfg_.phys(), false);
     candidate_from_.assign(cfg_.phys(), -1);
     erased_.assign(cfg_.lanes, 0);
+    window_errors_.assign(cfg_.lanes, 0);
+    errors_seen_.assign(cfg_.lanes, 0);
+    for (int l = 0; l < cfg_.lanes; ++l) errors_seen_[l] = bench.lane_symbol_errors(l);
     master_ = current_master();
     bench.set_monitor([this] { watch(); });
   }
@@ -86,6 +95,11 @@ class HandoffRig {
     bench_.channel().fault(phys).loss_from = at;
     bench_.channel().fault(phys).detect_delay = 50;
   }
+  // Leaves `phys` out of the lane checks while its signal stays, for a lane
+  // that the test itself disturbs
+  void excuse(int phys) { excused_[phys] = true; }
+  // Counts each checked lane's wrong symbols over `beats` from `from`
+  void count_errors(int64_t from, int64_t beats) { windows_.push_back({from, from + beats}); }
   // Takes `phys` down 16 beats after it becomes master
   void take_down_when_master(int phys) { next_victim_ = phys; }
   // Prints every lane's phase against the common phase for 48 beats
@@ -110,6 +124,8 @@ class HandoffRig {
   int master() const { return master_; }
   int64_t erased(int logical) const { return erased_[logical]; }
   bool surviving(int phys) const { return !down_[phys]; }
+  bool checked(int phys) const { return !down_[phys] && !excused_[phys]; }
+  int64_t window_errors(int logical) const { return window_errors_[logical]; }
 
   struct Move {
     int64_t cycle;
@@ -123,7 +139,7 @@ class HandoffRig {
 
   // F must hold from each master's drop until 64 beats after the last drop
   // of a chain of drops each within 64 beats of the one before, and must
-  // move again once a new master transfers. The settled case leaves its own
+  // move again once a new master's first transfer lands. The settled case leaves its own
   // handoff out of that last check, since its new master's integrator holds
   // almost nothing. Returns a note per chain.
   std::string check_holds(bool settled, int64_t fail_at) {
@@ -170,10 +186,10 @@ class HandoffRig {
         seen_to = r.cycle;
       }
       bool resume = to >= 0 && !(settled && first >= fail_at);
-      if (resume && (resumed < 0 || resumed > kHold + 64))
+      if (resume && (resumed < 0 || resumed > kResume))
         bench_.fail("F did not move again within %lld beats of the master drop at cycle %lld that left lane %d "
                     "master (moved after %lld)",
-                    (long long)(kHold + 64), (long long)last, to, (long long)resumed);
+                    (long long)kResume, (long long)last, to, (long long)resumed);
       summary += " [" + std::to_string(first) + (last != first ? ".." + std::to_string(last) : "") + " to lane " +
                  std::to_string(to) + ": held " + std::to_string(seen_to - first) + ", moved again " +
                  std::to_string(resumed) + " after the last drop]";
@@ -249,7 +265,7 @@ class HandoffRig {
     std::string line;
     for (int p = 0; p < cfg_.phys(); ++p) {
       int64_t moved = bench_.pi_phase(p) - bench_.ref_phase() - base_[p];
-      if (!down_[p]) widest_phase_ = std::max<int64_t>(widest_phase_, std::llabs(moved));
+      if (checked(p)) widest_phase_ = std::max<int64_t>(widest_phase_, std::llabs(moved));
       line += " " + std::to_string(moved);
     }
     bool tracing = false;
@@ -268,7 +284,7 @@ class HandoffRig {
 
     // Surviving lanes stay up and mapped ones aligned
     for (int p = 0; p < cfg_.phys(); ++p) {
-      if (down_[p]) continue;
+      if (!checked(p)) continue;
       LaneStatus s = bench_.status(p);
       bool mapped = mapped_logical(map_, cfg_.lanes, p) >= 0;
       bool up = s.signal_detect && s.cdr_lock && s.marker_lock && !s.failed && (!mapped || s.aligned);
@@ -300,11 +316,21 @@ class HandoffRig {
     if (dut.m_axis_tvalid) {
       for (int l = 0; l < cfg_.lanes; ++l) {
         int p = mapped_phys(map_, l);
-        if (p >= cfg_.phys() || down_[p]) continue;
+        if (p >= cfg_.phys() || !checked(p)) continue;
         if (!get_bits(dut.m_axis_tuser, l, 1)) continue;
         if (erased_[l]++ == 0)
           bench_.fail("logical lane %d (physical %d) erased although its lane survives", l, p);
       }
+    }
+
+    // Wrong symbols of the checked lanes inside the counting windows
+    bool counting = false;
+    for (const auto& window : windows_) counting |= now >= window.first && now < window.second;
+    for (int l = 0; l < cfg_.lanes; ++l) {
+      int64_t errors = bench_.lane_symbol_errors(l);
+      int p = mapped_phys(map_, l);
+      if (counting && p < cfg_.phys() && checked(p)) window_errors_[l] += errors - errors_seen_[l];
+      errors_seen_[l] = errors;
     }
   }
 
@@ -355,13 +381,13 @@ class HandoffRig {
     // One surviving lane in turn, for the alarms that lm_status lacks
     for (int tries = 0; tries < cfg_.phys(); ++tries) {
       lane_turn_ = (lane_turn_ + 1) % cfg_.phys();
-      if (!down_[lane_turn_]) break;
+      if (checked(lane_turn_)) break;
     }
     int p = lane_turn_;
-    if (down_[p]) return;
+    if (!checked(p)) return;
     uint32_t status = bench_.read(reg::lane(p, reg::LANE_STATUS));
     const uint32_t down_bits = reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM | reg::ST_FAILED;
-    if (watch_from_ < 0 || bench_.cycle() < watch_from_ || down_[p] || !(status & down_bits)) return;
+    if (watch_from_ < 0 || bench_.cycle() < watch_from_ || !checked(p) || !(status & down_bits)) return;
     if (!bad_[p]) bench_.fail("surviving lane %d shows an alarm or failure (LANE_STATUS 0x%08X)", p, status);
     if (!alarm_noted_[p])
       bench_.note("first LANE_STATUS of surviving lane %d with an alarm or failure: 0x%08X (phase alarm %d, "
@@ -402,8 +428,9 @@ class HandoffRig {
     int64_t master_status = -1;  // the MASTER_STATUS read that raised the check, or -1 for a move
   };
   std::vector<Unconfirmed> unconfirmed_;
-  std::vector<bool> down_, bad_, alarm_noted_;
-  std::vector<int64_t> erased_;
+  std::vector<bool> down_, excused_, bad_, alarm_noted_;
+  std::vector<int64_t> erased_, window_errors_, errors_seen_;
+  std::vector<std::pair<int64_t, int64_t>> windows_;
   std::vector<Move> moves_;
   std::vector<Read> reads_;
   int64_t polls_ = 0;
@@ -440,10 +467,12 @@ bool settle_lanes(Bench<Dut>& bench, int64_t quiet, int64_t max_beats) {
 // The CDR master loses its signal at one point of a frequency step of the
 // partner: in the step's first beat, once F has made half its way, or once F
 // has settled. In the fourth case the master falls in the step's first beat
-// and the lane that takes over falls 16 beats after it does. The link comes
-// up at 26 dB and then drops to the test's SNR. Every surviving lane must stay
-// up with no erased beat from the step to the end, and at 19.45 dB no word may
-// have more than a quarter of its symbols wrong. F is read over APB about
+// and the lane that takes over falls 16 beats after it does. Case none takes
+// no lane down, and the master must then keep its role. The link comes up at
+// 26 dB and then drops to the test's SNR. Every surviving lane must stay up
+// with no erased beat from the step to the end, and at 19.45 dB no word may
+// have more than a quarter of its symbols wrong, nor a lane more than 32
+// wrong symbols just after the step or the failure. F is read over APB about
 // every three beats and held to the clamp, the hold of 64 beats and the new
 // master's transfer.
 template <class Dut>
@@ -451,7 +480,8 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   const BuildConfig& cfg = bench.cfg();
   HandoffCase hc;
   if (!parse_handoff_case(args.variant, hc)) {
-    bench.fail("variant '%s' is not TIMING:PPM with TIMING start, middle, settled or second", args.variant.c_str());
+    bench.fail("variant '%s' is not TIMING:PPM with TIMING start, middle, settled, second or none",
+               args.variant.c_str());
     return;
   }
 
@@ -526,7 +556,8 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
       }
       fail_at = bench.cycle() + 1;
       break;
-    case HandoffTiming::settled: {
+    case HandoffTiming::settled:
+    case HandoffTiming::none: {
       // Within 5% of the way for 2,048 beats in a row. F wanders by about
       // 1.5% of a 100 ppm step at P = 32 once settled, so 2% is too tight.
       int64_t inside_from = -1;
@@ -544,18 +575,24 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
         bench.fail("F did not settle within 5%% of %.0f in 30,000 beats (F %lld)", f_target, (long long)rig.freq());
         return;
       }
-      fail_at = bench.cycle() + 1;
+      if (hc.timing == HandoffTiming::settled) fail_at = bench.cycle() + 1;
       break;
     }
   }
   // The lane that holds the role now falls, which is the first master
   // unless something before the failure has moved the role
   fail_progress = progress();
-  if (rig.master() >= 0 && rig.master() != master) {
+  if (fail_at >= 0 && rig.master() >= 0 && rig.master() != master) {
     bench.note("master is lane %d, not %d, when it is taken down", rig.master(), master);
     master = rig.master();
   }
-  rig.take_down(master, fail_at);
+  if (fail_at >= 0) rig.take_down(master, fail_at);
+
+  // Wrong symbols of the surviving lanes after the step and the failure, over
+  // the 256-beat transient that the step tests allow and the path to the output
+  const int64_t error_window = 256 + 41 + cfg.deskew_depth + 2 + 8;
+  rig.count_errors(step_at, error_window);
+  if (fail_at > step_at) rig.count_errors(fail_at, error_window);
   auto erased_sum = [&] {
     int64_t sum = 0;
     for (int l = 0; l < cfg.lanes; ++l) sum += rig.erased(l);
@@ -565,23 +602,39 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   if (fail_at > step_at) rig.trace_phases(fail_at - 4);
 
   // Every handoff, then two marker periods
-  size_t expected_moves = hc.timing == HandoffTiming::second ? 2 : 1;
+  size_t expected_moves = hc.timing == HandoffTiming::second ? 2 : hc.timing == HandoffTiming::none ? 0 : 1;
   if (!rig.poll_until([&] { return rig.handoffs() >= expected_moves; }, 2000)) {
     bench.fail("%zu master handoffs seen where %zu were expected", rig.handoffs(), expected_moves);
     return;
   }
   rig.poll_for(2 * int64_t(cfg.marker_period));
+  if (hc.timing == HandoffTiming::none && rig.handoffs())
+    bench.fail("master moved %zu times on a frequency step with no lane taken down", rig.handoffs());
 
   std::string holds = rig.check_holds(hc.timing == HandoffTiming::settled, fail_at);
   double f_end = double(rig.freq());
   if (std::fabs(f_end - f_target) > 0.05 * std::fabs(span) + 512)
     bench.fail("F ended at %.0f, not within 5%% of the step's way of %.0f", f_end, f_target);
 
+  // At most 32 wrong symbols per lane in the windows, as in the step tests,
+  // since the channel alone leaves about 9 there at 19.45 dB and P = 160
+  std::string window_text;
+  for (int l = 0; l < cfg.lanes; ++l) {
+    int p = mapped_phys(map, l);
+    if (p >= cfg.phys() || !rig.surviving(p)) continue;
+    window_text += " " + std::to_string(l) + ":" + std::to_string(rig.window_errors(l));
+    if (rig.window_errors(l) > 32)
+      bench.fail("%lld wrong symbols left unflagged on surviving logical lane %d within %lld beats of the step or "
+                 "the failure",
+                 (long long)rig.window_errors(l), l, (long long)error_window);
+  }
+
   // Report
+  const int64_t origin = fail_at >= 0 ? fail_at : step_at;
   std::string moves;
   for (const auto& move : rig.moves())
     moves += " " + std::to_string(move.from) + "->" + std::to_string(move.to) + " at " +
-             (move.cycle >= fail_at ? "+" : "") + std::to_string(move.cycle - fail_at);
+             (move.cycle >= origin ? "+" : "") + std::to_string(move.cycle - origin);
   int64_t wrong = 0, checked = bench.symbols_checked() - all_checked0;
   std::string lanes;
   for (int l = 0; l < cfg.lanes; ++l) {
@@ -590,14 +643,20 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
     wrong += bench.lane_symbol_errors(l) - errors0[l];
     lanes += " " + std::to_string(l);
   }
-  std::printf("handoff %s %+.0f ppm at %.2f dB: master %d fell at beat %lld (step at %lld, F %.2f of its way), "
-              "moves:%s\n",
-              hc.label, hc.step_ppm, args.snr_db, master, (long long)fail_at, (long long)step_at, fail_progress,
-              moves.c_str());
+  if (fail_at >= 0)
+    std::printf("handoff %s %+.0f ppm at %.2f dB: master %d fell at beat %lld (step at %lld, F %.2f of its way), "
+                "moves:%s\n",
+                hc.label, hc.step_ppm, args.snr_db, master, (long long)fail_at, (long long)step_at, fail_progress,
+                moves.c_str());
+  else
+    std::printf("frequency step %+.0f ppm at %.2f dB with no lane taken down: master %d, step at %lld, moves:%s\n",
+                hc.step_ppm, args.snr_db, master, (long long)step_at, moves.c_str());
   std::printf("F: holds (first drop..last drop, in cycles):%s, widest change %lld between reads (%.2f a beat, clamp "
               "256), %zu reads, end %.0f against %.0f\n",
               holds.c_str(), (long long)rig.widest_step(), rig.widest_rate_x100() / 100.0, rig.reads().size(), f_end,
               f_target);
+  std::printf("wrong symbols per surviving logical lane within %lld beats of the step and of the failure:%s\n",
+              (long long)error_window, window_text.c_str());
   std::printf("surviving logical lanes%s: %lld erased beats (%lld from the failure on), %lld beats down on lm_status, "
               "%lld symbol errors "
               "among %lld payload symbols checked on every lane, widest move of a surviving lane against the "
@@ -606,6 +665,135 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
               lanes.c_str(), (long long)erased_sum(), (long long)(erased_sum() - erased_before_fail),
               (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, (long long)rig.widest_phase(),
               (long long)rig.wrong_words(), (long long)rig.lost_words(), bench.errors());
+}
+
+// A quarter-UI step of one lane's sampling phase, and the step back three
+// marker periods later, as the other lanes see it. The stepped lane is the
+// highest payload lane that is not the master, or the master itself (variant
+// master). No other lane may be erased, leave its CDR, marker or alignment
+// lock, fail or show an alarm, and the scoreboard rules of the handoff tests
+// apply to them. The stepped lane's own recovery is the phase step tests'.
+template <class Dut>
+void test_phase_step_others(Bench<Dut>& bench, const TestArgs& args) {
+  const BuildConfig& cfg = bench.cfg();
+  const bool on_master = args.variant == "master";
+  if (!args.variant.empty() && !on_master) {
+    bench.fail("variant '%s' is neither empty nor master", args.variant.c_str());
+    return;
+  }
+
+  bench.channel().set_snr(26.0);
+  if (!link_up(bench, 60000)) return;
+  bench.set_strict(args.snr_db >= 25.0);
+  bench.channel().set_snr(args.snr_db);
+  bench.run(2000);
+  int master = master_lane(bench.read(reg::MASTER_STATUS));
+  uint32_t map = bench.read(reg::MAP_ACTIVE);
+  if (master < 0) {
+    bench.fail("no CDR master elected with the link up");
+    return;
+  }
+  if (mapped_logical(map, cfg.lanes, master) < 0) {
+    master = move_master_off_spare(bench, master, map);
+    if (master < 0) return;
+  }
+  if (!settle_lanes(bench, 2000, 6 * int64_t(cfg.marker_period))) {
+    bench.fail("lanes not all locked and unerased for 2,000 beats before the step");
+    return;
+  }
+
+  // Stepped lane
+  int logical = mapped_logical(map, cfg.lanes, master);
+  if (!on_master) {
+    logical = cfg.lanes - 1;
+    while (logical > 0 && mapped_phys(map, logical) == master) --logical;
+  }
+  const int lane = mapped_phys(map, logical);
+  std::vector<uint32_t> losses(cfg.phys());
+  for (int p = 0; p < cfg.phys(); ++p) losses[p] = bench.read(reg::lane(p, reg::CNT_LOCK_LOSS)) & 0xFFFF;
+
+  HandoffRig<Dut> rig(bench, map, -1);
+  rig.excuse(lane);
+  rig.poll_for(256);
+  const int64_t armed = bench.cycle();
+  const int64_t stepped_erased0 = bench.erased_beats(logical);
+  int64_t errors0 = bench.symbol_errors(), checked0 = bench.symbols_checked();
+  rig.arm(armed);
+  bench.note("stepping physical lane %d (logical %d%s) at %.2f dB, master %d", lane, logical,
+             lane == master ? ", the master" : "", args.snr_db, master);
+
+  // Steps, applied from the word sampled at `at`
+  const int64_t error_window = 256 + 41 + cfg.deskew_depth + 2 + 8;
+  LaneFault& fault = bench.channel().fault(lane);
+  for (double ui : {0.25, -0.25}) {
+    int64_t at = bench.cycle() + 1;
+    bench.run(1);
+    if (fault.jump_beat < 0) {
+      fault.jump_beat = at;
+      fault.jump_ramp_beats = 0;
+      fault.jump_ui = ui;
+    } else {
+      fault.jump_ui += ui;
+    }
+    rig.count_errors(at, error_window);
+    rig.trace_phases(at);
+    bench.note("step %+.2f UI of lane %d at beat %lld", ui, lane, (long long)at);
+    rig.poll_for(3 * int64_t(cfg.marker_period));
+  }
+
+  // Master moves and F. With no frequency change a new master may hold
+  // nothing to transfer, so only the holds are checked.
+  std::string holds = rig.check_holds(true, armed);
+  if (!on_master && rig.handoffs())
+    bench.fail("master moved %zu times on a step of lane %d, which is not the master", rig.handoffs(), lane);
+
+  // Every other lane healthy at the end, with no lock loss counted on the way
+  const uint32_t down_bits = reg::ST_FAILED | reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM;
+  std::string ends;
+  for (int p = 0; p < cfg.phys(); ++p) {
+    uint32_t status = bench.read(reg::lane(p, reg::LANE_STATUS));
+    uint32_t lost = ((bench.read(reg::lane(p, reg::CNT_LOCK_LOSS)) & 0xFFFF) - losses[p]) & 0xFFFF;
+    char text[48];
+    std::snprintf(text, sizeof text, " %d:0x%05X/%u", p, status, lost);
+    ends += text;
+    if (p == lane) continue;
+    bool mapped = mapped_logical(map, cfg.lanes, p) >= 0;
+    uint32_t up = reg::ST_SD | reg::ST_CDR | reg::ST_MARKER | reg::ST_GOOD | (mapped ? reg::ST_ALIGNED : 0u);
+    if ((status & up) != up || (status & down_bits))
+      bench.fail("lane %d shows LANE_STATUS 0x%05X at the end, expected locked and good without an alarm", p, status);
+    if (lost) bench.fail("lane %d counted %u lock losses while lane %d stepped", p, lost, lane);
+  }
+
+  std::string window_text, erased_text;
+  for (int l = 0; l < cfg.lanes; ++l) {
+    int p = mapped_phys(map, l);
+    if (p >= cfg.phys() || !rig.checked(p)) continue;
+    window_text += " " + std::to_string(l) + ":" + std::to_string(rig.window_errors(l));
+    erased_text += " " + std::to_string(l) + ":" + std::to_string(rig.erased(l));
+    if (rig.window_errors(l) > 32)
+      bench.fail("%lld wrong symbols left unflagged on logical lane %d within %lld beats of a step of lane %d",
+                 (long long)rig.window_errors(l), l, (long long)error_window, lane);
+  }
+
+  // Report
+  std::string moves;
+  for (const auto& move : rig.moves())
+    moves += " " + std::to_string(move.from) + "->" + std::to_string(move.to) + " at +" +
+             std::to_string(move.cycle - armed);
+  std::printf("phase step of lane %d (logical %d%s) by +0.25 and -0.25 UI at %.2f dB: stepped lane erased %lld "
+              "beats, moves:%s, holds:%s\n",
+              lane, logical, lane == master ? ", master" : "", args.snr_db,
+              (long long)(bench.erased_beats(logical) - stepped_erased0), moves.c_str(), holds.c_str());
+  std::printf("other logical lanes erased beats:%s, wrong symbols within %lld beats of each step:%s, beats down on "
+              "lm_status %lld, widest move against the common phase %lld codes\n",
+              erased_text.c_str(), (long long)error_window, window_text.c_str(), (long long)rig.bad_cycles(),
+              (long long)rig.widest_phase());
+  std::printf("LANE_STATUS and CNT_LOCK_LOSS counts since the first step:%s; unflagged words of any lane with a "
+              "wrong symbol %lld and with more than a quarter wrong %lld, %lld of %lld payload symbols wrong, %d check "
+              "failures\n",
+              ends.c_str(), (long long)rig.wrong_words(), (long long)rig.lost_words(),
+              (long long)(bench.symbol_errors() - errors0), (long long)(bench.symbols_checked() - checked0),
+              bench.errors());
 }
 
 }  // namespace ajr

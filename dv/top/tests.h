@@ -2743,6 +2743,7 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"signal_detect", test_signal_detect<Dut>},
       {"quarter_step_aimed", test_quarter_step_aimed<Dut>},
       {"master_handoff", test_master_handoff<Dut>},
+      {"phase_step_others", test_phase_step_others<Dut>},
   };
   auto it = tests.find(args.name);
   if (it == tests.end()) {
