@@ -203,6 +203,8 @@ class HandoffRig {
   int64_t widest_phase() const { return widest_phase_; }
   int64_t wrong_words() const { return wrong_words_; }
   int64_t lost_words() const { return lost_words_; }
+  // Most wrong symbols in one unflagged word of a checked lane
+  int worst_word() const { return worst_word_; }
 
  private:
   int current_master() const {
@@ -309,6 +311,8 @@ class HandoffRig {
           wrong += int(get_bits(dut.m_axis_tdata, (l * cfg_.p + k) * 2, 2)) != expected[k];
         if (wrong) ++wrong_words_;
         if (wrong > cfg_.p / 4) ++lost_words_;
+        int p = mapped_phys(map_, l);
+        if (p < cfg_.phys() && checked(p)) worst_word_ = std::max(worst_word_, wrong);
       }
     }
 
@@ -436,7 +440,7 @@ class HandoffRig {
   int64_t polls_ = 0;
   int lane_turn_ = 0;
   int64_t widest_step_ = 0, widest_rate_x100_ = 0, bad_cycles_ = 0;
-  int clamp_failures_ = 0;
+  int clamp_failures_ = 0, worst_word_ = 0;
   bool two_masters_ = false, idle_reported_ = false, beyond_ = false;
 };
 
@@ -655,8 +659,9 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
               "256), %zu reads, end %.0f against %.0f\n",
               holds.c_str(), (long long)rig.widest_step(), rig.widest_rate_x100() / 100.0, rig.reads().size(), f_end,
               f_target);
-  std::printf("wrong symbols per surviving logical lane within %lld beats of the step and of the failure:%s\n",
-              (long long)error_window, window_text.c_str());
+  std::printf("wrong symbols per surviving logical lane within %lld beats of the step and of the failure:%s, worst "
+              "unflagged word of a surviving lane %d of %d symbols wrong\n",
+              (long long)error_window, window_text.c_str(), rig.worst_word(), cfg.p);
   std::printf("surviving logical lanes%s: %lld erased beats (%lld from the failure on), %lld beats down on lm_status, "
               "%lld symbol errors "
               "among %lld payload symbols checked on every lane, widest move of a surviving lane against the "
@@ -784,10 +789,11 @@ void test_phase_step_others(Bench<Dut>& bench, const TestArgs& args) {
               "beats, moves:%s, holds:%s\n",
               lane, logical, lane == master ? ", master" : "", args.snr_db,
               (long long)(bench.erased_beats(logical) - stepped_erased0), moves.c_str(), holds.c_str());
-  std::printf("other logical lanes erased beats:%s, wrong symbols within %lld beats of each step:%s, beats down on "
-              "lm_status %lld, widest move against the common phase %lld codes\n",
-              erased_text.c_str(), (long long)error_window, window_text.c_str(), (long long)rig.bad_cycles(),
-              (long long)rig.widest_phase());
+  std::printf("other logical lanes erased beats:%s, wrong symbols within %lld beats of each step:%s, worst unflagged "
+              "word %d of %d symbols wrong, beats down on lm_status %lld, widest move against the common phase %lld "
+              "codes\n",
+              erased_text.c_str(), (long long)error_window, window_text.c_str(), rig.worst_word(), cfg.p,
+              (long long)rig.bad_cycles(), (long long)rig.widest_phase());
   std::printf("LANE_STATUS and CNT_LOCK_LOSS counts since the first step:%s; unflagged words of any lane with a "
               "wrong symbol %lld and with more than a quarter wrong %lld, %lld of %lld payload symbols wrong, %d check "
               "failures\n",
