@@ -6,7 +6,8 @@
 # single job from the RTL to the routed timing branch at P = 160 found no answer in 20 minutes.
 # eqcheck refuses inputs in its working folder and paths through symbolic links, so the inputs
 # are copied one folder below a real folder. EQUIV_RSS_GB, where set, bounds the memory of the
-# first job. Exit 0 only if both jobs prove equivalence.
+# first job, and EQUIV_PLAIN_CLEARS=1 checks the clears of the first job by their form. Exit 0
+# only if both jobs prove equivalence.
 set -euo pipefail
 
 top=$1
@@ -73,6 +74,17 @@ if [[ -n ${EQUIV_RSS_GB:-} ]]; then
   echo "budget_rss_gb: $EQUIV_RSS_GB" >>"$out/synthesis/job.yaml"
 fi
 
+# Clears checked by their form. Against the word-level reference no register is paired in mode
+# replace, so the control rule finds no partner for a register that drives a clear (the reset
+# synchronizer) and the job ends with no answer. The candidate's clears must then come from rst_n
+# or the synchronizer's last stage through buffers, inverters and gates with ties, and their
+# recovery and removal are left to the layout's timing.
+clears="by pulses"
+if [[ ${EQUIV_PLAIN_CLEARS:-0} == 1 ]]; then
+  printf '%s\n' "control_rule: off" "controls: plain" >>"$out/synthesis/job.yaml"
+  clears="by form"
+fi
+
 cat >"$out/layout/job.yaml" <<EOF
 input_paths:
   - ['in/synth.v', 'in/boxes']
@@ -95,7 +107,9 @@ for part in synthesis layout; do
     status=$?
   verdict=$(grep -o 'Verdict: [A-Z-]*' "$out/$part/eqcheck.log" | tail -1 || true)
   effort=$(awk 'END { if (NF == 2) printf "%.0f s %.1f GB", $1, $2 / 1024 / 1024 }' "$out/$part/time.txt" 2>/dev/null || true)
-  echo "equivalence $top $part exit $status ${verdict:-no verdict}${effort:+, $effort}" |
+  scope=""
+  [[ $part == synthesis ]] && scope=", clears $clears"
+  echo "equivalence $top $part exit $status ${verdict:-no verdict}$scope${effort:+, $effort}" |
     tee -a "$out/verdict.txt"
   ((status == 0)) || result=1
 done
