@@ -257,6 +257,11 @@ PNR_EQUIV_WALL_ajr_top_p32_l1 ?= 7200
 PNR_EQUIV_RSS_GB ?=
 PNR_EQUIV_RSS_GB_ajr_top_p32_l1 ?= 16
 
+# Units whose clears the first part of the proof checks by their form instead of by pulses. The
+# one-lane top's reset synchronizer drives clears, and against the word-level reference the pulse
+# rule finds it no partner, so that part ends with no answer.
+PNR_PLAIN_CLEARS := ajr_top_p32_l1
+
 pnr: $(BUILD)/pnr/design.f
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@status=0; \
@@ -291,6 +296,7 @@ pnr-unit: $(BUILD)/pnr/design.f
 	  > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
 	EQUIV_WALL_S=$(or $(PNR_EQUIV_WALL_$(PNR_UNIT)),$(PNR_EQUIV_WALL)) \
 	  EQUIV_RSS_GB=$(or $(PNR_EQUIV_RSS_GB_$(PNR_UNIT)),$(PNR_EQUIV_RSS_GB)) \
+	  EQUIV_PLAIN_CLEARS=$(if $(filter $(PNR_UNIT),$(PNR_PLAIN_CLEARS)),1,0) \
 	  $(EQUIV) $(PNR_UNIT) $(BUILD)/pnr/design.f $(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
 	  $(PNR_DIR)/$(PNR_UNIT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v \
 	  $(PNR_DIR)/$(PNR_UNIT)/stages $(PNR_DIR)/$(PNR_UNIT)/equiv $(SLOW_LIBS) $(MACRO_LIBS)

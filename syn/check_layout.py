@@ -203,6 +203,8 @@ def check_unit(folder, unit):
             problems.append(f"unparsed line in verdict.txt: {line}")
             continue
         exits[match.group(2)] = match.group(3)
+        if "clears by form" in match.group(4):
+            row["clears"] = "by form"
         if effort := re.search(r", (\d+) s ([\d.]+) GB$", match.group(4)):
             row["proof"].append(f"{match.group(2)} {effort.group(1)} s {effort.group(2)} GB")
     for part in EQUIVALENCE_PARTS:
@@ -213,7 +215,7 @@ def check_unit(folder, unit):
     if lines is None:
         row["equiv"] = "missing"
     elif all(exits.get(part) == "0" for part in EQUIVALENCE_PARTS):
-        row["equiv"] = "proved"
+        row["equiv"] = "proved" + (", clears by form" if row.get("clears") else "")
     else:
         row["equiv"] = " ".join(f"{part} {'exit ' + exits[part] if part in exits else 'missing'}"
                                 for part in EQUIVALENCE_PARTS)
