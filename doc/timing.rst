@@ -313,8 +313,8 @@ shared aligner it is laid out at the size of the two-lane build
 lanes of about 8,800 cells and 11 macros each, and the deskew lane is laid
 out alone at its shipped size. The detector is laid out whole
 (``ajr_mlse``) and as one of its ten identical sliding blocks
-(``ajr_mlse_block``), which takes a few minutes where the whole detector
-takes half an hour and 16 GB. The one-lane top at P = 32
+(``ajr_mlse_block``), which takes two minutes where the whole detector
+takes a quarter of an hour and 15 GB. The one-lane top at P = 32
 (``ajr_top_p32_l1``, the build that ``make gates`` runs) is laid out whole,
 so that the paths between its units are timed after routing. The shipped
 build (20.7 million cells in synthesis) and one lane alone have no layout.
@@ -333,13 +333,13 @@ changed 100 ps after the edge while the clock reached its registers about
 gates, so hold repair gave it 14,918 hold buffers against 16,133 cells in
 synthesis, and the crossbar, the eye histogram and the deskew lane needed
 a second hold repair after the clock tree because the flow's repair stops
-once it has added 20% more instances. With the reference register, no
-unit needs that second repair, and it is gone. The table gives the hold
-buffers that the repairs inserted in the five units with the most port
-logic, from ``make pnr`` with those units in ``PNR_UNITS``, on c15bba1
-before the change and on 778a7f5 after it. The netlists are the same in
-both runs, byte for byte, because synthesis does not read the minimum
-delays.
+once it has added 20% more instances (``RSZ-0508`` in the logs). With the
+reference register that limit is not reached, and the second repair is
+gone. The table gives the hold buffers that the repairs inserted in the
+five units with the most port logic, from ``make pnr`` with those units in
+``PNR_UNITS``, on c15bba1 before the change and on 778a7f5 after it. The
+netlists are the same in both runs, byte for byte, because synthesis does
+not read the minimum delays.
 
 ================= ============ ============= ================= ================
 Unit              Synthesis    Hold buffers, Hold buffers,     Cells after
@@ -352,34 +352,27 @@ ajr_csr           11,661       4,214         307               25,824
 ajr_cdr           9,506        84            0                 11,439
 ================= ============ ============= ================= ================
 
-The same run on 778a7f5 gave these figures, in ps after extraction. Every
-unit passed the layout check and both parts of its proof. The flow's
-minutes leave out synthesis and the proof, and the proof's seconds are
-those of its first part (the second took 2 s or less).
-
-================= ======== ======= ======== ======= ========== ========= =========
-Unit              WC setup WC hold BC setup BC hold Flow (min) Peak (GB) Proof (s)
-================= ======== ======= ======== ======= ========== ========= =========
-ajr_xbar          +1,306.9 +46.5   +1,674.7 +15.7   1.2        0.7       11
-ajr_eye_hist      +1,436.7 +21.4   +1,690.5 +16.0   1.0        1.3       11
-ajr_deskew_lane   +852.1   +33.7   +934.1   +20.4   0.3        0.4       2
-ajr_csr           +1,454.9 +29.6   +1,724.7 +16.1   0.9        0.9       6
-ajr_cdr           +78.0    +17.0   +1,088.4 +21.5   0.4        0.4       11
-================= ======== ======= ======== ======= ========== ========= =========
+On the design of 5919f2c the crossbar, the eye histogram and the deskew
+lane gave the same hold buffers and slacks again, and no unit laid out on
+it logged ``RSZ-0508``, so no row needs the second repair (section
+Results).
 
 The whole detector's placement is not timing-driven (``GPL_TIMING_DRIVEN =
 0`` in ``syn/config.mk``, for this unit and the one-lane top). The
 timing-driven passes run the resizer over the whole block several times
 during global placement, and the flow repairs setup after the clock tree
 and again after global route in any case. A first attempt with
-timing-driven placement, on d5a3afa, was stopped for time in its clock tree stage after 52 minutes
-on a busy machine. A run on eab9d29 without the repair after global route
-(``SKIP_INCREMENTAL_REPAIR``) was routed in 14.6 minutes of flow but
-missed hold at both corners (-35.0 ps at WC and -18.4 ps at BC), so that
-repair stays. In the run that passes, it found 12,472 end points short of
-hold, and the two hold repairs added 174,378 buffers, most of the growth
-from 987,490 cells in synthesis to 1,250,676. The first part of its proof,
-not the router, sets the peak of the run (15.5 GB).
+timing-driven placement, on d5a3afa, was stopped for time in its clock
+tree stage after 52 minutes on a busy machine. A run on eab9d29 without
+the repair after global route (``SKIP_INCREMENTAL_REPAIR``) was routed in
+14.6 minutes of flow but missed hold at both corners (-35.0 ps at WC and
+-18.4 ps at BC), so that repair stays.
+
+In the run on the design of 5919f2c the two hold repairs added 4,585
+buffers, where they added 174,378 on eab9d29 with the minimum port delays
+counted from the ideal edge, and the detector grew from 987,490 cells in
+synthesis to 1,060,243. The first part of its proof, not the router, sets
+the peak of the run (15.0 GB).
 
 One-lane top
 ~~~~~~~~~~~~
@@ -393,50 +386,60 @@ the whole detector, and the first part of its proof may take 7,200 s and
 flow reads the same ``syn/config.mk`` as the units, at the utilization of
 a unit with macros (30%).
 
-The run below was made on cc185b6, whose RTL is that of c15bba1, and
-checked by ``syn/check_layout.py``. The top came to 964,525 cells with
-97,027 registers in synthesis, which timed it at -283.3 ps before repair,
-and to 1,073,804 cells after layout. That is more than the 674,307 cells
-that ``make gates`` gave on 0bff786. The RTL has changed since then, and we
-did not trace the growth.
+The run below was made on the design of 5919f2c and checked by
+``syn/check_layout.py``. The top came to 964,226 cells with 97,229
+registers in synthesis, which timed it at -123.8 ps before repair, and to
+1,097,127 cells after layout.
 
 =============================== ===========================================
 Figure                          Value
 =============================== ===========================================
-Setup slack, WC / BC            +270.3 ps / +1,237.9 ps
-Hold slack, WC / BC             +39.0 ps / +11.8 ps
+Setup slack, WC / BC            +347.2 ps / +1,281.9 ps
+Hold slack, WC / BC             +40.2 ps / +8.6 ps
 Unrouted nets, router DRC       0, 0
-Clock arrival at the registers  447 to 510 ps at WC, 270 to 319 ps at BC
-Hold buffers                    35,845 (18,346 after the clock tree and
-                                17,499 after global route)
-Flow                            17.9 minutes, peak 10.3 GB in detailed
-                                route
-Synthesis                       207 s of CPU time, peak 6.2 GB
-Proof, RTL to synthesis         no answer (exit 2) in two runs, of 849 s
-                                at 7.6 GB and 1,965 s at 7.9 GB
-Proof, synthesis to layout      passed, in 19 s and 22 s at 1.9 GB
+Clock arrival at the registers  461 to 507 ps at WC, 284 to 317 ps at BC
+Hold buffers                    46,530 (34,737 after the clock tree and
+                                11,793 after global route)
+Flow                            14.5 minutes, peak 10.6 GB in the clock
+                                tree stage
+Synthesis                       247 s of CPU time, peak 6.1 GB
+Proof, RTL to synthesis         no answer (exit 2): stopped after 2,858 s
+                                at 7.4 GB, with 2.1 GB more in the
+                                certificate checker
+Proof, synthesis to layout      passed, in 11 s at 1.9 GB
 =============================== ===========================================
 
-The first part of the proof ended without an answer in both runs, with
-the same reason. It named the second stage of the top's reset
-synchronizer (``u_top.u_reset_sync.sync_q[1]``), whose output clears
-every register of the top, as a control register with no partner of its
-own in the reference, and it compared no point. In the reference the
-synchronizer is one two-bit register, and we take that to be why no
-single bit pairs with it, but we have not confirmed it. The first run's
-hints had also failed for want of disk space, because the machine's disk
-was full at that moment, and the second run, with space, ended the same
-way. The layout check therefore fails on the top. The units have no
-synchronizer and pass. We did not try the job with the control rule off,
-which would leave pulses on the clears unchecked, nor a reference with
-the synchronizer written bit by bit.
+Two earlier runs of the first part of the proof, on the RTL of c15bba1,
+ended with no answer after 849 s at 7.6 GB and 1,965 s at 7.9 GB. Both
+named the second stage of the reset synchronizer
+(``u_top.u_reset_sync.sync_q[1]``) as a control register with no partner
+of its own in the reference. The cause is the checker's control rule, not
+the synchronizer. The synchronizer is kept under its own name in
+synthesis (the register record of the stages lists both stages as kept),
+and on small probes every register that drove a clear got the same
+verdict against the reference, a one-bit register at the top level
+included, and so did a synchronizer written bit by bit. The same netlist
+checked against itself passed. In mode replace no register of the
+reference is paired, and we take that to be why the rule finds no
+partner. The units pass because none of them has a register that drives
+a clear. The first
+part of the top's proof therefore checks its clears by their form
+(``PNR_PLAIN_CLEARS`` in the Makefile, section Equivalence).
+
+With that setting the run above did not end on the synchronizer. Its
+search ran for 2,858 s without an answer and was then stopped, within its
+7,200 s budget, because the machine was needed for the shipped synthesis.
+So the proof from the RTL to the
+routed netlist has still not passed, and the layout check fails on the
+top. We do not know whether the search would have ended within its
+budget.
 
 The clock arrival comes from ``6_clock_latency.rpt``, which the flow's
 final hook writes. Every path between the units of the lane and the
 shared units is timed here after routing at both corners, at P = 32 and
 with one lane. The top's inputs count from the ideal edge while its tree
-reaches the registers 447 ps or more after it at WC, so a share of the
-hold buffers serves the port paths. We did not measure how the 35,845
+reaches the registers 461 ps or more after it at WC, so a share of the
+hold buffers serves the port paths. We did not measure how the 46,530
 buffers divide between port paths and paths between registers.
 
 Equivalence
@@ -454,12 +457,25 @@ register of the routed netlist acts as its twin in the synthesized one, and
 the two parts together make the same claim as one proof in mode replace
 from the RTL to the routed netlist. Both parts run on every unit, and the
 layout check fails unless both pass. Each part may take 1,200 s, and those
-of the timing branch and the whole detector 7,200 s (``PNR_EQUIV_WALL`` in
-the Makefile). A proof that ends without an answer fails. The second part
-was checked once against a planted fault, on a copy of the routed netlist
-of ``ajr_slicer_p16`` with one AND gate swapped for an OR gate: the job
-found the difference at the carry-save registers behind it and failed
-(exit 1).
+of the timing branch, the whole detector and the one-lane top 7,200 s
+(``PNR_EQUIV_WALL`` in the Makefile). A proof that ends without an answer
+fails. The second part was checked once against a planted fault, on a copy
+of the routed netlist of ``ajr_slicer_p16`` with one AND gate swapped for
+an OR gate: the job found the difference at the carry-save registers
+behind it and failed (exit 1).
+
+The first part also guards the clears. By default it looks for pulses
+on clears that the RTL does not have. For a unit in
+``PNR_PLAIN_CLEARS`` (the one-lane top) it checks their form instead.
+Every clear of the synthesized netlist must then come from ``rst_n`` or
+from the last stage of a synchronizer, through buffers, inverters and
+gates with ties, and pulses are not looked for. Recovery and removal on
+those clears are timed by the layout, which counts them with setup and
+hold. The verdict then says ``clears by form``, and so does the layout
+check. On small probes this form check rejected a clear driven by a
+register that was no synchronizer, and the first part found the
+difference in a copy of a synthesized synchronizer whose second stage
+was fed from the tie cell, so it still catches a shortened synchronizer.
 
 Results
 ~~~~~~~
@@ -474,56 +490,64 @@ a DRC violation, a port without both a minimum and a maximum delay, or a
 part of the proof that did not pass. It also prints the flow's time and
 peak memory by stage, summed from the stage logs.
 
-The table gives the layout of every unit of the design of a0fd7c1, in ps
-after extraction, with recovery and removal from ``rst_n`` counted with
-setup and hold. Every port of every unit has both its minimum and its
-maximum delay, and every row passed both parts of its proof. The rows
-came from five runs of ``make pnr`` with ``PNR_UNITS`` set or of ``make
-pnr-unit``, on four threads (the first was stopped after its tenth unit),
-and the check ran once over all of them. Ten units (lane manager to deskew
-lane) were laid out on c9df05b, and the whole detector on eab9d29, whose RTL
-differs from that of a0fd7c1 only in the lane, the top, the timing branch and
-one constant of the package that these units do not read. Each of these
-units was synthesized again on a0fd7c1 with the settings of ``make
-pnr-unit``, and every netlist was the same, byte for byte, as the one that
-was laid out. The flow's minutes leave out synthesis and the proof. These
-rows were laid out with every minimum port delay counted from the ideal
-edge, and the second hold repair on the crossbar, the eye histogram and
-the deskew lane. The five units of the hold table above and the one-lane
-top were laid out again with the present constraints, and the other units
-were not.
+The table gives the rows laid out on the design of 5919f2c, one ``make
+pnr-unit`` a unit on four threads, in ps after extraction, with recovery
+and removal from ``rst_n`` counted with setup and hold. Each was checked
+by ``syn/check_layout.py``. Every row routed every net with no router DRC
+violation, gave every port both its minimum and its maximum delay and
+passed both parts of its proof. The flow's minutes are the sum of its
+stage times and leave out synthesis and the proof. The proof's figures are
+those of its first part, and the second took 15 s at 2.2 GB or less.
 
-================= =================== ========= ====== ======== ======= ======== ======= ======== === ========== =========
-Unit              Size                Cells     Macros WC setup WC hold BC setup BC hold Unrouted DRC Flow (min) Peak (GB)
-================= =================== ========= ====== ======== ======= ======== ======= ======== === ========== =========
-ajr_lane_mgr      shipped             3,992     0      +194.4   +10.1   +620.8   +7.4    0        0   0.3        0.4
-ajr_freq_share    shipped             3,633     0      +1,187.7 +51.6   +1,623.6 +3.1    0        0   0.3        0.4
-ajr_health        shipped             8,740     0      +432.9   +35.8   +1,276.5 +39.8   0        0   0.3        0.4
-ajr_marker        shipped             14,043    0      +671.3   +20.3   +847.1   +7.8    0        0   0.5        0.4
-ajr_cdr           shipped             11,523    0      +80.0    +11.7   +1,096.8 +39.8   0        0   0.4        0.4
-ajr_xbar          shipped             42,163    0      +1,072.5 +68.3   +1,560.0 +57.4   0        0   1.0        0.8
-ajr_csr           shipped             29,852    0      +1,267.5 +67.7   +1,663.5 +45.0   0        0   0.9        0.9
-ajr_adapt         shipped             11,613    0      +943.3   +25.2   +1,519.1 +19.2   0        0   0.4        0.4
-ajr_frontend      shipped             41,602    0      +867.4   +76.7   +1,472.5 +35.6   0        0   0.9        0.8
-ajr_deskew_lane   shipped             7,604     11     +851.9   +20.9   +933.6   +25.4   0        0   0.4        0.4
-ajr_eye_hist      shipped             32,143    0      +1,427.8 +53.6   +1,690.5 +37.7   0        0   0.8        1.3
-ajr_mlse_block    shipped             116,343   0      +714.2   +47.6   +1,412.9 +14.9   0        0   1.3        1.5
-ajr_mlse          shipped             1,250,676 0      +134.0   +29.0   +1,111.8 +9.5    0        0   19.0       10.8
-ajr_ffe           shipped             428,695   0      +338.4   +48.8   +1,236.5 +31.2   0        0   7.1        5.2
-ajr_ffe_p32       P = 32, 8 taps      40,731    0      +722.8   +54.0   +1,408.0 +48.1   0        0   0.6        0.8
-ajr_slicer        shipped             1,108,856 0      +278.6   +43.6   +1,254.1 +17.2   0        0   14.0       11.3
-ajr_slicer_p16    P = 16, 8 taps      124,627   0      +650.3   +43.6   +1,385.1 +17.8   0        0   1.3        1.7
-ajr_deskew_p32_l2 2 + 1 lanes, P = 32 7,171     9      +1,223.3 +34.5   +1,645.4 +23.0   0        0   0.3        0.4
-================= =================== ========= ====== ======== ======= ======== ======= ======== === ========== =========
+================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
+Unit              Size                Synthesis Layout    Macros Hold    WC setup WC hold BC setup BC hold Flow  Peak Proof
+                                      cells     cells            buffers                                   (min) (GB) (s, GB)
+================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
+ajr_lane_mgr      shipped             3,037     3,930     0      2       +195.2   +15.9   +620.4   +21.8   0.1   0.4  1, 0.2
+ajr_marker        shipped             11,585    13,766    0      138     +671.2   +13.2   +847.0   +8.7    0.4   0.4  22, 0.7
+ajr_xbar          shipped             16,133    27,561    0      143     +1,306.9 +46.5   +1,674.7 +15.7   0.6   0.7  6, 0.9
+ajr_adapt         shipped             8,828     11,483    0      0       +938.8   +17.0   +1,516.6 +18.2   0.2   0.4  6, 0.6
+ajr_frontend      shipped             34,845    41,380    0      2       +866.8   +21.0   +1,471.4 +20.2   0.5   0.7  25, 1.4
+ajr_deskew_lane   shipped             3,136     5,649     11     31      +852.1   +33.7   +934.1   +20.4   0.2   0.4  1, 0.2
+ajr_eye_hist      shipped             12,716    30,606    0      131     +1,436.7 +21.4   +1,690.5 +16.0   0.5   1.2  6, 0.8
+ajr_mlse_block    shipped             103,377   112,801   0      449     +807.6   +33.1   +1,445.8 +19.0   1.0   1.6  17, 1.9
+ajr_mlse          shipped             987,490   1,060,243 0      4,585   +420.5   +23.7   +1,244.1 +16.5   8.8   10.1 211, 15.0
+ajr_ffe           shipped             267,051   314,106   0      859     +666.1   +19.1   +1,394.2 +16.3   3.8   4.8  86, 4.0
+ajr_deskew_p32_l2 2 + 1 lanes, P = 32 2,814     5,512     9      137     +1,446.5 +34.1   +1,715.6 +17.1   0.1   0.4  1, 0.2
+================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
 
-The timing branch at P = 160 came to 944,712 cells in synthesis and
-1,108,856 after layout. Its flow took 14.0 minutes at a peak of 11.3 GB
-in the router. The first part of its proof took 600 s at a peak of
-19.1 GB and compared all 1,410 outputs, and the second took 15 s at
-3.3 GB. The branch therefore needs a machine with about 20 GB free, more
-than the whole detector. The whole detector's proof took 583 s at 15.5 GB
-for its first part and 29 s at 3.2 GB for its second, which paired all
-127,092 registers.
+The FFE synthesized alone times at -395.2 ps before repair, on paths
+from its ADC word (``in_data``) into its product registers, because a
+unit alone takes the uniform 1.0 ns input delay on every port. Layout
+repairs these paths, and the FFE meets setup by 666.1 ps at WC, but the
+figure before repair, which the shipped build's table asks of every
+unit, is not met by the FFE alone. In the shipped build its inputs come from the
+front end's registers, and the layout check does not read the figure
+before repair. The FFE's earlier row, 428,695 cells after layout from a
+netlist of the same 267,051 cells, was laid out with the minimum port
+delays from the ideal edge. We did not count its hold buffers.
+
+The rows below were not laid out on the design of 5919f2c and keep the
+figures of earlier runs, because their RTL was still changing. Clock
+recovery and the
+register block were last laid out on 778a7f5 with the present
+constraints. The other rows of this table were laid out on c9df05b (the
+frequency sharing unit and the health monitor) or on a0fd7c1 (the timing
+branch and the two reduced builds), with every minimum port delay
+counted from the ideal edge.
+
+============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
+Unit           Size           Layout    Macros WC setup WC hold BC setup BC hold Flow  Peak Laid out
+                              cells                                              (min) (GB) on
+============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
+ajr_freq_share shipped        3,633     0      +1,187.7 +51.6   +1,623.6 +3.1    0.3   0.4  c9df05b
+ajr_health     shipped        8,740     0      +432.9   +35.8   +1,276.5 +39.8   0.3   0.4  c9df05b
+ajr_cdr        shipped        11,439    0      +78.0    +17.0   +1,088.4 +21.5   0.4   0.4  778a7f5
+ajr_csr        shipped        25,824    0      +1,454.9 +29.6   +1,724.7 +16.1   0.9   0.9  778a7f5
+ajr_slicer     shipped        1,108,856 0      +278.6   +43.6   +1,254.1 +17.2   14.0  11.3 a0fd7c1
+ajr_ffe_p32    P = 32, 8 taps 40,731    0      +722.8   +54.0   +1,408.0 +48.1   0.6   0.8  a0fd7c1
+ajr_slicer_p16 P = 16, 8 taps 124,627   0      +650.3   +43.6   +1,385.1 +17.8   1.3   1.7  a0fd7c1
+============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
 
 Gate-level simulation
 ---------------------
@@ -625,12 +649,16 @@ Known limits
   at P = 160. The whole deskew buffer is laid out at the size of the
   two-lane build.
 * The one-lane top's routed netlist is proved equal to its synthesized
-  netlist, but the proof from its RTL to that netlist has not passed (see
-  "One-lane top"). Its flow left about 23 GB of databases in
+  netlist, but the proof from its RTL to that netlist has not passed. Its
+  last run searched for 2,858 s without an answer and was stopped (see
+  "One-lane top"). Its flow left about 24 GB of databases in
   ``build/pnr``, so ``make pnr`` needs that much free disk beside the
   units.
+* The first part of the one-lane top's proof checks its clears by their
+  form and not for pulses, and leaves their recovery and removal to the
+  layout's timing (section Equivalence).
 * The first part of the timing branch's proof peaks at 19.1 GB, and the
-  whole detector's at 15.5 GB, with no memory budget, so ``make pnr`` needs
+  whole detector's at 15.0 GB, with no memory budget, so ``make pnr`` needs
   about 20 GB free.
 * ``make gates`` was last run before the timing branch's pulse models and
   the lane's registered soft reset, and not on a0fd7c1. Its top-level netlist
