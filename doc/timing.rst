@@ -490,8 +490,9 @@ a DRC violation, a port without both a minimum and a maximum delay, or a
 part of the proof that did not pass. It also prints the flow's time and
 peak memory by stage, summed from the stage logs.
 
-The table gives the rows laid out on the design of 5919f2c, one ``make
-pnr-unit`` a unit on four threads, in ps after extraction, with recovery
+The table gives the rows laid out on the design of 5919f2c, and the
+timing branch on d2ce09b, whose RTL differs from it only in that branch.
+Each row is one ``make pnr-unit`` on four threads, in ps after extraction, with recovery
 and removal from ``rst_n`` counted with setup and hold. Each was checked
 by ``syn/check_layout.py``. Every row routed every net with no router DRC
 violation, gave every port both its minimum and its maximum delay and
@@ -514,27 +515,36 @@ ajr_mlse_block    shipped             103,377   112,801   0      449     +807.6 
 ajr_mlse          shipped             987,490   1,060,243 0      4,585   +420.5   +23.7   +1,244.1 +16.5   8.8   10.1 211, 15.0
 ajr_ffe           shipped             267,051   314,106   0      859     +666.1   +19.1   +1,394.2 +16.3   3.8   4.8  86, 4.0
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 2,814     5,512     9      137     +1,446.5 +34.1   +1,715.6 +17.1   0.1   0.4  1, 0.2
+ajr_slicer        shipped             499,577   571,457   0      1,198   +709.2   +19.9   +1,419.7 +15.6   4.9   8.3  88, 6.4
 ================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
 
-The FFE synthesized alone times at -395.2 ps before repair, on paths
-from its ADC word (``in_data``) into its product registers, because a
-unit alone takes the uniform 1.0 ns input delay on every port. Layout
-repairs these paths, and the FFE meets setup by 666.1 ps at WC, but the
-figure before repair, which the shipped build's table asks of every
-unit, is not met by the FFE alone. In the shipped build its inputs come from the
-front end's registers, and the layout check does not read the figure
-before repair. The FFE's earlier row, 428,695 cells after layout from a
-netlist of the same 267,051 cells, was laid out with the minimum port
-delays from the ideal edge. We did not count its hold buffers.
+The FFE synthesized alone times at -395.2 ps before repair, on paths from
+its ADC word (``in_data``) into its product registers, because a unit
+alone takes the uniform 1.0 ns input delay on every port. Layout repairs
+these paths, and the FFE meets setup by 666.1 ps at WC, but the figure
+before repair, which the shipped build's table asks of every unit, is not
+met by the FFE alone. In the shipped build its inputs come from the front
+end's registers, and the layout check does not read the figure before
+repair. The FFE's earlier row, 428,695 cells after layout from a netlist
+of the same 267,051 cells, was laid out with the minimum port delays from
+the ideal edge. We did not count its hold buffers.
+
+The timing branch of d2ce09b came to 499,577 cells and 33,889 registers
+in synthesis, which timed it at -69.2 ps before repair, and its layout
+took 8 minutes from synthesis to the end of the proof. The first part of
+its proof compared all 1,410 outputs in 88 s at 6.4 GB, and the second
+paired all 33,889 registers. The branch of a0fd7c1 (944,712 cells in
+synthesis, 1,108,856 after layout) had needed 19.1 GB for the first part.
+The whole detector's first part compared all 321 outputs in 211 s at
+15.0 GB, and its second paired all 127,092 registers in 15 s at 2.2 GB.
 
 The rows below were not laid out on the design of 5919f2c and keep the
 figures of earlier runs, because their RTL was still changing. Clock
-recovery and the
-register block were last laid out on 778a7f5 with the present
-constraints. The other rows of this table were laid out on c9df05b (the
-frequency sharing unit and the health monitor) or on a0fd7c1 (the timing
-branch and the two reduced builds), with every minimum port delay
-counted from the ideal edge.
+recovery and the register block were last laid out on 778a7f5 with the
+present constraints. The other rows of this table were laid out on c9df05b
+(the frequency sharing unit and the health monitor) or on a0fd7c1 (the two
+reduced builds), with every minimum port delay counted from the ideal
+edge.
 
 ============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
 Unit           Size           Layout    Macros WC setup WC hold BC setup BC hold Flow  Peak Laid out
@@ -544,7 +554,6 @@ ajr_freq_share shipped        3,633     0      +1,187.7 +51.6   +1,623.6 +3.1   
 ajr_health     shipped        8,740     0      +432.9   +35.8   +1,276.5 +39.8   0.3   0.4  c9df05b
 ajr_cdr        shipped        11,439    0      +78.0    +17.0   +1,088.4 +21.5   0.4   0.4  778a7f5
 ajr_csr        shipped        25,824    0      +1,454.9 +29.6   +1,724.7 +16.1   0.9   0.9  778a7f5
-ajr_slicer     shipped        1,108,856 0      +278.6   +43.6   +1,254.1 +17.2   14.0  11.3 a0fd7c1
 ajr_ffe_p32    P = 32, 8 taps 40,731    0      +722.8   +54.0   +1,408.0 +48.1   0.6   0.8  a0fd7c1
 ajr_slicer_p16 P = 16, 8 taps 124,627   0      +650.3   +43.6   +1,385.1 +17.8   1.3   1.7  a0fd7c1
 ============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
@@ -657,9 +666,10 @@ Known limits
 * The first part of the one-lane top's proof checks its clears by their
   form and not for pulses, and leaves their recovery and removal to the
   layout's timing (section Equivalence).
-* The first part of the timing branch's proof peaks at 19.1 GB, and the
-  whole detector's at 15.0 GB, with no memory budget, so ``make pnr`` needs
-  about 20 GB free.
+* The first part of the whole detector's proof peaks at 15.0 GB, with no
+  memory budget. That of the timing branch peaked at 19.1 GB on a0fd7c1
+  and at 6.4 GB on d2ce09b, so ``make pnr`` needs about 20 GB free with
+  the earlier branch.
 * ``make gates`` was last run before the timing branch's pulse models and
   the lane's registered soft reset, and not on a0fd7c1. Its top-level netlist
   runs from x in four states only through reset, random ADC words and
