@@ -516,18 +516,20 @@ ajr_mlse          shipped             987,490   1,060,243 0      4,585   +420.5 
 ajr_ffe           shipped             267,051   314,106   0      859     +666.1   +19.1   +1,394.2 +16.3   3.8   4.8  86, 4.0
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 2,814     5,512     9      137     +1,446.5 +34.1   +1,715.6 +17.1   0.1   0.4  1, 0.2
 ajr_slicer        shipped             499,577   571,457   0      1,198   +709.2   +19.9   +1,419.7 +15.6   4.9   8.3  88, 6.4
+ajr_ffe_p32       P = 32, 8 taps      34,931    39,611    0      69      +772.2   +18.5   +1,426.0 +17.6   0.4   0.8  10, 1.1
 ================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
 
-The FFE synthesized alone times at -395.2 ps before repair, on paths from
-its ADC word (``in_data``) into its product registers, because a unit
-alone takes the uniform 1.0 ns input delay on every port. Layout repairs
-these paths, and the FFE meets setup by 666.1 ps at WC, but the figure
-before repair, which the shipped build's table asks of every unit, is not
-met by the FFE alone. In the shipped build its inputs come from the front
-end's registers, and the layout check does not read the figure before
-repair. The FFE's earlier row, 428,695 cells after layout from a netlist
-of the same 267,051 cells, was laid out with the minimum port delays from
-the ideal edge. We did not count its hold buffers.
+The FFE synthesized alone times at -395.2 ps before repair (-288.1 ps at P
+= 32), on paths from its ADC word (``in_data``) into its product
+registers, because a unit alone takes the uniform 1.0 ns input delay on
+every port. Layout repairs these paths, and the FFE meets setup by 666.1
+ps at WC, but the figure before repair, which the shipped build's table
+asks of every unit, is not met by the FFE alone. In the shipped build its
+inputs come from the front end's registers, and the layout check does not
+read the figure before repair. The FFE's earlier row, 428,695 cells after
+layout from a netlist of the same 267,051 cells, was laid out with the
+minimum port delays from the ideal edge. We did not count its hold
+buffers.
 
 The timing branch of d2ce09b came to 499,577 cells and 33,889 registers
 in synthesis, which timed it at -69.2 ps before repair, and its layout
@@ -542,9 +544,9 @@ The rows below were not laid out on the design of 5919f2c and keep the
 figures of earlier runs, because their RTL was still changing. Clock
 recovery and the register block were last laid out on 778a7f5 with the
 present constraints. The other rows of this table were laid out on c9df05b
-(the frequency sharing unit and the health monitor) or on a0fd7c1 (the two
-reduced builds), with every minimum port delay counted from the ideal
-edge.
+(the frequency sharing unit and the health monitor) or on a0fd7c1 (the
+reduced timing branch), with every minimum port delay counted from the
+ideal edge.
 
 ============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
 Unit           Size           Layout    Macros WC setup WC hold BC setup BC hold Flow  Peak Laid out
@@ -554,7 +556,6 @@ ajr_freq_share shipped        3,633     0      +1,187.7 +51.6   +1,623.6 +3.1   
 ajr_health     shipped        8,740     0      +432.9   +35.8   +1,276.5 +39.8   0.3   0.4  c9df05b
 ajr_cdr        shipped        11,439    0      +78.0    +17.0   +1,088.4 +21.5   0.4   0.4  778a7f5
 ajr_csr        shipped        25,824    0      +1,454.9 +29.6   +1,724.7 +16.1   0.9   0.9  778a7f5
-ajr_ffe_p32    P = 32, 8 taps 40,731    0      +722.8   +54.0   +1,408.0 +48.1   0.6   0.8  a0fd7c1
 ajr_slicer_p16 P = 16, 8 taps 124,627   0      +650.3   +43.6   +1,385.1 +17.8   1.3   1.7  a0fd7c1
 ============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
 
