@@ -519,8 +519,8 @@ ajr_slicer        shipped             499,577   571,457   0      1,198   +709.2 
 ajr_ffe_p32       P = 32, 8 taps      34,931    39,611    0      69      +772.2   +18.5   +1,426.0 +17.6   0.4   0.8  10, 1.1
 ================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
 
-The FFE synthesized alone times at -395.2 ps before repair (-288.1 ps at P
-= 32), on paths from its ADC word (``in_data``) into its product
+The FFE synthesized alone times at -395.2 ps before repair (-288.1 ps
+at P = 32), on paths from its ADC word (``in_data``) into its product
 registers, because a unit alone takes the uniform 1.0 ns input delay on
 every port. Layout repairs these paths, and the FFE meets setup by 666.1
 ps at WC, but the figure before repair, which the shipped build's table
