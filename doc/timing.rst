@@ -333,7 +333,7 @@ changed 100 ps after the edge while the clock reached its registers about
 gates, so hold repair gave it 14,918 hold buffers against 16,133 cells in
 synthesis, and the crossbar, the eye histogram and the deskew lane needed
 a second hold repair after the clock tree because the flow's repair stops
-once it has added 20% more instances (``RSZ-0508`` in the logs). With the
+once it has added 20% more instances. With the
 reference register that limit is not reached, and the second repair is
 gone. The table gives the hold buffers that the repairs inserted in the
 five units with the most port logic, from ``make pnr`` with those units in
@@ -353,9 +353,9 @@ ajr_cdr           9,506        84            0                 11,439
 ================= ============ ============= ================= ================
 
 On the design of 5919f2c the crossbar, the eye histogram and the deskew
-lane gave the same hold buffers and slacks again, and no unit laid out on
-it logged ``RSZ-0508``, so no row needs the second repair (section
-Results).
+lane gave the same hold buffers and slacks again. No unit laid out on it
+reached the repair's limit, whose warning none of the logs holds, so no
+row needs the second repair (section Results).
 
 The whole detector's placement is not timing-driven (``GPL_TIMING_DRIVEN =
 0`` in ``syn/config.mk``, for this unit and the one-lane top). The
