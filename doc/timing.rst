@@ -500,6 +500,9 @@ peak memory by stage, summed from the stage logs.
 
 The table gives the rows laid out on the design of 5919f2c, and the
 timing branch on d2ce09b, whose RTL differs from it only in that branch.
+Clock recovery, the register block, frequency sharing and the health
+monitor were laid out on 5919f2c last, after the other rows, whose RTL
+they share.
 Each row is one ``make pnr-unit`` on four threads, in ps after extraction, with recovery
 and removal from ``rst_n`` counted with setup and hold. Each was checked
 by ``syn/check_layout.py``. Every row routed every net with no router DRC
@@ -525,6 +528,11 @@ ajr_ffe           shipped             267,051   314,106   0      859     +666.1 
 ajr_deskew_p32_l2 2 + 1 lanes, P = 32 2,814     5,512     9      137     +1,446.5 +34.1   +1,715.6 +17.1   0.1   0.4  1, 0.2
 ajr_slicer        shipped             499,577   571,457   0      1,198   +709.2   +19.9   +1,419.7 +15.6   4.9   8.3  88, 6.4
 ajr_ffe_p32       P = 32, 8 taps      34,931    39,611    0      69      +772.2   +18.5   +1,426.0 +17.6   0.4   0.8  10, 1.1
+ajr_cdr           shipped             9,506     11,439    0      0       +78.0    +17.0   +1,088.4 +21.5   0.2   0.4  5, 0.6
+ajr_csr           shipped             11,731    26,511    0      99      +1,436.0 +32.3   +1,722.9 +16.6   0.3   0.9  2, 0.6
+ajr_freq_share    shipped             2,045     3,602     0      0       +1,186.5 +65.5   +1,618.3 +19.4   0.1   0.4  0.4, 0.2
+ajr_health        shipped             7,422     8,776     0      0       +408.2   +26.1   +909.5   +21.0   0.1   0.4  6, 0.5
+ajr_slicer_p16    P = 16, 8 taps      94,061    102,568   0      52      +681.3   +25.7   +1,417.6 +14.8   0.8   1.6  29, 2.7
 ================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
 
 The FFE synthesized alone times at -395.2 ps before repair (-288.1 ps
@@ -548,24 +556,11 @@ synthesis, 1,108,856 after layout) had needed 19.1 GB for the first part.
 The whole detector's first part compared all 321 outputs in 211 s at
 15.0 GB, and its second paired all 127,092 registers in 15 s at 2.2 GB.
 
-The rows below were not laid out on the design of 5919f2c and keep the
-figures of earlier runs, because their RTL was still changing. Clock
-recovery and the register block were last laid out on 778a7f5 with the
-present constraints. The other rows of this table were laid out on c9df05b
-(the frequency sharing unit and the health monitor) or on a0fd7c1 (the
-reduced timing branch), with every minimum port delay counted from the
-ideal edge.
-
-============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
-Unit           Size           Layout    Macros WC setup WC hold BC setup BC hold Flow  Peak Laid out
-                              cells                                              (min) (GB) on
-============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
-ajr_freq_share shipped        3,633     0      +1,187.7 +51.6   +1,623.6 +3.1    0.3   0.4  c9df05b
-ajr_health     shipped        8,740     0      +432.9   +35.8   +1,276.5 +39.8   0.3   0.4  c9df05b
-ajr_cdr        shipped        11,439    0      +78.0    +17.0   +1,088.4 +21.5   0.4   0.4  778a7f5
-ajr_csr        shipped        25,824    0      +1,454.9 +29.6   +1,724.7 +16.1   0.9   0.9  778a7f5
-ajr_slicer_p16 P = 16, 8 taps 124,627   0      +650.3   +43.6   +1,385.1 +17.8   1.3   1.7  a0fd7c1
-============== ============== ========= ====== ======== ======= ======== ======= ===== ==== ========
+The reduced timing branch (``ajr_slicer_p16``) was laid out on 43ba981,
+with the timing branch of d2ce09b, after the other rows. Every row of the
+check now has a layout with the present constraints on the design as it
+stands, and none needs the second hold repair after the clock tree (no
+log holds the resizer's warning that hold buffers pass 20% of the cells).
 
 Gate-level simulation
 ---------------------
