@@ -128,19 +128,20 @@ that the jitter budget needs. The front end's own register is not in the loop.
 
 The decision stage is the longest of these at the shipped size, and a
 register inside it would add a beat to the round trip, so the stage is built
-for a short path instead. Each value feeds the threshold compares and
-level differences of three pulse models for four previous levels, and from a
-single register that net alone cost over 500 ps before repair at P = 160
-(case T18 of the design review). The values stage therefore loads every
-value into twelve registers, one for each model and previous level, and each
-position has its own copy of the thresholds and expected levels. Synthesis
-is told to keep all these copies apart, because it would otherwise join equal
-registers. Inside the stage, each path takes its two newest decisions, its
-error and the sum of its two newest costs from tables formed for every
-decision of the second oldest symbol, so a path ends in one select instead
-of a chain of four. The registered model choice selects the chosen model's
-four paths while their sums are still being compared, and only that model's
-four best-path flags arrive late at the output selects.
+for a short path instead. Every position decides with one pulse model, the
+one chosen from the fits of beats at least three cycles old, and eight
+positions also run the other two models for the fit. From a single register
+a value's net to the threshold compares and level differences cost over
+500 ps before repair at P = 160 (case T18 of the design review), so the
+values stage loads every value into a register copy of its own for each
+previous level and each model that its position runs, and once more for the
+errors against the target, and each position has its own copy of the
+chosen model's thresholds and expected levels. Synthesis is told to keep
+all these copies apart, because it would otherwise join equal registers.
+Inside the stage, each path takes its two newest decisions, its error and
+the sum of its two newest costs from tables formed for every decision of
+the second oldest symbol, so a path ends in one select instead of a chain
+of four (case T22).
 
 Unit interfaces
 ---------------
