@@ -139,9 +139,9 @@ class HandoffRig {
 
   // F must hold from each master's drop until 64 beats after the last drop
   // of a chain of drops each within 64 beats of the one before, and must
-  // move again once a new master's first transfer lands. The settled case leaves its own
-  // handoff out of that last check, since its new master's integrator holds
-  // almost nothing. Returns a note per chain.
+  // move again once a new master's first transfer lands. The settled case
+  // leaves its own handoff out of that last check, since its new master's
+  // integrator holds almost nothing. Returns a note per chain.
   std::string check_holds(bool settled, int64_t fail_at) {
     std::string summary;
     size_t i = 0;
