@@ -662,12 +662,13 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
   std::printf("wrong symbols per surviving logical lane within %lld beats of the step and of the failure:%s, worst "
               "unflagged word of a surviving lane %d of %d symbols wrong\n",
               (long long)error_window, window_text.c_str(), rig.worst_word(), cfg.p);
-  std::printf("surviving logical lanes%s: %lld erased beats (%lld from the failure on), %lld beats down on lm_status, "
+  std::printf("surviving logical lanes%s: %lld erased beats (%lld from the %s on), %lld beats down on lm_status, "
               "%lld symbol errors "
               "among %lld payload symbols checked on every lane, widest move of a surviving lane against the "
               "common phase since the step %lld codes, unflagged words of any lane from the step with a wrong "
               "symbol %lld and with more than a quarter wrong %lld, %d check failures\n",
               lanes.c_str(), (long long)erased_sum(), (long long)(erased_sum() - erased_before_fail),
+              fail_at >= 0 ? "failure" : "settling of F",
               (long long)rig.bad_cycles(), (long long)wrong, (long long)checked, (long long)rig.widest_phase(),
               (long long)rig.wrong_words(), (long long)rig.lost_words(), bench.errors());
 }
