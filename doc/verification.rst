@@ -1113,6 +1113,24 @@ Cover point                                Counted when
 ``lane at deskew delay DMIN``,             A read of a lane's ``DESKEW`` gives
 ``lane at deskew delay DESKEW_DEPTH - 1``  DMIN or DESKEW_DEPTH - 1 while the lane
                                            is aligned on ``lm_status``
+``threshold tie``                          In the timing-branch testbench, a
+                                           decision of the deciding model's best
+                                           pass has a value exactly on a threshold
+``pass tie``                               Two passes of the deciding model have
+                                           the same summed error and different
+                                           decisions
+``saturated shifted level``                The best pass of the early or late
+                                           model decides with a shifted level that
+                                           saturated
+``choice tie``                             The early and late averages are equal
+                                           and both below their limits, so the
+                                           early model is chosen
+``early beaten on average``                The early model's beat and average are
+                                           below zero but the late average is
+                                           lower
+``late by bias``                           The late model is chosen only because
+                                           of its bias (its average or its beat is
+                                           not below zero)
 ========================================== =======================================
 
 The phase-step points leave out a lane that does not track, because such a

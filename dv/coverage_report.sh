@@ -162,7 +162,13 @@ done >"$out/cover_points.tsv"
     "bank swap at a marker word" \
     "bank swap on a marker beat" \
     "lane at deskew delay DMIN" \
-    "lane at deskew delay DESKEW_DEPTH - 1"
+    "lane at deskew delay DESKEW_DEPTH - 1" \
+    "threshold tie" \
+    "pass tie" \
+    "saturated shifted level" \
+    "choice tie" \
+    "early beaten on average" \
+    "late by bias"
   for lane in 0 1 2; do
     printf '%s\t\n' "marker read, lane $lane aligned" "marker read, lane $lane not aligned"
   done
