@@ -468,6 +468,35 @@ bool settle_lanes(Bench<Dut>& bench, int64_t quiet, int64_t max_beats) {
       max_beats);
 }
 
+// Bring-up of the step tests: link up at 26 dB, the test's SNR, a master
+// on a payload lane and every lane settled. Returns the master, or -1 after
+// a failure.
+template <class Dut>
+int bring_up_for_step(Bench<Dut>& bench, const TestArgs& args, int64_t link_beats,
+                      uint32_t& map) {
+  const BuildConfig& cfg = bench.cfg();
+  bench.channel().set_snr(26.0);
+  if (!link_up(bench, link_beats)) return -1;
+  bench.set_strict(args.snr_db >= 25.0);
+  bench.channel().set_snr(args.snr_db);
+  bench.run(2000);
+  int master = master_lane(bench.read(reg::MASTER_STATUS));
+  map = bench.read(reg::MAP_ACTIVE);
+  if (master < 0) {
+    bench.fail("no CDR master elected with the link up");
+    return -1;
+  }
+  if (mapped_logical(map, cfg.lanes, master) < 0) {
+    master = move_master_off_spare(bench, master, map);
+    if (master < 0) return -1;
+  }
+  if (!settle_lanes(bench, 2000, 6 * int64_t(cfg.marker_period))) {
+    bench.fail("lanes not all locked and unerased for 2,000 beats before the step");
+    return -1;
+  }
+  return master;
+}
+
 // The CDR master loses its signal at one point of a frequency step of the
 // partner: in the step's first beat, once F has made half its way, or once F
 // has settled. In the fourth case the master falls in the step's first beat
@@ -489,25 +518,9 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
     return;
   }
 
-  bench.channel().set_snr(26.0);
-  if (!link_up(bench, 30000)) return;
-  bench.set_strict(args.snr_db >= 25.0);
-  bench.channel().set_snr(args.snr_db);
-  bench.run(2000);
-  int master = master_lane(bench.read(reg::MASTER_STATUS));
-  uint32_t map = bench.read(reg::MAP_ACTIVE);
-  if (master < 0) {
-    bench.fail("no CDR master elected with the link up");
-    return;
-  }
-  if (mapped_logical(map, cfg.lanes, master) < 0) {
-    master = move_master_off_spare(bench, master, map);
-    if (master < 0) return;
-  }
-  if (!settle_lanes(bench, 2000, 6 * int64_t(cfg.marker_period))) {
-    bench.fail("lanes not all locked and unerased for 2,000 beats before the step");
-    return;
-  }
+  uint32_t map = 0;
+  int master = bring_up_for_step(bench, args, 30000, map);
+  if (master < 0) return;
 
   // The lane that takes over and falls in turn: the spare in the 2 + 1 build,
   // where no other payload lane would be left, else the highest other payload lane
@@ -688,25 +701,9 @@ void test_phase_step_others(Bench<Dut>& bench, const TestArgs& args) {
     return;
   }
 
-  bench.channel().set_snr(26.0);
-  if (!link_up(bench, 60000)) return;
-  bench.set_strict(args.snr_db >= 25.0);
-  bench.channel().set_snr(args.snr_db);
-  bench.run(2000);
-  int master = master_lane(bench.read(reg::MASTER_STATUS));
-  uint32_t map = bench.read(reg::MAP_ACTIVE);
-  if (master < 0) {
-    bench.fail("no CDR master elected with the link up");
-    return;
-  }
-  if (mapped_logical(map, cfg.lanes, master) < 0) {
-    master = move_master_off_spare(bench, master, map);
-    if (master < 0) return;
-  }
-  if (!settle_lanes(bench, 2000, 6 * int64_t(cfg.marker_period))) {
-    bench.fail("lanes not all locked and unerased for 2,000 beats before the step");
-    return;
-  }
+  uint32_t map = 0;
+  int master = bring_up_for_step(bench, args, 60000, map);
+  if (master < 0) return;
 
   // Stepped lane
   int logical = mapped_logical(map, cfg.lanes, master);
