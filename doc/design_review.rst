@@ -255,8 +255,8 @@ so.
        the lane keeps its lock for four periods.
      - High
      - A locked lane keeps watching the search results of every other
-       position. A stray sync word erases the beat holding it and the
-       beats before and after, and a stray header with a good CRC drops
+       position. A stray sync word erases three consecutive aligned beats
+       that cover its whole block, and a stray header with a good CRC drops
        the lock at once, after which that marker starts the new hunt. The
        expected marker's own block is not watched while that marker is
        present, since a CRC of 0xF9 followed by the fill reads as a sync

@@ -275,8 +275,11 @@ an expected ID, after which only markers with that ID count as good.
 
 A locked lane keeps searching every other symbol offset and beat. A sync word
 on outer levels found anywhere but at the locked position clears the good tag
-of the beat that holds the start of that header and of the beats just before
-and after it, so no marker beat leaves as payload. When that header also has
+of the beat that holds the start of that header, of the beat after it, and of
+the beat before it if the header starts at or after the lane's locked offset
+within the detector's beat (which begins NUM_PRE + MLSE_OVERLAP symbols ahead
+of its ADC word), else of the second beat after it, so no marker beat leaves
+as payload. When that header also has
 a good CRC, the lane drops lock at once and hunts again, starting from that
 marker. A partner restart, or a slip whose next marker arrives intact, is
 therefore seen as that marker passes the lane. While the sync word is present
