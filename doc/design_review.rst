@@ -192,8 +192,8 @@ so.
        lanes without limit.
      - High
      - The common step, which moves ``ref_pi_code`` and every lane that is
-       not tracking, is the master's total step, so the common phase follows
-       the live lanes without drift.
+       not tracking, is the total step that the master took two beats
+       earlier, so the common phase follows the live lanes without drift.
      - ``freq_share`` (common step is the master's step).
        ``top_dark_spare`` and ``_minus`` fail (phase walk and sparse errors): open
    * - S2

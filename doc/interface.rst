@@ -762,14 +762,16 @@ value at every edge up to the one that ends cycle 10,063, and takes the new
 master's first transfer at the edge that ends cycle 10,064.
 
 The common step, which moves ``ref_pi_code`` and every lane that is not
-tracking, is the master's total step in every beat in which the master is
-healthy and tracking. In any other beat it is the total step of the
-lowest-numbered tracking lane whose phase watch is armed (the lane has taken
-a good marker while tracking with CDR lock, and has kept the lock with no
-phase alarm since, see "Bonded output"), or of the lowest-numbered tracking
-lane while no watch is armed, and F only when no lane tracks. A lane that
-has no CDR lock or has not yet found its markers is thus never the reference
-for a watch that compares. This holds whether F is valid or not. F lacks
+tracking, is the total step that the master took two beats earlier, in every
+beat in which the master was healthy and tracking. In any other beat it is
+the total step that the lowest-numbered tracking lane whose phase watch is
+armed took two beats earlier (the lane has taken a good marker while
+tracking with CDR lock, and has kept the lock with no phase alarm since, see
+"Bonded output"), or that of the lowest-numbered tracking lane while no
+watch is armed, and F as it was two beats earlier only when no lane tracks.
+A lane that has no CDR lock or has not yet found its markers is thus never
+the reference for a watch that compares. This holds whether F is valid or
+not. F lacks
 whatever part of a frequency step the lanes' integrators hold and no
 transfer has yet moved, so a common phase run on F after the last master
 dropped out would leave every lane behind by up to the whole step per beat.

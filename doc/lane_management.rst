@@ -521,8 +521,8 @@ What the watch measures and what it does not:
   an alarm on every other tracking lane and is caught on the master itself
   only if its eye closes. While there is no master (no healthy lane, which
   only happens before the first CDR lock or when every lane is down), the
-  common step is F, or before F is valid the step of the lowest-numbered
-  armed lane ("Common step and reference phase"). That lane watches itself
+  common step is the step of the lowest-numbered armed lane, whether F is
+  valid or not ("Common step and reference phase"). That lane watches itself
   as a master does, and every other armed lane is compared with a lane that
   has found its markers too. Only while no watch is armed does the common
   phase follow a lane that may still be pulling in, and then no watch
