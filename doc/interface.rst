@@ -36,7 +36,9 @@ DESKEW_DEPTH     256     Deskew buffer depth per lane, in beats.
 
 The window half-width is W = SKEW_BEATS + SKEW_MARGIN = 72 beats. Small
 builds are made with ``ajr_pkg::ajr_cfg_small(num_lanes, p, num_taps)``,
-which keeps every other field.
+which sets NUM_PRE to 3 from 12 taps and to 2 below, and K to 32 at P of 128
+or more (a multiple of 32), 16 at P of 64 or more and P/4 below, and keeps
+every other field.
 
 Ports
 -----
