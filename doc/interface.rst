@@ -572,7 +572,7 @@ state was low 9 to 12 beats after that word, inside the 59.
 The closed-eye check compares the lane with its own average, so its
 false-alarm behaviour does not depend on the SNR. In normal traffic on the
 reference channel, from 17.5 to 26 dB (the detector's operating point, SER
-1e-4, is at 17.7 dB for the floating-point model and about 19.5 dB for the
+1e-4, is at 19.45 dB for the floating-point model and about 19.5 dB for the
 P = 32 build) and with ±200 ppm and 0.2 UIpp of 2 MHz jitter, the ratio has
 stayed at or below 3.75 times the average over about 4·10^6 lane-beats,
 against the default threshold of 5, and no false alarm has been seen. A

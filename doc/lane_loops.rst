@@ -60,7 +60,7 @@ The taps move against the gradient and the levels with it, in units of
 
 Saturation keeps the visible value within -128 and +127. The shift s is
 ``LMS_SHIFT``, plus two in the TRACK state of the training sequence.
-For example, with the default s = 8 and K = 16 a tap moves at most 1/16 of
+For example, with s = 8 and K = 16 a tap moves at most 1/16 of
 its LSB per beat.
 
 The settings of the sequencer (``LMS_EN``, ``LEVEL_EN``, ``LMS_SHIFT``,
