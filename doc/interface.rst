@@ -606,7 +606,8 @@ reason in ``LANES_ACTIVE.RESULT`` and ``IRQ_COMMIT_ERR``, when:
    NUM_PHYS other than 0xF (no lane),
 2. two such entries name the same physical lane,
 3. an entry names a lane reserved by an outstanding repair or held after a
-   timeout, or changes the entry of the logical lane under repair,
+   timeout that it did not already hold, or changes the entry of the logical
+   lane under repair,
 4. two physical lanes of the new map are marker-locked with the same ID,
 5. the lane count is zero or above NUM_LANES.
 
@@ -646,7 +647,8 @@ recovers with its own ID. ``REPAIR_TIMEOUT`` beats after the request without
 completion the reservation ends with ``IRQ_REPAIR_TIMEOUT``. Because the link
 manager may still act on a request that timed out, both lanes of that repair
 are then held: they stay failed, no new request is raised and a commit that
-names either of them is rejected with RESULT 3, until software writes
+maps either of them to an entry that did not already hold it is rejected
+with RESULT 3, until software writes
 ``REPAIR_RELEASE``. A released lane stays failed until its restarted hunt has
 dropped the old lock.
 
@@ -904,7 +906,8 @@ Offset Name            Type Reset       Fields
                                         [5] F valid
 0x038  REPAIR_STATUS   RO   0x0         [0] outstanding, [1] pending,
                                         [6:4] logical, [11:8] failed,
-                                        [15:12] spare
+                                        [15:12] spare lane of the last
+                                        request raised
 0x03C  REPAIR_TIMEOUT  RW   0x4000      [15:0] beats
 0x040  HEALTH_MSE      RW   0x0400      [15:0] MSE threshold
 0x044  HEALTH_CFG      RW   0x14040408  [3:0] MSE window log2 (beats),
@@ -944,7 +947,9 @@ Offset Name            Type Reset       Fields
 
 The identity map sends logical lane l to physical lane l for every l below
 NUM_LANES and holds 0xF in the other fields (0x76543210 in the shipped build),
-so physical lane NUM_LANES starts as the spare. The RESULT codes are 0 accepted, 1 not one-to-one, 2 missing lane, 3 reserved
+so physical lane NUM_LANES starts as the spare. Fields at or above NUM_LANES
+store what is written, take no part in a commit, and read 0xF in MAP_ACTIVE.
+The RESULT codes are 0 accepted, 1 not one-to-one, 2 missing lane, 3 reserved
 lane, 4 duplicate marker ID, 5 bad lane count.
 
 Interrupt causes, by bit of ``IRQ_STATUS`` and ``IRQ_ENABLE``: 0 commit done,
