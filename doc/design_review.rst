@@ -1159,7 +1159,7 @@ so.
      - Medium
      - The monitor counts the cycles in quality hold with CDR lock and
        fails the lane in the cycle after the one that takes the count to
-       ``QUALITY_LIMIT`` (0x068, 12,288 by default, zero turns it off),
+       or past ``QUALITY_LIMIT`` (0x068, 12,288 by default, zero turns it off),
        with ``LANE_STATUS.QUALITY_TIMEOUT`` beside ``FAILED``. The count
        clears only after the lane has been good from one good marker at
        its locked position to the next, so a lane that falls back into the

@@ -471,8 +471,8 @@ lane's soft reset, and when the lane has been good from one good marker at
 its locked position to the next, both marker beats included (it clears in
 the cycle that writes the second). It is not cleared when the hold ends or
 when the lane fails or recovers. In the cycle after the hold cycle with
-``CDR_LOCK`` that takes the count to ``QUALITY_LIMIT``, the lane is declared
-failed, as by the health monitor's other causes (interrupt 6,
+``CDR_LOCK`` that takes the count to or past ``QUALITY_LIMIT``, the lane is
+declared failed, as by the health monitor's other causes (interrupt 6,
 ``LANE_STATUS.FAILED``), and ``LANE_STATUS.QUALITY_TIMEOUT`` rises with the
 failure. For example, a lane whose count is zero and whose hold starts in
 cycle n with ``CDR_LOCK`` set throughout is failed from cycle n +

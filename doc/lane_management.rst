@@ -111,7 +111,7 @@ of the causes above fails it, and a lane whose signal has degraded for good
 would stay erased without a repair. The monitor counts the cycles in quality
 hold with ``cdr_lock`` high, saturating at 65,535, and declares the lane
 failed, with ``failed_event``, in the cycle after the hold cycle that takes
-the count to ``quality_limit``. ``quality_timeout`` rises with that failure,
+the count to or past ``quality_limit``. ``quality_timeout`` rises with that failure,
 and clears on recovery, ``rst_n`` and the soft reset, as ``acq_failed``
 does. The limit fails an up lane and an acquiring one (a lane that never
 left the hold has never passed a healthy window), mapped or not.
