@@ -971,11 +971,12 @@ Offset Name            Type Reset       Fields
                                         [2] marker lock, [3] aligned (only while
                                         marker-locked), [4] failed,
                                         [5] master, [6] good, [7] skew error,
-                                        [8] reserved, [11:9] training state,
-                                        [15:12] marker ID, [16] phase alarm,
-                                        [17] quality alarm, [18] acquisition
-                                        timeout, [19] quality timeout
-                                        (see below)
+                                        [8] reserved, [11:9] training state
+                                        (0 IDLE, 1 AGC, 2 TIMING, 3 ADAPT,
+                                        4 TRACK), [15:12] marker ID,
+                                        [16] phase alarm, [17] quality alarm,
+                                        [18] acquisition timeout,
+                                        [19] quality timeout (see below)
 0x008  FE_OFFSET       RW   0x0         [7:0] signed offset, ADC units
 0x00C  FE_TRIM         RW   0x80        [7:0] gain trim, 128 = 1.0
 0x010  AGC_CFG         RW   0x00000423  [7:0] mean-absolute target,
@@ -992,6 +993,7 @@ Offset Name            Type Reset       Fields
 0x030  ACTIVE_ALPHA    RO   0x9A        As SHADOW_ALPHA, active bank
 0x034  ACTIVE_LEVELS   RO   0x3010F0D0  As SHADOW_LEVELS, active bank
 0x038  ADAPT_CFG       RW   0x0100000B  [3:0] LMS shift, [31:16] SWAP_INTERVAL
+                                        (see below)
 0x040  SHADOW_TAP[i]   RW   main 0x40   [7:0] signed tap i at 0x040 + 4i,
                                         i < NUM_TAPS, 64 = 1.0
 0x080  ACTIVE_TAP[i]   RO   main 0x40   Tap i of the active bank at 0x080 + 4i
@@ -999,7 +1001,10 @@ Offset Name            Type Reset       Fields
 0x0C4  CNT_CRC_ERR     RO   0x0         [15:0]
 0x0C8  CNT_LOCK_LOSS   RO   0x0         [15:0]
 0x0CC  CNT_ALIGN_ERR   RO   0x0         [15:0]
-0x0D0  CNT_ERASED      RO   0x0         [15:0] erased beats of this lane
+0x0D0  CNT_ERASED      RO   0x0         [15:0] valid output beats in which
+                                        a logical lane below the active
+                                        count that is mapped to this lane
+                                        is erased
 0x0D4  CNT_REPAIRS     RO   0x0         [15:0]
 0x0D8  CNT_CTRL        WO   0x0         [0] clear this lane's counters
 0x0E0  MSE             RO   0x0         [15:0] mean squared slicer error
@@ -1047,3 +1052,12 @@ detector gain of about 100 per UI per position, which both test channels
 have. For a channel with r times that gain, software sets KP = 4 +
 round(log2 r) and KI = KP + 6 (chapter "Lane adaptation and clock recovery",
 section "Loop gain and margin").
+
+Adaptation is specified to converge with ``ADAPT_CFG`` at its reset values,
+an LMS shift of 11 (13 in TRACK) and a ``SWAP_INTERVAL`` of 256, from a bank
+that software has loaded with the channel's least-squares taps. That is how
+the top-level tests and ``timing_lms_long`` (make test-long) run it. Other
+values are free: the LMS and the swaps follow the same rules, but
+convergence is not specified. A soft reset keeps the banks and the shadow,
+so a diverged bank is restored only by a software bank load (or by
+``rst_n``).
