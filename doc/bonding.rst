@@ -243,8 +243,10 @@ Build limits
 
 MARKER_PERIOD and DESKEW_DEPTH must be powers of two, DESKEW_DEPTH + 2 must be
 below MARKER_PERIOD, and DESKEW_DEPTH must hold 2W + DMIN + 1 beats.
-Elaboration stops with an error otherwise. The tests use MARKER_PERIOD = 512
-at P = 32 to keep them short, and the full 4,096 at P = 160.
+Elaboration stops with an error otherwise. The deskew unit test and the
+path testbench use MARKER_PERIOD = 512 at P = 32 to keep them short, and the
+path testbench the full 4,096 at P = 160. The marker unit test uses 64 at
+P = 32, and 256 or 4,096 at P = 160.
 
 Crossbar
 --------

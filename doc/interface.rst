@@ -839,7 +839,11 @@ at which the write that sets ``SW_OWN`` completes, but one may happen at the
 edge before it. When only condition 2 is not met the commit waits with
 ``SWAP_PENDING`` set, and the swap takes place at the edge exactly G edges
 after the previous swap, so it takes effect on the word that ``adc_data``
-carries at that edge. With ``SW_OWN`` clear the edge is not fixed: an LMS
+carries at that edge. Condition 1 alone never delays a commit whose
+``SW_OWN`` was set by an earlier write: with the previous swap at least G
+edges before, the swap takes place at the edge at which the write completes.
+With ``SW_OWN`` clear, or set by the commit's own write, the edge is not
+fixed: an LMS
 level step in the cycle before the commit delays the swap by up to two
 cycles while the expected levels are recomputed, and an LMS swap can make
 the commit wait for the guard. A soft reset does not hold swaps off.
