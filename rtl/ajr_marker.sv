@@ -198,10 +198,10 @@ module ajr_marker #(
     end
   end
 
-  // The beat before, the beat holding the marker start and the beat after
-  // can all carry marker symbols, so none of the three leaves as payload. A
-  // full header (sync and CRC) also drops the lock, and the search hit of
-  // the same marker then starts the new hunt.
+  // Three aligned beats around the search hit cover every symbol of the
+  // stray block, so none of them leaves as payload. A full header (sync
+  // and CRC) also drops the lock, and the search hit of the same marker
+  // then starts the new hunt.
   assign stray_sync   = (state == ST_LOCKED) && |(sync_found & ~expected_here);
   assign stray_framed = (state == ST_LOCKED) && |(framed_found & ~expected_here);
 

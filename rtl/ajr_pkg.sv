@@ -34,8 +34,8 @@ package ajr_pkg;
       DESKEW_DEPTH: 256
   };
 
-  // Small builds keep every timing figure of the default and change only
-  // the lane count, the beat width and the tap count.
+  // Small builds keep every timing figure of the default and set the lane
+  // count, beat width and taps, with NUM_PRE and K derived from them.
   function automatic ajr_cfg_t ajr_cfg_small(int unsigned num_lanes, int unsigned p,
                                              int unsigned num_taps);
     ajr_cfg_t cfg;
