@@ -212,12 +212,18 @@ The lane's phase watch and closed-eye detector, where they fire, lower its
 good state and restart its hunt before any of this.
 
 The group goes down (``group_down``) when ``bond_en`` clears or when no lane
-of the mask has been aligned for 2 x MARKER_PERIOD beats. All lanes leave
-alignment silently and the group forms anew from the next good marker of a
-lane of the mask. A repair therefore never needs another healthy lane. When
-every mapped lane has failed, the spare of the accepted repair joins the
-group that is still up if its delay fits, and otherwise forms a group of its
-own once the old one has gone down.
+of the mask has been aligned for 2 x MARKER_PERIOD beats and none is
+pending. The idle count stays at that limit while a lane of the mask is
+pending. Such a lane is checked at the next group marker read, at most
+DESKEW_DEPTH + 2 beats later, because it joined inside the window. If it
+aligns there the group stays up, and if it is dropped the group goes down
+in the next beat. A lane that keeps joining with a wrong count thus holds
+the group for no more than that one read. All lanes leave alignment
+silently and the group forms anew from the next good marker of a lane of
+the mask. A repair therefore never needs another healthy lane. When every
+mapped lane has failed, the spare of the accepted repair joins the group
+that is still up if its delay fits, and otherwise forms a group of its own
+once the old one has gone down.
 
 ``lane_reset`` clears that lane's alignment and skew error. It counts as an
 alignment drop only when it coincides with a group marker read, as the
@@ -285,7 +291,12 @@ just outside it, gives one lane a damaged marker once and then twice in a
 row, resets a lane, stops the mapped lanes until the group goes down, re-forms
 it, clears ``bond_en``, and lets a lane that only the group mask names form
 the next group alone. Every aligned read is checked against the beat written
-D + 2 beats earlier.
+D + 2 beats earlier. Its second case loses the group's last aligned lane
+while a lane of the mask is pending for the read at or after the idle limit,
+three times: a one-lane group whose lane loses its input and drops at a read
+so that the limit falls on the spare's first read, a reset lane whose limit
+falls 50 beats before that read, and a pending lane with a wrong count,
+after whose failed read the group must go down in the next beat.
 
 The path testbench (``dv/bond``) connects nine marker units, the deskew and
 the crossbar. A partner model sends PRBS31 payload and markers on every
@@ -306,6 +317,8 @@ marker_p160_offset0            P = 160, MARKER_PERIOD = 256, offset 0, so
                                that header and fill read from a shifted
                                offset fall in the marker's own window
 deskew_window                  Deskew unit test above
+deskew_spare_at_limit          Its second case, a pending lane of the mask
+                               at the idle limit
 bond_skew_64_late              Founding lane first, last lane exactly 64
                                beats later, marker at offset 0
 bond_skew_64_late_last_offset  The same with the marker at offset P - 1

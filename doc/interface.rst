@@ -334,11 +334,15 @@ by the group's marker read after a second damaged marker.
 
 The group is taken down, and ``m_axis_tvalid`` goes low, when ``BOND_EN`` is
 cleared, or when no group lane has been aligned for two marker periods
-(8,192 beats), which is what a partner restart produces. ``IRQ_GROUP_DOWN``
-reports it. The group then forms anew from the next good marker of a group
-lane as above, with a new φR and a new expected count. The group thus forms
-from whatever group lanes are aligned, and a repair never needs another
-healthy lane to align. For example, in a 2 + 1 build in which both mapped
+(8,192 beats) and no group lane has joined since the last marker read, which
+is what a partner restart produces. A group lane that has joined since the
+last read when the two periods are up holds the group until the next marker
+read. If it aligns there the group stays up, and if it fails the check the
+group is taken down in the beat after that read. ``IRQ_GROUP_DOWN``
+reports the take-down. The group then forms anew from the next good marker
+of a group lane as above, with a new φR and a new expected count. The group
+thus forms from whatever group lanes are aligned, and a repair never needs
+another healthy lane to align. For example, in a 2 + 1 build in which both mapped
 lanes have failed, the spare of the accepted repair joins the group that is
 still up if its delay is in range. Otherwise the group is taken down two
 marker periods after its last aligned group lane, and the spare forms a new

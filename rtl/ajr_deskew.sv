@@ -77,6 +77,9 @@ module ajr_deskew #(
   logic read_load;
   logic take_down;
   logic any_group_lane_aligned;
+  logic any_group_lane_pending;
+  logic idle_expired;
+  logic [NUM_PHYS-1:0] pending;
 
   // Common write count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,10 +129,16 @@ module ajr_deskew #(
 
   assign join_delay = group_up ? DELAY_W'(join_distance) : DELAY_W'(FORM_DELAY);
 
-  // Marker reads and take-down
+  // Marker reads and take-down. A lane of the mask that is pending when the
+  // idle count reaches its limit holds the group, because it is checked at
+  // the next marker read, at most DESKEW_DEPTH + 2 beats later. The group
+  // stays up if it aligns there and goes down in the next beat if it fails.
   assign read_load = group_up && (write_count == phase_ref + CHECK_LAG);
   assign any_group_lane_aligned = |(aligned & group_lanes);
-  assign take_down = group_up && (!bond_en || (idle_count == IDLE_W'(IDLE_LIMIT - 1)));
+  assign any_group_lane_pending = |(pending & group_lanes);
+  assign idle_expired = idle_count == IDLE_W'(IDLE_LIMIT - 1);
+  assign take_down = group_up && (!bond_en ||
+      (idle_expired && !any_group_lane_aligned && !any_group_lane_pending));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +156,11 @@ module ajr_deskew #(
       end else if (form) begin
         group_up <= 1'b1;
       end else if (group_up) begin
-        idle_count <= any_group_lane_aligned ? '0 : idle_count + IDLE_W'(1);
+        if (any_group_lane_aligned) begin
+          idle_count <= '0;
+        end else if (!idle_expired) begin
+          idle_count <= idle_count + IDLE_W'(1);
+        end
       end
     end
   end
@@ -205,6 +218,7 @@ module ajr_deskew #(
         .rd_good       (rd_good[p]),
         .marker_ready  (marker_ready[p]),
         .aligned       (aligned[p]),
+        .pending       (pending[p]),
         .skew_error    (skew_error[p]),
         .delay         (delay[p]),
         .align_drop    (align_drop[p]),
@@ -245,6 +259,9 @@ module ajr_deskew #(
 
   idle_count_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !group_up |-> idle_count == '0);
+
+  idle_count_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_count <= IDLE_W'(IDLE_LIMIT - 1));
 
   one_first_founder :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

@@ -44,6 +44,7 @@ module ajr_deskew_lane #(
     // State and events
     output logic               marker_ready,
     output logic               aligned,
+    output logic               pending,
     output logic               skew_error,
     output logic [DELAY_W-1:0] delay,
     output logic               align_drop,
@@ -269,6 +270,7 @@ module ajr_deskew_lane #(
   end
 
   assign aligned = (state == ST_ALIGNED);
+  assign pending = (state == ST_PENDING);
 
 `ifndef SYNTHESIS
   // Reference copy of the last two buffer depths of writes: an aligned lane

@@ -2,7 +2,9 @@
 // (both ends, odd and even), skew errors, marker checks with damaged markers,
 // lane reset, group take-down, re-forming, and forming from a lane that only
 // the group mask names, with every aligned read checked against the beat
-// written at the read time minus the lane's delay.
+// written at the read time minus the lane's delay. With +spare_at_limit it
+// runs the take-down cases of a group whose last aligned lane is lost while
+// a spare is pending instead.
 module tb_deskew #(
     parameter int unsigned P_SYMBOLS = 32,
     parameter int unsigned PERIOD = 512
@@ -117,6 +119,9 @@ module tb_deskew #(
   int stable_since[NUM_PHYS];
   int lane_drops[NUM_PHYS];
   bit written_marker[NUM_PHYS][int];
+  int dark_from[NUM_PHYS];
+  int seq_offset[NUM_PHYS];
+  int founder = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -165,7 +170,7 @@ module tb_deskew #(
     if (marker_beat != (modp(count() - phase_ref) == READ_LATENCY))
       fail("marker beat off the read phase");
     for (int p = 0; p < NUM_PHYS; p++) begin
-      if (!markers_on[p] || cycle - stable_since[p] < 3 * SPAN) continue;
+      if (!markers_on[p] || cycle >= dark_from[p] || cycle - stable_since[p] < 3 * SPAN) continue;
       d = join_delay(p);
       if (in_window(d)) begin
         if (!aligned[p]) fail($sformatf("lane %0d not aligned at delay %0d", p, d));
@@ -180,7 +185,7 @@ module tb_deskew #(
       t = cycle - int'(delay[p]) - READ_LATENCY;
       if (rd_data[p] != pattern(p, t)) fail($sformatf("lane %0d read the wrong beat", p));
       if (rd_marker[p] != written_marker[p].exists(t)) fail($sformatf("lane %0d marker tag", p));
-      if (!rd_good[p]) fail($sformatf("lane %0d good tag", p));
+      if (rd_good[p] != (t < dark_from[p])) fail($sformatf("lane %0d good tag", p));
       reads_checked++;
     end
   endfunction
@@ -196,7 +201,24 @@ module tb_deskew #(
     return p == 1 && (cycle / SPAN == 30 || cycle / SPAN == 34 || cycle / SPAN == 35);
   endfunction
 
-  initial begin
+  // Writes for this cycle. A dark lane has lost its valid input.
+  function automatic void write_lanes();
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      wr_valid[p] = cycle < dark_from[p];
+      wr_good[p] = cycle < dark_from[p];
+      wr_data[p] = pattern(p, cycle);
+      wr_marker[p] = wr_valid[p] && markers_on[p] && modp(count()) == marker_phase[p];
+      wr_marker_good[p] = wr_marker[p] && !damaged(p);
+      if (wr_marker[p]) written_marker[p][cycle] = 1;
+      if (wr_marker_good[p] && group_lanes[p] && !lane_reset[p] && !group_up) founder = p;
+
+      // The count of the group read that this marker lands on
+      wr_seq[p] = 8'(7 + seq_offset[p] +
+                     (count() + ((phase_ref < 0) ? FORM_DELAY : join_delay(p))) / SPAN);
+    end
+  endfunction
+
+  task automatic run_window();
     marker_phase[0] = 100;
     marker_phase[1] = 0;
     marker_phase[2] = 0;
@@ -289,24 +311,116 @@ module tb_deskew #(
         end
       end
 
-      // Writes for this cycle
-      for (int p = 0; p < NUM_PHYS; p++) begin
-        wr_valid[p]  = 1'b1;
-        wr_good[p]   = 1'b1;
-        wr_data[p]   = pattern(p, cycle);
-        wr_marker[p] = markers_on[p] && modp(count()) == marker_phase[p];
-        wr_marker_good[p] = wr_marker[p] && !damaged(p);
-        if (wr_marker[p]) written_marker[p][cycle] = 1;
-
-        // The count of the group read that this marker lands on
-        wr_seq[p] = 8'(7 + (count() + ((phase_ref < 0) ? FORM_DELAY : join_delay(p))) / SPAN);
-      end
+      write_lanes();
     end
 
     if (groups_formed != 3) fail($sformatf("%0d groups formed, expected 3", groups_formed));
     if (skews < 2) fail("skew errors not reported");
     if (drops < 5) fail("alignment drops not reported");
     if (reads_checked < CYCLES) fail($sformatf("only %0d reads checked", reads_checked));
+  endtask
+
+  // The group's last aligned lane is lost while a lane of the mask is
+  // pending for the next marker read. Each episode starts from one aligned
+  // lane with the group at read phase 188 and reads in cycles 189 mod SPAN.
+  task automatic run_spare_at_limit();
+    int read_drop = -1;
+    int down_at = -1;
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      marker_phase[p] = 100;
+      markers_on[p]   = (p == 0);
+      stable_since[p] = 0;
+      lane_drops[p]   = 0;
+    end
+    group_lanes = 4'b0001;
+    repeat (3) @(negedge clk);
+    rst_n   = 1'b1;
+    bond_en = 1'b1;
+
+    for (cycle = 0; cycle < 19 * SPAN; cycle++) begin
+      @(negedge clk);
+      check();
+      if (phase_ref < 0 && group_up) begin
+        phase_ref = modp(marker_phase[founder] + FORM_DELAY);
+        groups_formed++;
+        for (int p = 0; p < NUM_PHYS; p++) stable_since[p] = cycle;
+      end
+
+      // One-lane build: lane 0 loses its input 200 beats before its marker
+      // of period 4 and drops at that read, so the idle limit falls on the
+      // read of period 6. The spare is accepted 10 beats after the lost
+      // marker and writes its first marker in period 6 at delay 40.
+      if (cycle == 4 * SPAN + 100 - 200) dark_from[0] = cycle;
+      if (cycle == 4 * SPAN + 110) group_lanes[3] = 1'b1;
+      if (cycle == 5 * SPAN && lane_drops[0] != 1) fail("lane 0 not dropped at its lost marker");
+      if (cycle == 5 * SPAN + 300) begin
+        marker_phase[3] = modp(phase_ref - 40);
+        markers_on[3]   = 1;
+        stable_since[3] = cycle;
+      end
+      if (cycle == 6 * SPAN + 191 && !(group_up && aligned[3]))
+        fail("spare not aligned at the read where the idle limit falls");
+
+      // The spare, now the only aligned lane, is reset 50 beats before the
+      // read of period 8, so the limit falls 50 beats before the read of
+      // period 10. Lane 1 joins the mask and writes its first marker in
+      // period 10 at delay 88, pending at the limit.
+      if (cycle == 8 * SPAN + 139) begin
+        if (!aligned[3]) fail("spare not aligned before its reset");
+        lane_reset[3] = 1;
+        markers_on[3] = 0;
+      end
+      if (cycle == 9 * SPAN) group_lanes[1] = 1'b1;
+      if (cycle == 9 * SPAN + 300) begin
+        marker_phase[1] = modp(phase_ref - 88);
+        markers_on[1]   = 1;
+        stable_since[1] = cycle;
+      end
+      if (cycle == 10 * SPAN + 191 && !(group_up && aligned[1]))
+        fail("pending lane not aligned at the read after the idle limit");
+      if (cycle == 11 * SPAN && downs != 0)
+        fail("group taken down while a lane of the mask was pending");
+
+      // Lane 1 is reset the same way in period 12, and lane 2 joins the mask
+      // with markers of the wrong count, pending at the limit in period 14.
+      // Its read fails, and the group goes down in the beat after that drop.
+      if (cycle == 12 * SPAN + 139) begin
+        lane_reset[1] = 1;
+        markers_on[1] = 0;
+      end
+      if (cycle == 13 * SPAN) group_lanes[2] = 1'b1;
+      if (cycle == 13 * SPAN + 300) begin
+        marker_phase[2] = modp(phase_ref - 88);
+        seq_offset[2]   = 5;
+        markers_on[2]   = 1;
+        stable_since[2] = 40 * SPAN;
+      end
+      if (align_drop[2] && read_drop < 0) read_drop = cycle;
+      if (group_down && down_at < 0 && cycle >= 12 * SPAN) down_at = cycle;
+      if (cycle == 15 * SPAN) begin
+        if (read_drop < 0 || down_at != read_drop + 1)
+          fail($sformatf("pending lane dropped in cycle %0d and group down in %0d", read_drop,
+                         down_at));
+        if (read_drop >= 0 && read_drop != 14 * SPAN + 190)
+          fail($sformatf("pending lane dropped in cycle %0d, not at its read", read_drop));
+      end
+
+      write_lanes();
+    end
+
+    // Lane 2 forms the next group alone and aligns
+    if (!aligned[2]) fail("lane 2 not aligned in its own group");
+    if (groups_formed != 2) fail($sformatf("%0d groups formed, expected 2", groups_formed));
+    if (downs != 1) fail($sformatf("%0d take-downs, expected 1", downs));
+  endtask
+
+  initial begin
+    for (int p = 0; p < NUM_PHYS; p++) begin
+      dark_from[p]  = CYCLES + 100;
+      seq_offset[p] = 0;
+    end
+    if ($test$plusargs("spare_at_limit")) run_spare_at_limit();
+    else run_window();
     $display("reads checked %0d, drops %0d, skew events %0d, take-downs %0d", reads_checked, drops,
              skews, downs);
     if (errors == 0) begin
