@@ -508,7 +508,10 @@ meets the new value. A write that changes the MSE window
 c + 1, and the first window of the new length starts in cycle c + 2, so
 its MSE is published and compared with ``HEALTH_MSE`` from cycle
 c + 2 + 2^window. That first window does not count towards a failed lane's
-recovery.
+recovery. The running window is also dropped without a compare in the cycle
+g in which an acquiring lane's good state is first high, and the first
+window of the lane, now up, starts in cycle g + 1 (chapter "Lane
+management, health and frequency sharing", "Failure and recovery").
 
 A lane is good only while its alignment has been confirmed since its CDR
 lock last rose. After ``rst_n``, after its soft reset and whenever its

@@ -40,7 +40,8 @@ the window as the soft reset does. In the first cycle with the new value
 the running window is dropped without a compare, and the cycle after it
 counts as cycle 0 of the first new window, which is never counted towards
 recovery, as after a reset. The MSE output keeps the last published value
-until that window ends. Before this, the running window went on with the
+until that window ends. The window restarts in the same way in the cycle in
+which an acquiring lane comes up through its good state (below). Before this, the running window went on with the
 new length, so a window shortened under traffic ended at once with the sum
 of the long one and failed the lane on its MSE.
 
@@ -48,18 +49,22 @@ Failure and recovery
 ~~~~~~~~~~~~~~~~~~~~
 
 The monitor has three states: acquiring (after ``rst_n`` or the lane's soft
-reset), up and failed. The causes below fail only an up lane, so a lane that
-is still acquiring never raises a failure just because its loops have not
-settled yet. The one failure of an acquiring lane is the acquisition timeout
-described after the table. A lane goes from acquiring or failed to up at the end of a
-window in which every beat was healthy and whose MSE is not above
+reset), up and failed. The causes below fail only a lane that counts as up,
+so a lane that is still acquiring never raises a failure just because its
+loops have not settled yet. A lane counts as up from the first cycle in
+which its good state (``good``) is high, because the crossbar passes its
+data as good from that beat on. The monitor is up from the next cycle. A
+lane that is not good can also come up, from acquiring or failed, at the end
+of a window in which every beat was healthy and whose MSE is not above
 ``mse_thresh``. A beat is healthy when ``pd_valid``, signal detect and CDR
-lock are high, the lane is marker-locked and it is not in quality hold. An unmapped lane needs no
-marker lock, because the partner may send nothing on it, and it could
-otherwise never become a spare again.
+lock are high, the lane is marker-locked and it is not in quality hold. An
+unmapped lane needs no marker lock, because the partner may send nothing on
+it, and it could otherwise never become a spare again. A lane that is
+acquiring and has never been good can only be failed by the acquisition
+timeout and the quality limit described after the table.
 
-An up lane is declared failed, with a one-cycle ``failed_event``, in the
-cycle after any of these is seen:
+A lane that counts as up is declared failed, with a one-cycle
+``failed_event``, in the cycle after any of these is seen:
 
 ============================= ===============================================
 Cause                         Condition
@@ -73,6 +78,15 @@ Bad markers                   The bad marker that makes the run of bad
                               marker ends the run, and 0 turns this off)
 ============================= ===============================================
 
+Only the MSE of a window that began while the lane was up is compared. When
+an acquiring lane comes up through its good state, which is first high in
+cycle g, the running window is dropped without a compare in cycle g, and the first window starts in
+cycle g + 1, so its MSE is compared in cycle g + 1 + 2^w. The other causes
+apply from cycle g itself. For example, if the lane is first good in cycle g
+and signal detect is low from cycle c > g on, the lane is failed from cycle
+c + 1, as a lane that came up through a healthy window would be, and the
+lane manager can repair it at once.
+
 The window in which a failure was declared never counts towards recovery,
 so a failed lane stays failed for at least one full window of good health.
 While the lane manager asserts ``hold_failed`` for the lane, a failed lane
@@ -82,8 +96,8 @@ Acquisition timeout
 ~~~~~~~~~~~~~~~~~~~
 
 A lane that is dead from reset (no signal, or a clock recovery that never
-locks) never comes up, so none of the causes above can fail it, and the lane
-manager would never repair it. The monitor therefore counts, while it is
+locks) is never good and never comes up, so none of the causes above can
+fail it, and the lane manager would never repair it. The monitor therefore counts, while it is
 acquiring, the beats in a row without CDR lock: the count starts at zero in
 the first cycle after ``rst_n`` or the soft reset, restarts whenever
 ``cdr_lock`` is high, stops at 65,535 and is cleared when the lane comes up.
@@ -113,8 +127,8 @@ hold with ``cdr_lock`` high, saturating at 65,535, and declares the lane
 failed, with ``failed_event``, in the cycle after the hold cycle that takes
 the count to or past ``quality_limit``. ``quality_timeout`` rises with that failure,
 and clears on recovery, ``rst_n`` and the soft reset, as ``acq_failed``
-does. The limit fails an up lane and an acquiring one (a lane that never
-left the hold has never passed a healthy window), mapped or not.
+does. The limit fails an up lane and an acquiring one (a lane held since
+before it was ever good has not come up), mapped or not.
 
 The count is cleared by ``rst_n``, the soft reset, and a good marker at the
 locked position written while the lane is good, when the lane has stayed

@@ -1,7 +1,8 @@
 // Lane health monitor.
 // We keep a windowed mean squared slicer error and watch signal detect, CDR
 // lock and the bad-marker run, and declare the lane failed when any of them
-// crosses its threshold once the lane has been up for a whole window. A lane
+// crosses its threshold once the lane is up. A lane counts as up from the first
+// cycle its good state is high, or after a whole window of good health. A lane
 // that is still acquiring is declared failed too when it is mapped and has
 // gone acq_timeout beats without CDR lock. A failed lane clears after one more
 // whole window of good health. Beside that, a fast quality detector drops
@@ -411,6 +412,7 @@ module ajr_health #(
   logic [             3:0] window_log2_q;
   logic                    window_log2_known;
   logic                    window_restart;
+  logic                    good_rise;
   logic [WINDOW_CNT_W-1:0] window_count;
   logic [WINDOW_CNT_W-1:0] window_last;
   logic                    window_end;
@@ -422,8 +424,10 @@ module ajr_health #(
   logic [       ACC_W-1:0] mean_shifted;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The window also restarts when the lane comes up through its good state, so the first MSE
+  // compared holds no beat from acquisition
   assign window_last = WINDOW_CNT_W'((32'd1 << mse_window_log2) - 32'd1);
-  assign window_restart = window_log2_known && (mse_window_log2 != window_log2_q);
+  assign window_restart = (window_log2_known && (mse_window_log2 != window_log2_q)) || good_rise;
   assign window_end = !window_restart && (window_count >= window_last);
   assign window_total = accumulator + ACC_W'(beat_sum);
   assign mean_shifted = window_total >> (K_LOG2 + 32'(mse_window_log2));
@@ -569,13 +573,18 @@ module ajr_health #(
   end
 
   // Failure declaration
+  // The crossbar passes an acquiring lane's data as soon as its good state is high, so the lane
+  // counts as up from that cycle on. The MSE of a window that began while acquiring is left out.
 
   logic mse_high;
+  logic up;
   logic cause;
 
   assign mse_high = window_done && (mse > mse_thresh);
-  assign cause = mse_high || !signal_detect || !cdr_lock || bad_run_hit;
-  assign declare = ((state == HEALTH_UP) && cause) || acq_expired || quality_expired;
+  assign up = (state == HEALTH_UP) || ((state == HEALTH_ACQUIRE) && good);
+  assign cause = ((state == HEALTH_UP) && mse_high) || !signal_detect || !cdr_lock || bad_run_hit;
+  assign declare = (up && cause) || acq_expired || quality_expired;
+  assign good_rise = (state == HEALTH_ACQUIRE) && good && !declare;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,7 +613,7 @@ module ajr_health #(
             failed_event    <= 1'b1;
             acq_failed      <= acq_expired;
             quality_timeout <= quality_expired;
-          end else if (window_done && window_clean && !mse_high) begin
+          end else if (good_rise || (window_done && window_clean && !mse_high)) begin
             state <= HEALTH_UP;
           end
         end
@@ -685,6 +694,9 @@ module ajr_health #(
 
   a_acq_failed_is_failed :
   assert property (@(posedge clk) disable iff (!rst_n) acq_failed |-> failed);
+
+  a_good_lane_is_up :
+  assert property (@(posedge clk) disable iff (!rst_n || hold) good |=> state != HEALTH_ACQUIRE);
 
   a_acq_failed_only_from_acquire :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

@@ -240,8 +240,10 @@ module tb_health #(
     bit window_done;
     bit window_restart;
     bit healthy;
+    bit up;
     bit cause;
     bit declare;
+    bit good_rise;
     bit bad_hit;
     bit closed;
     bit acq_expired;
@@ -316,21 +318,27 @@ module tb_health #(
     model_average = model_average + beat_at(longint'(since_reset) - 2) - (model_average >>> 8);
     model_energy = 0;
     for (int b = 1; b <= int'(CLOSED_BEATS); b++) model_energy += beat_at(longint'(since_reset) - b);
-    window_restart = model_log2_known && int'(mse_window_log2) != model_log2_q;
-    window_end = !window_restart && model_wcount >= int'(length) - 1;
     window_done = model_done_q;
 
-    // Failure rules, using the MSE that was published in the previous cycle
+    // Failure rules, using the MSE that was published in the previous cycle. A lane is up from
+    // the first cycle its good state is high, and only an up lane's MSE is compared.
     model_mse_high = window_done && model_mse > mse_thresh;
     bad_hit = bad_marker && bad_marker_thresh != 0 && (model_bad_run + 1) >= int'(bad_marker_thresh);
-    cause = model_mse_high || !signal_detect || !cdr_lock || bad_hit;
+    up = model_state == M_UP || (model_state == M_ACQUIRE && good);
+    cause = (model_state == M_UP && model_mse_high) || !signal_detect || !cdr_lock || bad_hit;
     acq_expired = model_state == M_ACQUIRE && mapped && acq_timeout != 0 &&
         model_acq_count >= int'(acq_timeout);
     // Quality limit: the beat in hold with CDR lock that brings the count to the limit
     quality_beat = in_hold && cdr_lock;
     quality_expired = quality_beat && model_state != M_FAILED && quality_limit != 0 &&
         model_quality_count + 1 >= int'(quality_limit);
-    declare = (model_state == M_UP && cause) || acq_expired || quality_expired;
+    declare = (up && cause) || acq_expired || quality_expired;
+    good_rise = model_state == M_ACQUIRE && good && !declare;
+
+    // A change of the window length, or the lane coming up through its good state, restarts
+    // the window
+    window_restart = (model_log2_known && int'(mse_window_log2) != model_log2_q) || good_rise;
+    window_end = !window_restart && model_wcount >= int'(length) - 1;
     healthy = pd_valid && signal_detect && cdr_lock && (marker_lock || !mapped) && !in_hold;
 
     // The count clears at a good marker at the locked position of a lane that has been good
@@ -349,6 +357,8 @@ module tb_health #(
       if (quality_expired) model_quality_timeout = 1;
       model_state = M_FAILED;
       model_event = 1;
+    end else if (good_rise) begin
+      model_state = M_UP;
     end else if (model_state != M_UP && window_done && model_window_clean && !model_mse_high &&
                  !(model_state == M_FAILED && hold_failed)) begin
       model_state = M_UP;
@@ -1040,6 +1050,161 @@ module tb_health #(
     bring_up();
   endtask
 
+  // A lane counts as up from the first cycle its good state is high, so every cause fails it
+  // from then on, long before a whole window of good health could have brought it up. Each run
+  // starts from reset with the good state low for `low_beats` beats, raises it and returns right
+  // after the edge that sampled it high.
+  task automatic good_from_reset(int low_beats, int spread);
+    do_reset();
+    healthy_inputs();
+    good_other = 0;
+    for (int b = 0; b < low_beats; b++) begin
+      quiet_beat(b < low_beats - 1 ? spread : 6);
+      tick();
+    end
+    good_other = 1;
+    quiet_beat(6);
+    tick();
+    if (dut.state != 2'd1) fail("lane not up in the cycle after its good state rose");
+  endtask
+
+  task automatic expect_failed_now(string cause_name);
+    if (!failed) fail($sformatf("%s on a lane up through its good state did not fail it", cause_name));
+    if (failed && !failed_event) fail($sformatf("no failed_event with the %s failure", cause_name));
+    if (acq_failed) fail($sformatf("%s set acq_failed on a lane that had been good", cause_name));
+  endtask
+
+  task automatic case_early_up();
+    int waited;
+    bit was_failed;
+    $display("case: causes on a lane up through its good state");
+    mse_window_log2 = 4'd4;
+    mse_thresh = 16'd64;
+    bad_marker_thresh = 4'd3;
+    acq_timeout = 16'd100;
+    quality_limit = 16'd0;
+
+    // Signal detect falling and staying low 1 to 12 beats after the rise, with the timeout on
+    // and off. The lane is failed in the cycle after the low signal detect is seen.
+    for (int delay = 1; delay <= 12; delay += 11) begin
+      for (int timeout_on = 0; timeout_on < 2; timeout_on++) begin
+        acq_timeout = timeout_on ? 16'd100 : 16'd0;
+        good_from_reset(5, 6);
+        for (int b = 1; b < delay; b++) begin
+          quiet_beat(6);
+          tick();
+        end
+        signal_detect = 0;
+        cdr_lock = 0;
+        quiet_beat(6);
+        tick();
+        expect_failed_now($sformatf("signal loss %0d beats after the rise", delay));
+        was_failed = failed;
+        for (int b = 0; b < 300; b++) begin
+          quiet_beat(6);
+          tick();
+          if (was_failed && !failed) begin
+            fail("lane without signal recovered");
+            break;
+          end
+        end
+        if (acq_failed) fail("the acquisition timeout claimed a lane failed by its signal loss");
+      end
+    end
+    acq_timeout = 16'd100;
+
+    // CDR lock falling for one beat
+    good_from_reset(5, 6);
+    quiet_beat(6);
+    tick(2);
+    cdr_lock = 0;
+    tick();
+    cdr_lock = 1;
+    expect_failed_now("CDR lock loss");
+
+    // A run of three bad markers
+    good_from_reset(5, 6);
+    for (int m = 0; m < 3; m++) begin
+      bad_marker = 1;
+      quiet_beat(6);
+      tick();
+      bad_marker = 0;
+      if (m < 2 && failed) fail("failed before the bad-marker run reached its threshold");
+      if (m < 2) tick(2);
+    end
+    expect_failed_now("bad-marker run");
+    good_marker = 1;
+    tick();
+    good_marker = 0;
+
+    // MSE. The fast checks are off so that only the MSE can act on the loud beats. The window
+    // running at the rise is dropped: loud beats until two beats before the rise, in a window
+    // that would end right after it, fail nothing. The beat sum trails the detector by two
+    // beats, so the first window compared holds the beat before the rise.
+    burst_thresh = 8'd0;
+    closed_thresh = 8'd0;
+    energy_limit = 8'd0;
+    good_from_reset(14, 100);
+    for (int b = 0; b < 100; b++) begin
+      quiet_beat(6);
+      tick();
+      if (failed) begin
+        fail("the MSE of a window begun while acquiring failed the lane");
+        break;
+      end
+    end
+
+    // The window restarts with the rise, so loud beats from the rise on are published and
+    // compared at the end of the first window, in the 17th cycle after the rise with a window
+    // of 16 beats
+    good_from_reset(5, 6);
+    waited = 0;
+    while (!failed && waited < 40) begin
+      quiet_beat(100);
+      tick();
+      waited++;
+    end
+    $display("  MSE: failed %0d cycles after the rise", waited);
+    if (waited != 17) fail($sformatf("MSE failed the lane %0d cycles after the rise, expected 17", waited));
+    expect_failed_now("MSE over threshold");
+    burst_thresh = 8'd4;
+    closed_thresh = 8'd28;
+    energy_limit = 8'd48;
+
+    // A lane whose good state never rose is failed only by the acquisition timeout
+    do_reset();
+    healthy_inputs();
+    good_other = 0;
+    for (int b = 0; b < 5; b++) begin
+      quiet_beat(6);
+      tick();
+    end
+    signal_detect = 0;
+    cdr_lock = 0;
+    waited = 0;
+    while (!failed && waited < 300) begin
+      quiet_beat(6);
+      tick();
+      waited++;
+    end
+    if (waited != 101 || !acq_failed)
+      fail($sformatf("lane never good was failed %0d beats after its loss (acq_failed %b), expected 101 by the timeout",
+                     waited, acq_failed));
+    acq_timeout = 16'd0;
+    do_reset();
+    healthy_inputs();
+    good_other = 0;
+    tick(5);
+    signal_detect = 0;
+    cdr_lock = 0;
+    tick(2000);
+    if (failed) fail("lane never good was failed with the acquisition timeout off");
+
+    healthy_inputs();
+    do_reset();
+    bring_up();
+  endtask
+
   // Quality hold and the quality limit
 
   // Four burst beats, then quiet beats until quality_ok is low. Returns with the first cycle of
@@ -1252,6 +1417,7 @@ module tb_health #(
     // limit fails an acquiring lane too.
     do_reset();
     healthy_inputs();
+    good_other = 0;
     for (int b = 0; b < 4; b++) begin
       quiet_beat(6);
       tick();
@@ -1312,6 +1478,12 @@ module tb_health #(
     bring_up();
     settle_flat(4, 600);
     for (int w = 0; w < 7 * 12; w++) begin
+      // The MSE threshold of zero fails an up lane at its window end, so it is written for one
+      // beat only, and a beat later when the coming edge compares a window
+      if (w % 7 == 4 && w % 3 == 0 && model_done_q) begin
+        flat_beat(4);
+        tick();
+      end
       // Each threshold in turn goes to zero for a while and back, then to another value
       case (w % 7)
         0: closed_thresh = (w % 3 == 0) ? 8'd0 : (w % 3 == 1) ? CLOSED_THRESH_DEFAULT : 8'd40;
@@ -1323,8 +1495,6 @@ module tb_health #(
         default:
         quality_limit = (w % 3 == 0) ? 16'd0 : (w % 3 == 1) ? QUALITY_LIMIT_DEFAULT : 16'd3;
       endcase
-      // The MSE threshold of zero fails an up lane at its window end, so it stays zero for one
-      // beat only and never at a window end
       for (int b = 0; b < 12; b++) begin
         flat_beat(4);
         if (w % 7 == 4 && w % 3 == 0 && b == 1) mse_thresh = 16'd1024;
@@ -1452,6 +1622,7 @@ module tb_health #(
     case_closed_eye();
     case_error_energy();
     case_acq_timeout();
+    case_early_up();
     case_quality_hold();
     case_quality_limit();
     case_threshold_writes();
