@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "ajr_model.h"
+#include "failures.h"
 #include "verilated.h"
 
 namespace ajr {
@@ -200,7 +201,11 @@ class Bench {
     va_start(args, format);
     std::vsnprintf(text, sizeof text, format, args);
     va_end(args);
-    ++errors_;
+    fail_check(format, text);
+  }
+  // Failure counted under `check`, for text that was formatted elsewhere
+  void fail_check(const std::string& check, const char* text) {
+    errors_ = failures_.add(check);
     if (errors_ <= 20) std::printf("ERROR cycle %lld: %s\n", (long long)cycle_, text);
   }
   void note(const char* format, ...) {
@@ -231,6 +236,7 @@ class Bench {
     dut_->eval();
     context_->timeInc(1);
     ++cycle_;
+    check_model();
     if (dut_->rst_n) {
       if (reset_window_ > 0) --reset_window_;
     }
@@ -380,6 +386,8 @@ class Bench {
 #if VM_COVERAGE
     context_->coveragep()->write();
 #endif
+    check_model();
+    failures_.print();
     if (errors_ == 0) {
       std::printf("TEST PASSED\n");
       return 0;
@@ -389,6 +397,12 @@ class Bench {
   }
 
  private:
+  void check_model() {
+    if (model_error_seen_ || !failures_.model_error(*context_)) return;
+    model_error_seen_ = true;
+    fail_check(kModelErrorCheck, kModelErrorCheck);
+  }
+
   void drive_adc() {
     bool phy_reset = !dut_->rst_n;
     for (int p = 0; p < cfg_.phys(); ++p) {
@@ -732,6 +746,8 @@ class Bench {
   int64_t cycle_ = 0;
   int reset_window_ = 2;
   int errors_ = 0;
+  FailureTally failures_;
+  bool model_error_seen_ = false;
   bool watchdog_fired_ = false;
   bool drift_reported_ = false;
 

@@ -285,7 +285,7 @@ class PulseRig {
     va_start(args, format);
     std::vsnprintf(text, sizeof text, format, args);
     va_end(args);
-    bench_.fail("%s", text);
+    bench_.fail_check(format, text);
     if (bench_.errors() > 20) bench_.note("check failed: %s", text);
   }
 

@@ -2757,7 +2757,8 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
   try {
     it->second(bench, args);
   } catch (const std::exception& e) {
-    bench.fail("stopped: %s", e.what());
+    std::string text = std::string("stopped: ") + e.what();
+    bench.fail_check(text, text.c_str());
   }
   // Lane and group state as software sees it, after a failure
   if (bench.errors() && args.name != "registers" && args.name != "model") {
