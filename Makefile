@@ -66,11 +66,11 @@ SYNTH_UNITS ?= '(top)' $(addprefix u_lane/u_,$(LANE_UNITS)) u_csr u_freq_share u
 
 COVERAGE_TARGET := 90
 
-.PHONY: help lint test test-long elab synth synth-repeat coverage coverage-report formal mutants model pnr \
+.PHONY: help lint test test-long test-runner elab synth synth-repeat coverage coverage-report formal mutants model pnr \
   pnr-unit gates gates-unit gates-top clean check-tools format-check
 
 help:
-	@echo "targets: lint test test-long elab synth synth-repeat coverage coverage-report formal mutants model pnr gates clean"
+	@echo "targets: lint test test-long test-runner elab synth synth-repeat coverage coverage-report formal mutants model pnr gates clean"
 	@echo "         check-tools format-check (tools are listed in tools/README.rst)"
 
 check-tools:
@@ -144,6 +144,26 @@ test:
 
 test-long:
 	dv/run_tests.sh long
+
+# The runner's own tests, on a fixture bench that fails as each test file
+# asks. The run itself fails, so each verdict is checked here.
+RUNNER_VERDICTS := runner_pass:PASS runner_named:KNOWN runner_other:FAIL runner_named_then_other:FAIL \
+  runner_assertion:FAIL runner_assertion_counted:FAIL runner_unnamed:FAIL
+
+test-runner:
+	@dv/run_tests.sh runner; \
+	status=0; \
+	for pair in $(RUNNER_VERDICTS); do \
+	  name=$${pair%%:*}; \
+	  want=$${pair#*:}; \
+	  got=$$(cut -d' ' -f1 build/tests/$$name/result 2>/dev/null); \
+	  if [[ $$got != "$$want" ]]; then echo "test-runner: $$name gave $${got:-no result}, expected $$want"; status=1; fi; \
+	done; \
+	if ! grep -q 'passes despite its known issue' build/tests/runner_pass/result 2>/dev/null; then \
+	  echo "test-runner: runner_pass is not reported as passing despite its known issue"; status=1; \
+	fi; \
+	if ((status == 0)); then echo "test-runner: every verdict as expected"; fi; \
+	exit $$status
 
 # Synthesis reads the macros from their liberty files, so the simulation
 # models leave the file list.

@@ -185,10 +185,33 @@ Tests
 -----
 
 Every test is a ``.test`` file in ``dv/top`` run by ``dv/run_tests.sh``.
-Seeds are fixed in the files. A test with a ``KNOWN_ISSUE`` line that fails
-its checks is reported as a known issue and does not fail the run, but one
-that fails to build, times out or crashes (exit code 128 or more) fails it
-all the same. The bench brings the link up as software
+Seeds are fixed in the files. A test that fails on an issue not yet mended
+carries a ``KNOWN_ISSUE`` line, which describes the issue, and a
+``KNOWN_ERROR`` line, which names the failed checks that the issue causes.
+The C++ bench counts every failed check under its message as written in the
+bench, before the values are filled in, and lists each distinct one with its
+count just before its verdict, for example::
+
+   failed checks: 1
+   failed 2 times: lane %d: unflagged beat %lld has %d of %d symbols wrong
+   TEST FAILED
+
+``KNOWN_ERROR`` is an extended regular expression that must match each
+``failed`` line whole, count included. The runner reports the test as a
+known issue, which does not fail the run, only when the bench reached its
+verdict with exit code 1 and every line of its list matches. Any other
+failed check fails the test, and so do a build failure, a time-out, a
+crash, a missing list and a ``KNOWN_ISSUE`` line without ``KNOWN_ERROR``.
+The cycle watchdog, a test stopped by an exception and an error that the
+model reports (a failed RTL assertion or ``$error``) are never excused. A
+failed assertion normally stops the model before the bench's verdict. With
+a raised error limit (``+verilator+error+limit+N``) the model runs on, and
+the bench counts the error as a failed check of its own. A test that passes
+in spite of its known issue passes, and the runner says so. ``make
+test-runner`` checks each of these verdicts on a small fixture bench in
+``dv/runner``.
+
+The bench brings the link up as software
 would: it sets each lane's AGC target for 16 LSB per level unit, loads the
 MMSE taps of the channel into the shadow bank through ``BANK_CTRL``, and sets
 ``BOND_EN`` and ``FREQ_SHARE_EN``.
@@ -1428,7 +1451,8 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` is the CI job. After installing its packages and checking that
-every tool is on the path, it starts every step at once. The tests take one
+every tool is on the path, it starts every step at once, except that ``make
+test`` waits for the few seconds of ``make test-runner``. The tests take one
 job per core, and the short steps run beside them and fill the cores while
 the tests wait on their longest builds and runs.
 
@@ -1438,7 +1462,8 @@ Step                     Jobs           Starts
 ``make lint`` (``-j 2``) 2              At once, then ``make elab``
 ``make formal``          2              At once, five proofs
 ``make mutants``         1 per 4 cores  At once
-``make test``            1 per core     At once
+``make test-runner``     2              At once
+``make test``            1 per core     When ``make test-runner`` ends
 ``make coverage-report`` 1              When ``make test`` ends
 ======================== ============== ==================================
 
@@ -1751,6 +1776,40 @@ every proof passed.
 
 Current state
 -------------
+
+Runs of the known-issue checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made on the RTL of commit 2951de8 with the bench's list of
+failed checks, each through ``dv/run_tests.sh``. The three ci tests ran in
+their covered Verilator build, as ``make test`` runs them, and the two
+step tests gave the same failed checks in the team's simulator. Each ``KNOWN_ERROR`` of the ci
+tests is taken from these runs. Those of the shipped-build tests are taken
+from their known issues and the bench's checks, and none of them was run
+with the list.
+
+=================================== ======================================================
+Test                                Failed checks
+=================================== ======================================================
+``top_phase_jump_step``             2,823 unflagged wrong beats of lane 0 (KNOWN)
+``top_step_sweep_low_snr``          One unflagged beat of logical lane 0 with 9 of 32
+                                    symbols wrong (KNOWN). Both -0.375 UI steps are erased
+                                    within their deadline
+``top_step_train_low_snr``          The square wave's lane erased 12,173 beats after the
+                                    step against 11,414 (KNOWN)
+``top_step_sweep_master_low_snr``   The named CDR lock loss on the -0.25 UI step, and also
+                                    "lane not erased although the test requires it" 10
+                                    times (first at cycle 9,441, where the old master is
+                                    put in soft reset) and one unflagged beat of logical
+                                    lane 0 with 9 of 32 symbols wrong, so it fails
+=================================== ======================================================
+
+On a copy with a deliberate test bug in the deskew lane's read data (bit 0
+of one beat in 512 flipped on every lane), ``top_phase_jump_step`` stops on
+the RTL assertion ``aligned_read_in_order`` about 240 beats after the group
+comes up, with no list of failed checks, and fails, as does
+``top_phase_step_quarter``. The runner before this check reported the first
+as KNOWN.
 
 Runs of the merged design
 ~~~~~~~~~~~~~~~~~~~~~~~~~

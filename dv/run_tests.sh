@@ -13,6 +13,17 @@
 # failure or a time-out does not stop the run, and the tests left out are
 # marked SKIP).
 #
+# A test file with KNOWN_ISSUE=, which describes an issue not yet mended,
+# names the failure that the issue causes in KNOWN_ERROR=, an extended
+# regular expression. A C++ bench lists each distinct failed check with its
+# count before its verdict ("failed 3 times: CHECK" under "failed checks: N"),
+# and the test is reported KNOWN, which does not fail the run, only when it
+# ended with exit code 1 on TEST FAILED after that list and KNOWN_ERROR
+# matches every line of the list whole. The cycle watchdog, a bench stopped
+# by an exception and an error of the model (an RTL assertion or $error) are
+# never excused. Any other failure, a missing list and a KNOWN_ISSUE without
+# KNOWN_ERROR fail the test.
+#
 # A test file with an UNCOVERED= line, which gives the reason, runs in the
 # simulator without coverage in a covered run too, as do the tests of the
 # tops in UNCOVERED_TOPS.
@@ -78,7 +89,7 @@ run_one() {
       key=${BASH_REMATCH[1]}
       value=${BASH_REMATCH[2]}
       case $key in
-        TOP | FILES | HARNESS | DEFINES | PARAMS | INCLUDES | ARGS | TIMEOUT | SUITE | KNOWN_ISSUE | COVERS | UNCOVERED)
+        TOP | FILES | HARNESS | DEFINES | PARAMS | INCLUDES | ARGS | TIMEOUT | SUITE | KNOWN_ISSUE | KNOWN_ERROR | COVERS | UNCOVERED)
           cfg[$key]=$value
           ;;
         *) problem="unknown key $key" ;;
@@ -93,6 +104,14 @@ run_one() {
   if [[ -z $problem && ! ${cfg[TIMEOUT]} =~ ^[0-9]+$ ]]; then
     problem="TIMEOUT is not a number of seconds"
   fi
+  if [[ -z $problem && -n ${cfg[KNOWN_ISSUE]:-} && -z ${cfg[KNOWN_ERROR]:-} ]]; then
+    problem="KNOWN_ISSUE without the KNOWN_ERROR that it excuses"
+  elif [[ -z $problem && -n ${cfg[KNOWN_ERROR]:-} && -z ${cfg[KNOWN_ISSUE]:-} ]]; then
+    problem="KNOWN_ERROR without a KNOWN_ISSUE"
+  elif [[ -z $problem && -n ${cfg[KNOWN_ERROR]:-} ]]; then
+    [[ "" =~ ${cfg[KNOWN_ERROR]} ]]
+    (($? == 2)) && problem="KNOWN_ERROR is not an extended regular expression"
+  fi
 
   local dir
   if ((coverage)); then
@@ -103,7 +122,7 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
 
-  local verdict reason
+  local verdict reason run_status=""
   if [[ -n $problem ]]; then
     verdict=FAIL
     reason="$file: $problem"
@@ -116,11 +135,14 @@ run_one() {
   # The build pass of a covered run only makes the shared build
   ((build_only)) && return
 
-  # A known issue excuses a test that ran and failed its checks, never one
-  # that could not be built or run to a verdict
-  if [[ $verdict == FAIL && -n ${cfg[KNOWN_ISSUE]:-} ]] && [[ ! $reason =~ ^(build|timed\ out|exit\ code\ 1[2-9][0-9]|exit\ code\ 2[0-9][0-9]|no\ coverage|cover\ point\ not\ found|COVERS) ]]; then
-    verdict=KNOWN
-    reason="$reason; known issue: ${cfg[KNOWN_ISSUE]}"
+  local why
+  if [[ $verdict == FAIL && -n ${cfg[KNOWN_ISSUE]:-} && -n $run_status ]]; then
+    if named_failure "$dir/run.log" "$run_status"; then
+      verdict=KNOWN
+      reason="$reason; known issue: ${cfg[KNOWN_ISSUE]}"
+    else
+      reason="$reason; not its known issue: $why"
+    fi
   elif [[ $verdict == PASS && -n ${cfg[KNOWN_ISSUE]:-} ]]; then
     reason="$reason; passes despite its known issue"
   fi
@@ -259,6 +281,7 @@ build_and_run() {
     ((status == 126)) && grep -q 'Text file busy' "$dir/run.log" || break
     sleep $((2 * attempt))
   done
+  run_status=$status
   local took=$((SECONDS - start))
   verdict=FAIL
   if ((status == 124 || status == 137)); then
@@ -274,6 +297,41 @@ build_and_run() {
     reason="${took} s"
     [[ -n ${cfg[COVERS]:-} ]] && check_covers "$dir" "$covered"
   fi
+}
+
+# Whether a failed run shows the failure that its KNOWN_ERROR names and no
+# other: named_failure LOG STATUS. Sets why when it does not.
+named_failure() {
+  local log=$1 status=$2 check
+  why=""
+  if ((status != 1)); then
+    why="exit code $status, not the bench's failure"
+    return 1
+  fi
+
+  # The distinct failed checks, which the bench lists under a count line
+  # just before its verdict
+  local -a checks=()
+  mapfile -t checks < <(awk '
+    /^failed checks: [0-9]+$/ { listed = $3; n = 0; kept = ""; next }
+    listed > n && /^failed [0-9]+ times: / { kept = kept $0 "\n"; ++n; next }
+    /^TEST FAILED$/ && listed > 0 && n == listed { found = kept }
+    /^TEST PASSED$/ { found = ""; exit }
+    END { printf "%s", found }' "$log")
+  if ((${#checks[@]} == 0)); then
+    why="no list of failed checks before TEST FAILED"
+    return 1
+  fi
+  for check in "${checks[@]}"; do
+    if [[ $check =~ ^failed\ [0-9]+\ times:\ (cycle\ watchdog\ |stopped:\ |the\ model\ reported\ an\ error) ]]; then
+      why="failed check never excused: $check"
+      return 1
+    fi
+    if [[ ! $check =~ ^(${cfg[KNOWN_ERROR]})$ ]]; then
+      why="failed check that KNOWN_ERROR does not name: $check"
+      return 1
+    fi
+  done
 }
 
 # Cover points that the test's own run must hit: check_covers DIR COVERED

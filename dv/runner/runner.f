@@ -1,0 +1,1 @@
+dv/runner/tb_runner.sv
