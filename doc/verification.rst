@@ -1782,11 +1782,13 @@ Runs of the known-issue checks
 
 These runs were made on the RTL of commit 2951de8 with the bench's list of
 failed checks, each through ``dv/run_tests.sh``. The three ci tests ran in
-their covered Verilator build, as ``make test`` runs them, and the two
-step tests gave the same failed checks in the team's simulator. Each ``KNOWN_ERROR`` of the ci
-tests is taken from these runs. Those of the shipped-build tests are taken
-from their known issues and the bench's checks, and none of them was run
-with the list.
+their covered Verilator build, as ``make test`` runs them, and the two step
+tests gave the same failed checks in the team's simulator. Their
+``KNOWN_ERROR`` lines are taken from these runs. The long tests take theirs
+from their known issues and the bench's checks. Of them only
+``top_handoff_second_shipped`` (538 s) and ``top_step_sweep_master_low_snr``
+(238 s) were run, in the team's simulator, and the other 20 shipped-build
+tests were not.
 
 =================================== ======================================================
 Test                                Failed checks
@@ -1797,6 +1799,8 @@ Test                                Failed checks
                                     within their deadline
 ``top_step_train_low_snr``          The square wave's lane erased 12,173 beats after the
                                     step against 11,414 (KNOWN)
+``top_handoff_second_shipped``      Erased surviving lanes 6 times and surviving lanes with
+                                    an alarm 7 times, with no unflagged wrong word (KNOWN)
 ``top_step_sweep_master_low_snr``   The named CDR lock loss on the -0.25 UI step, and also
                                     "lane not erased although the test requires it" 10
                                     times (first at cycle 9,441, where the old master is
