@@ -225,6 +225,14 @@ is low from cycle c + 2. Let the write that clears the bit have ``pready``
 high in cycle c'. The lane is then in soft reset up to and including cycle
 c', and acquires from scratch from cycle c' + 1.
 
+The bonded output is registered, so the beat that leaves in a cycle was
+read from the deskew buffer and judged by the rules of "Bonded output" in
+the cycle before. The logical lane that the lane carries is therefore erased
+from the output beat of cycle c + 2 up to and including that of cycle
+c' + 1 (and after that until the lane is good again). The beat of cycle
+c + 1 was read in cycle c, while the lane was not yet in soft reset, and
+holds symbols that were written to the buffer before the reset.
+
 Marker block
 ------------
 

@@ -113,6 +113,7 @@ class Bench {
     if (options.random_phase)
       for (int p = 0; p < cfg.phys(); ++p) channel_->set_skew(p, 0, double(rng_() % 1000) / 1000.0);
     must_erase_.assign(cfg.lanes, false);
+    must_erase_to_.assign(cfg.lanes, 0);
     wrong_allowed_.assign(cfg.lanes, -1);
     streak_.assign(cfg.lanes, 0);
     clean_.assign(cfg.lanes, 0);
@@ -169,6 +170,11 @@ class Bench {
   int64_t step_beats() const { return step_beats_; }
   void cover(const std::string& point) { ++cover_[point]; }
   void set_must_erase(int logical, bool erase) { must_erase_[logical] = erase; }
+  // Required erasure that ends after the next `beats` output beats
+  void end_must_erase(int logical, int beats) {
+    must_erase_[logical] = false;
+    must_erase_to_[logical] = cycle_ + beats;
+  }
   // A slip without slicer errors may leave unflagged until the group's next
   // marker read, so wrong beats of this lane are only counted until then
   void set_active_count(int count) { active_count_ = count; }
@@ -668,7 +674,7 @@ class Bench {
         continue;
       }
       if (l >= active_count_) fail("lane %d not erased although it is outside the active count", l);
-      if (must_erase_[l]) fail("lane %d not erased although the test requires it", l);
+      if (must_erase_[l] || cycle_ < must_erase_to_[l]) fail("lane %d not erased although the test requires it", l);
       const uint8_t* expected = partner_->payload(l, next_beat_);
       if (!expected) {
         fail("lane %d: no payload held for beat %lld", l, (long long)next_beat_);
@@ -765,6 +771,7 @@ class Bench {
   int64_t marker_reads_ = 0;
   int active_count_ = 0;
   std::vector<bool> must_erase_;
+  std::vector<int64_t> must_erase_to_;
   std::vector<int> wrong_allowed_;
   int64_t since_reset_ = 0;
   std::vector<int64_t> streak_, clean_, erased_, lane_errors_;

@@ -379,11 +379,16 @@ bool move_master(Bench<Dut>& bench, int target) {
   bench.write(reg::FREQ_CTRL, 0x800u | uint32_t(target));
   int logical = old >= 0 ? mapped_logical(map, cfg.lanes, old) : -1;
   if (old >= 0) {
+    // With the setting write's ready in cycle c and the clearing write's in
+    // c', the logical lane must be erased from the output beat of cycle c + 2
+    // up to that of cycle c' + 1, because the output register takes the
+    // lane's reset one cycle late
     bench.write(reg::lane(old, reg::LANE_CTRL), 0x3F);
+    bench.run(1);
     if (logical >= 0) bench.set_must_erase(logical, true);
-    bench.run(200);
+    bench.run(199);
     bench.write(reg::lane(old, reg::LANE_CTRL), 0x3E);
-    if (logical >= 0) bench.set_must_erase(logical, false);
+    if (logical >= 0) bench.end_must_erase(logical, 1);
   } else {
     bench.run(200);
   }
