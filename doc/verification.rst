@@ -551,7 +551,10 @@ and elsewhere, the lane's lock-loss, bad-marker and alignment counters,
 and the alarms in ``LANE_STATUS`` 1,000 beats after the step. In
 ``_master`` a step that takes the master down hands the role to another
 lane, and the bench moves it back (``PREF_MASTER`` and 200 beats of soft
-reset of the new master) before the next shot.
+reset of the new master) before the next shot. The logical lane that the
+lane in soft reset carries must be erased from the output beat two cycles
+after the setting write's ``pready`` up to and including that of the cycle
+after the clearing write's ``pready`` (interface specification, "Reset").
 
 The names of the tests on the larger builds end in the build (``_l4``,
 ``_l8``). They run the test function of the two-lane test of the same name
@@ -1801,12 +1804,32 @@ Test                                Failed checks
                                     step against 11,414 (KNOWN)
 ``top_handoff_second_shipped``      Erased surviving lanes 6 times and surviving lanes with
                                     an alarm 7 times, with no unflagged wrong word (KNOWN)
-``top_step_sweep_master_low_snr``   The named CDR lock loss on the -0.25 UI step, and also
-                                    "lane not erased although the test requires it" 10
-                                    times (first at cycle 9,441, where the old master is
-                                    put in soft reset) and one unflagged beat of logical
-                                    lane 0 with 9 of 32 symbols wrong, so it fails
+``top_step_sweep_master_low_snr``   The named CDR lock loss on the -0.25 UI step and one
+                                    unflagged beat of logical lane 0 with 9 of 32 symbols
+                                    wrong, a burst of the detector 7,660 beats after that
+                                    step (KNOWN)
 =================================== ======================================================
+
+``top_step_sweep_master_low_snr`` first also failed "lane not erased although
+the test requires it" 10 times, once in each move of the master (first at
+cycle 9,441). The bench required the old master's logical lane erased from
+the output beat of the cycle after the soft reset's ``pready``, one cycle
+before the lane is held, and that beat was correct. The check now starts at
+the beat two cycles after the ``pready`` and ends with the beat of the cycle
+after the clearing write's ``pready`` (interface specification, "Reset"), and
+the run on the RTL of commit 1a9fe4d gave only the two failed checks above,
+on the same beats as before. The 9-symbol word is one run of wrong symbols
+(13 to 21) in a beat of a settled, good lane that no check erased, 7,660
+beats after the step and with the lane's sampling point within 0.04 UI of
+where it sat before the step. A run of the same test with the bench also
+printing every unflagged word with 3 or more wrong symbols found 203 more,
+each one run of 3 to 8 symbols, on both logical lanes (8 on the unstepped
+lane 1 twice), so we take it for the detector's error burst of the known
+issues, not for a transient of the step. ``top_step_sweep_master`` had the
+same 10 failures of the soft-reset check and now fails only on output word
+18,828 of logical lane 0, which leaves with 1 of 32 symbols wrong and
+unflagged 4 words after the +0.125 UI step at word 18,824, with no check
+fired. It has no known issue, so it fails.
 
 On a copy with a deliberate test bug in the deskew lane's read data (bit 0
 of one beat in 512 flipped on every lane), ``top_phase_jump_step`` stops on
