@@ -1829,7 +1829,7 @@ issues, not for a transient of the step. ``top_step_sweep_master`` had the
 same 10 failures of the soft-reset check and now fails only on output word
 18,828 of logical lane 0, which leaves with 1 of 32 symbols wrong and
 unflagged 4 words after the +0.125 UI step at word 18,824, with no check
-fired. It has no known issue, so it fails.
+fired. That word is now its known issue.
 
 On a copy with a deliberate test bug in the deskew lane's read data (bit 0
 of one beat in 512 flipped on every lane), ``top_phase_jump_step`` stops on
@@ -1883,7 +1883,8 @@ top_master_fail_step_low_snr_shipped   shipped  Fails: master handed over, no un
                                                 word, but surviving lanes 3, 4, 6 and 7 erased
                                                 about 5,140 beats; a copy with the error-energy
                                                 check off (limit 0) passes
-top_step_sweep_master                  p32_l2   Passes
+top_step_sweep_master                  p32_l2   Fails as its known issue (one word, 1 of 32
+                                                wrong, on 1a9fe4d)
 top_step_sweep_master_low_snr          p32_l2   Fails as its known issue
 ====================================== ======== ===================================================
 
