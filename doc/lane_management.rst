@@ -1092,6 +1092,14 @@ the lane's own noise right after a marker. The lane must be failed exactly
 ``QUALITY_TIMEOUT``, and once the limit is restored the hold must end at
 the next marker and the lane recover.
 
+``lane_p160_freq_step`` steps the partner's frequency of a locked lane at
+the shipped size (P = 160, 26 dB) by +100 ppm, phase continuous, 2,000
+beats after the first aligned marker, with the register reset values. The
+lane must ride it with no beat without the good tag, no detector error and
+no slip. The harness gives the largest move of the sampling phase from its
+mean before the step, and ``+step_trace=N`` prints the first N beats after
+the step. The test is a known issue.
+
 Line and branch coverage comes from the runner's coverage build
 (``COVERAGE=1 dv/run_tests.sh ci``), counted as ``make coverage`` counts it
 (DA lines, and BRDA branches other than blocks). The health monitor's row

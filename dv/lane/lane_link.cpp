@@ -126,6 +126,11 @@ Channel::Channel(const ChannelParams& params, Partner& partner)
   }
 }
 
+void Channel::set_frequency(double ppm, double at) {
+  step_delta_ = ppm * 1e-6;
+  step_at_ = at;
+}
+
 void Channel::set_snr_db(double snr_db) { sigma_ = std::sqrt(5.0 / std::pow(10.0, snr_db / 10.0)); }
 
 double Channel::pulse(double x) const {

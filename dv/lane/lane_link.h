@@ -61,7 +61,13 @@ class Channel {
  public:
   Channel(const ChannelParams& params, Partner& partner);
 
-  double position(double t) const { return t * (1.0 + delta_) + params_.start_phase; }
+  double position(double t) const {
+    if (t < step_at_) return t * (1.0 + delta_) + params_.start_phase;
+    return step_at_ * (1.0 + delta_) + (t - step_at_) * (1.0 + step_delta_) + params_.start_phase;
+  }
+
+  // Frequency of the partner from sample time `at` on, with its phase continuous
+  void set_frequency(double ppm, double at);
 
   // ADC word delivered in `beat` with the unwrapped phase `phase_codes` of the beat before
   void word(int64_t beat, double phase_codes, std::vector<int>& samples);
@@ -83,6 +89,8 @@ class Channel {
   ChannelParams params_;
   Partner& partner_;
   double delta_;
+  double step_delta_ = 0.0;
+  double step_at_ = 1e300;
   double sigma_;
   int span_ = 10;
   int table_res_ = 256;

@@ -51,6 +51,13 @@ struct Options {
   int noise_beats = 12;
   double noise_snr_db = 10.0;
   uint32_t quality_limit = kQualityLimitReset;
+  uint32_t health_cfg = kHealthCfgReset;
+  // Frequency step of the partner, phase continuous, step_after beats after the first aligned
+  // marker, with step_trace beats of per-beat lines from the step on
+  double step_ppm = 0.0;
+  bool step = false;
+  int64_t step_after = 500;
+  int64_t step_trace = 0;
 };
 
 std::string plusarg(VerilatedContext* ctx, const char* name) {
@@ -78,6 +85,13 @@ Options parse(VerilatedContext* ctx) {
   if (!(v = plusarg(ctx, "noise_beats")).empty()) o.noise_beats = std::stoi(v);
   if (!(v = plusarg(ctx, "noise_snr")).empty()) o.noise_snr_db = std::stod(v);
   if (!(v = plusarg(ctx, "quality_limit")).empty()) o.quality_limit = std::stoul(v, nullptr, 0);
+  if (!(v = plusarg(ctx, "health_cfg")).empty()) o.health_cfg = std::stoul(v, nullptr, 0);
+  if (!(v = plusarg(ctx, "step_ppm")).empty()) {
+    o.step_ppm = std::stod(v);
+    o.step = true;
+  }
+  if (!(v = plusarg(ctx, "step_after")).empty()) o.step_after = std::stoll(v);
+  if (!(v = plusarg(ctx, "step_trace")).empty()) o.step_trace = std::stoll(v);
   return o;
 }
 
@@ -152,6 +166,8 @@ class Bench {
   int64_t beat() const { return beat_; }
   lane::Partner& partner() { return *partner_; }
   void set_snr_db(double snr_db) { channel_->set_snr_db(snr_db); }
+  // The partner's new frequency from the first sample of the next ADC word on
+  void set_frequency(double ppm) { channel_->set_frequency(ppm, static_cast<double>(p_) * (beat_ + 1)); }
 
   // Symbol index minus sample index of a cycle's ADC word, and its mid-beat phase error in UI
   int64_t symbol_offset(int64_t cycle) const {
@@ -175,7 +191,7 @@ class Bench {
     d.bank_commit = 0;
     d.bank_wr_valid = 0;
     d.health_mse = kHealthMseReset;
-    d.health_cfg = kHealthCfgReset;
+    d.health_cfg = o_.health_cfg;
     d.health_energy = kHealthEnergyReset;
     d.quality_limit = o_.quality_limit;
     d.freq_share_en = o_.freq_share ? 1 : 0;
@@ -522,6 +538,20 @@ int run(VerilatedContext* ctx, const Options& o) {
   int64_t released_at = -1;
   int64_t recovered_at = -1;
   bool timeout_seen = false;
+  int64_t step_beat = -1;
+  double step_base_sum = 0.0;
+  int64_t step_base_count = 0;
+  double step_base = 0.0;
+  double step_peak = 0.0;
+  int64_t step_peak_beat = -1;
+  int64_t step_det_errors = 0;
+  int64_t step_window_errors = 0;
+  int64_t base_det_errors = 0;
+  int64_t base_beats = 0;
+  int64_t step_not_good = 0;
+  int64_t step_drops = 0;
+  int64_t step_first_drop = -1;
+  bool was_ok = true;
 
   while (end < 0 || bench.beat() < end) {
     bench.cycle();
@@ -534,12 +564,14 @@ int run(VerilatedContext* ctx, const Options& o) {
     phase_sq += bench.phase_error() * bench.phase_error();
     phase_count++;
 
+    int det_wrong_now = 0;
     if (d.det_valid) {
       for (int k = 0; k < p; k++) {
         int64_t n = sent_index(bench, now, k, det_delay);
         if (n < 0) continue;
         det_symbols++;
         if (static_cast<int>(get_bits(d.det_data, k * 2, 2)) != bench.partner().symbol_bits(n)) {
+          det_wrong_now++;
           if (det_errors < 5) {
             std::printf("detector error at beat %lld position %d\n", (long long)now, k);
           }
@@ -571,6 +603,21 @@ int run(VerilatedContext* ctx, const Options& o) {
       for (int64_t offset : noise_offsets) {
         if (now == first_marker_out + offset) bench.set_snr_db(o.noise_snr_db);
         if (now == first_marker_out + offset + o.noise_beats) bench.set_snr_db(o.snr_db);
+      }
+    }
+    if (o.step && first_marker_out >= 0 && step_beat < 0) {
+      base_det_errors += det_wrong_now;
+      base_beats++;
+      if (now >= first_marker_out + o.step_after - 256) {
+        step_base_sum += bench.phase_error();
+        step_base_count++;
+      }
+      if (now == first_marker_out + o.step_after) {
+        bench.set_frequency(o.ppm + o.step_ppm);
+        step_beat = now;
+        step_base = step_base_sum / static_cast<double>(step_base_count);
+        std::printf("frequency step of %+.0f ppm to %+.0f ppm after beat %lld, mean phase %+.4f UI\n",
+                    o.step_ppm, o.ppm + o.step_ppm, (long long)now, step_base);
       }
     }
     if (limit_mode && failed_at >= 0 && now == failed_at + 200) {
@@ -630,6 +677,26 @@ int run(VerilatedContext* ctx, const Options& o) {
       expected_beat++;
       checked = true;
     }
+    if (step_beat >= 0) {
+      double moved = bench.phase_error() - step_base;
+      if (std::fabs(moved) > std::fabs(step_peak)) {
+        step_peak = moved;
+        step_peak_beat = now - step_beat;
+      }
+      step_det_errors += det_wrong_now;
+      if (now - step_beat < 150) step_window_errors += det_wrong_now;
+      if (checked && !d.beat_good) step_not_good++;
+      if (!d.quality_ok && was_ok) {
+        step_drops++;
+        if (step_first_drop < 0) step_first_drop = now - step_beat;
+      }
+      if (now - step_beat < o.step_trace) {
+        std::printf("step beat %+lld phase %+.4f quality %d lock %d good %d detector_wrong %d aligned_wrong %d\n",
+                    (long long)(now - step_beat), moved, d.quality_ok, d.cdr_lock, d.beat_good, det_wrong_now,
+                    wrong);
+      }
+    }
+    was_ok = d.quality_ok;
     if (o.quality.empty()) continue;
 
     // The hold of the text against the lane's good state, and no wrong beat left good
@@ -694,6 +761,14 @@ int run(VerilatedContext* ctx, const Options& o) {
       (long long)bench.beat(), (long long)det_symbols, (long long)det_errors,
       (long long)markers_seen, (long long)aligned_beats, (long long)aligned_wrong,
       (long long)not_good, (long long)slips, rms, d.mse, d.failed);
+  if (o.step) {
+    std::printf("RESULT step ppm=%+.0f peak_ui=%+.4f peak_beat=%lld quality_drops=%lld first_drop=%lld "
+                "not_good=%lld detector_errors=%lld detector_errors_150=%lld errors_before=%lld beats_before=%lld\n",
+                o.step_ppm, step_peak, (long long)step_peak_beat, (long long)step_drops,
+                (long long)step_first_drop, (long long)step_not_good, (long long)step_det_errors,
+                (long long)step_window_errors, (long long)base_det_errors, (long long)base_beats);
+    if (step_beat < 0) fail("the run ended before the frequency step");
+  }
   if (det_errors && !hold_mode) fail("%lld detector errors", (long long)det_errors);
   if (marker_lock_beat >= 0 && markers_seen < 1) fail("no aligned marker beat");
   if (marker_lock_beat >= 0 && aligned_beats == 0) fail("no aligned beat checked");
