@@ -416,7 +416,12 @@ Error energy   while ``CDR_LOCK`` is set, the squared slicer errors  7
                of both symbols at every timing position, each
                magnitude clipped at half a level spacing, summed
                over the last eight beats (at least 128 errors),
-               reach ``HEALTH_ENERGY`` times the number of errors
+               reach ``ENERGY_LIMIT`` times the number of errors
+Phase          while ``CDR_LOCK`` and ``MARKER_LOCK`` are set, clock  6
+excursion      recovery's detector sum (with its gain correction)
+               over the last beats that hold at least 128 timing
+               positions reaches ``EXCURSION_LIMIT`` per 16
+               positions in magnitude
 Burst          in four consecutive beats, at least ``BURST_THRESH``  4
                of the K timing positions have a slicer error above
                half a level spacing
@@ -435,8 +440,9 @@ What follows the event depends on the check and on the CDR lock:
   ``CDR_LOCK`` is low, and any check of a lane that is not marker-locked
   restart the lane's marker hunt, so the lane stays erased until it has
   locked again on two good markers and rejoined at the group's marker read.
-* A closed eye, an error-energy or a burst event of a marker-locked lane
-  while ``CDR_LOCK`` is set puts the lane in quality hold. The lane keeps
+* A closed eye, an error-energy, a phase-excursion or a burst event of a
+  marker-locked lane while ``CDR_LOCK`` is set puts the lane in quality
+  hold. The lane keeps
   its marker lock, its alignment and its place in the deskew buffer, and
   its good state stays low. The lane leaves quality hold at the first good
   marker at its locked position whose beat is written while ``CDR_LOCK`` is
@@ -604,8 +610,26 @@ eight-beat mean stayed at or below 39.7. A Chernoff bound for eight
 independent beats drawn from the measured beat sums puts the chance of a
 window at 48 at about 2·10^-13 per beat at K = 8. The shipped build sums 512
 errors in the same eight beats, so its spread is half as wide. Software can
-raise ``HEALTH_ENERGY`` for a noisier channel or clear it to turn the check
+raise ``ENERGY_LIMIT`` for a noisier channel or clear it to turn the check
 off. The lane management chapter gives the measurements.
+
+The phase-excursion check is there for a frequency step of the partner in
+the shipped build, which moves every lane's sampling phase by about one code
+per beat until clock recovery turns it. Past about 0.12 UI the detector gets
+symbols wrong while the slicer errors, folded into half a level spacing,
+leave the other checks quiet. Clock recovery's detector sum follows the
+offset, at roughly 2,000 per UI per 16 positions on the reference channel.
+``EXCURSION_LIMIT`` resets to 0xC0 (192, about 0.095 UI) where K = 32. In
+normal traffic from 17.5 to 26 dB at up to ±200 ppm without jitter the
+mean over 128 positions stayed at or below 150, and every +100 or -100 ppm
+step at 26 dB that left wrong words peaked at 269 or more and dropped
+``quality_ok`` 35 beats or more before the first of them was written. At
+19.45 dB, where symbols go wrong from about 0.1 UI, two of 20 such steps
+peaked below the limit and left wrong words good, which is a known issue.
+The builds with fewer
+positions reset it to zero, because their sum reached 142 in normal traffic
+at 19.45 dB and their phase moves a fifth as fast under the same step. The
+lane management chapter gives the measurements.
 
 Active map and lane count
 -------------------------
@@ -953,10 +977,16 @@ Offset Name            Type Reset       Fields
                                         without CDR lock and has never come
                                         up is declared failed while mapped
                                         (zero turns the check off)
-0x064  HEALTH_ENERGY   RW   0x30        [7:0] ENERGY_LIMIT, the error-energy
+0x064  HEALTH_ENERGY   RW   0x8030      [7:0] ENERGY_LIMIT, the error-energy
                                         limit in squared LSB per slicer
-                                        error ("Bonded output"; zero turns
-                                        the check off)
+                                        error; [15:8] EXCURSION_LIMIT, the
+                                        phase-excursion limit on the
+                                        detector sum per 16 timing
+                                        positions, which resets to 0x80
+                                        where K = 32 and to zero in the
+                                        builds with fewer positions
+                                        (0x30 in all) ("Bonded output";
+                                        zero turns either check off)
 0x068  QUALITY_LIMIT   RW   0x3000      [15:0] beats of quality hold with CDR
                                         lock after which a lane is declared
                                         failed ("Bonded output"; zero turns

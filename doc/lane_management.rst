@@ -169,6 +169,10 @@ Fast quality detector
 * the error energy of a CDR-locked lane has reached its absolute limit:
   the clipped squared errors of the last eight beats reach
   ``energy_limit`` per error (below),
+* the sampling phase of a lane with CDR lock and marker lock has moved off
+  the eye centre: clock recovery's detector sum over the last beats that
+  hold 128 positions reaches ``excursion_limit`` per 16 positions in
+  magnitude (below),
 * in three consecutive beats, no position has a decision on an outer level.
   A dead input that swings between the inner levels would otherwise look
   like a locked lane with a small error.
@@ -201,8 +205,10 @@ moved. Restarting the hunt erased such a lane for two marker periods or
 more (4,656 to 8,238 beats per quarter-UI step on the design before the
 hold), so the lane now keeps its lock and is only held erased:
 
-* A closed-eye, error-energy or burst drop of a lane that is marker-locked
-  and has CDR lock, both in the cycle of the check, starts the hold. The
+* A closed-eye, error-energy, phase-excursion or burst drop of a lane that
+  is marker-locked and has CDR lock, both in the cycle of the check, starts
+  the hold. The phase-excursion check runs only on such a lane, so every
+  drop of it starts the hold. The
   hold is up (``quality_hold``) from the cycle in which ``quality_ok`` is
   low, and the lane's good state stays low while it is up.
 * The hold ends in the cycle of ``good_marker`` with ``marker_lock`` and
@@ -250,8 +256,9 @@ Threshold writes
 
 Every threshold reaches the monitor through one register in the lane, so a
 write whose ``pready`` is high in cycle c gives the new value to the monitor
-from cycle c + 1. Each check compares with the threshold of its own cycle,
-except the closed-eye check, whose product ``closed_thresh``·W·A is
+from cycle c + 1. Each check compares with the threshold of its own cycle
+(the phase-excursion limit included, whose product with the window is a
+constant shift), except the closed-eye check, whose product ``closed_thresh``·W·A is
 registered. Its enable (``closed_thresh`` not zero) is registered with the
 product, so it takes the new threshold from cycle c + 2 for the enable and
 the limit alike. Before this, the enable took the new value a cycle before
@@ -358,7 +365,7 @@ still pulling in keeps its marker hunt. A lane that loses the lock is not
 good anyway. The position's own error reuses the square that the MSE
 already registers (clipped as min(e², 256)), and only ``err_prev`` gets a
 new square, which keeps the extra load on the timing branch's output to one
-input per position. ``energy_limit`` comes from ``HEALTH_ENERGY``, whose
+input per position. ``energy_limit`` comes from ``HEALTH_ENERGY[7:0]``, whose
 reset value of 48 is set by the figures below. A zero limit turns the check
 off.
 
@@ -422,6 +429,109 @@ repair, and the unit's worst path is still the closed-eye limit from its
 threshold port (-112 ps, against -158 ps in the run without the check),
 which in the lane starts at a register.
 
+Phase excursion
+^^^^^^^^^^^^^^^
+
+A frequency step of the partner moves every lane's sampling phase by P·Δf
+per beat until clock recovery turns it. At P = 160 a step of 100 ppm is
+about one code per beat, the loop's round trip is five beats, and the phase
+moves 0.11 to 0.15 UI from its mean within about 15 beats. Past about
+0.12 UI at 26 dB the detector gets symbols wrong, yet the slicer errors fold
+into half a level spacing and hardly change, so neither the closed-eye nor
+the error-energy check sees the words. The Mueller-Muller detector does: its
+sum follows the sampling offset, at roughly 2,000 per UI per 16 positions on
+the reference channel. The phase-excursion check compares that sum with a
+fixed limit:
+
+* clock recovery registers each beat's detector sum with its gain
+  correction taken out (the value that its integrator and lock filter
+  take), and the monitor takes it in the cycle after the beat, valid with
+  that beat's ``pd_valid``,
+* the sum S is taken over the last W beats, W the number of whole beats
+  that hold 128 positions (4 at K = 32, 8 at K = 16, 16 at K = 8),
+* the check fires when 16 times the magnitude of S reaches
+  ``excursion_limit``·W·K, that is when the mean per 16 positions reaches
+  the limit in either sign, and only while
+  ``cdr_lock`` and ``marker_lock`` are high, so that every drop starts a
+  quality hold.
+
+``excursion_limit`` is ``HEALTH_ENERGY[15:8]``. It resets to 192 where
+K = 32 and to zero, which turns the check off, in the builds with fewer
+positions. The window lags the phase by about half its length, but the data
+path leaves room for that. The symbols of ADC word c are written at
+c + 41 or later, so a drop a few beats after the detector sees the offset
+still erases the words that it spoiled.
+
+The figures are the largest magnitude of the mean per 16 positions over the
+window while the lane had CDR lock and marker lock, from a trace of the
+monitor that is not committed. The harness runs (``dv/lane`` at P = 160, one
+lane, 40,000 checked beats each) had the check off
+(``+health_energy=0x0030``) and no jitter.
+
+============================================= =============== =============
+Condition                                     Lane-beats      Highest mean
+============================================= =============== =============
+K = 32, 17.5 dB, seed 11, 0, +200 and -200    about 130,000   150, 135, 143
+ppm (``lane_p160_freq_step`` harness by
+hand, no step)
+K = 32, 17.5 dB, seeds 12 and 13, 0 and -200  about 170,000   135, 134, 138,
+ppm                                                           143
+K = 32, 19.45 dB, seed 11, 0, +200 and -200   about 130,000   123, 116, 137
+ppm
+K = 32, 26 dB, seed 11, 0, +200 and -200      about 130,000   71, 82, 83
+ppm
+K = 8, 26 dB, every lane of                   about 470,000   107
+``top_step_swap`` and ``top_step_marker``
+K = 8, 19.45 dB, the lanes without a step in  about 290,000   142
+``top_step_sweep_low_snr`` (check on at 128,
+held beats left out)
+============================================= =============== =============
+
+The steps below were made with the same harness, check off, at 26 dB,
+2,000 beats after the first aligned marker, seeds 5 to 9 at +100, -100, +75
+and -75 ppm (20 runs). "Drop" is the beat after the step in which
+``quality_ok`` would be low at the limit of 192, "first wrong write" the
+beat in which the first word with a wrong symbol reached the deskew buffer.
+
+============================================= =========== ====== ======= =======
+Runs                                          Phase peak  Mean   Drop    First
+                                              (UI)        peak           wrong
+                                                                         write
+============================================= =========== ====== ======= =======
+9 runs with wrong words (±100 ppm)            0.137 to    269 to 14 to   52 to
+                                              0.155       339    17      59
+1 run at +100 ppm without wrong symbols       0.138       299    14      none
+10 runs at ±75 ppm                            0.106 to    210 to 16 to   none
+                                              0.118       262    19
+============================================= =========== ====== ======= =======
+
+The limit of 192 sits 1.28 times above the highest mean of normal traffic at
+K = 32 (150 at 17.5 dB) and 1.40 times below the lowest peak of a step that
+left wrong words (269). At the gain above it stands for a sampling offset of
+about 0.095 UI, so it fires on the ±75 ppm steps too, whose lanes are then
+erased for a quality hold although their words were right.
+
+At 19.45 dB symbols go wrong from about 0.1 UI, where the mean is near the
+limit. The same 20 steps at 19.45 dB all wrote words with wrong symbols 47
+to 56 beats after the step. The check dropped ``quality_ok`` 15 to 23 beats
+after the step in 18 of them. In the other two (-75 ppm, seeds 5 and 7, a
+phase peak of 0.116 and 0.119 UI) the mean peaked at 186 and 176, no check
+fired, and 10 and 6 words with wrong symbols left good. This is a known
+issue. A limit low enough to catch them would sit within 1.2 times of the
+normal traffic at 17.5 dB.
+
+The smaller builds reset the limit to zero. Their detector sum over the
+same 128 positions is noisier, and it reached 142 in normal traffic at
+19.45 dB at K = 8, where a
+limit of 128 erased lanes without a step in ``top_step_sweep_low_snr``. A
+frequency step moves their phase 0.2 codes per beat at P = 32, and the
+2 + 1 build passes every handoff and step case with the other checks.
+Software can set the limit there, but no default that keeps the check quiet
+at 17.5 dB has been measured. For the shipped build, 17.5 dB with jitter was
+not measured, and its jitter run at 19.45 dB (``top_jitter_low_snr``) has not
+been run to its end with the check. A false alarm would cost the lane a
+quality hold, never a wrong word.
+
 Latency
 ^^^^^^^
 
@@ -436,9 +546,10 @@ Step                                           Beats
 ADC word to timing-branch output               3
 Squares and beat sum (closed eye only)         2
 Squares, beat sum and window (error energy)    3
+Detector register and window (excursion)       2
 Register of ``quality_ok``                     1
 Total, burst or dead input                     4
-Total, closed eye                              6
+Total, closed eye or phase excursion           6
 Total, error energy                            7
 ============================================== =========
 
@@ -1096,9 +1207,13 @@ the next marker and the lane recover.
 the shipped size (P = 160, 26 dB) by +100 ppm, phase continuous, 2,000
 beats after the first aligned marker, with the register reset values. The
 lane must ride it with no beat without the good tag, no detector error and
-no slip. The harness gives the largest move of the sampling phase from its
-mean before the step, and ``+step_trace=N`` prints the first N beats after
-the step. The test is a known issue.
+no slip, and no word with a wrong symbol may leave good. The harness gives
+the largest move of the sampling phase from its mean before the step, and
+``+step_trace=N`` prints the first N beats after the step. The test is a
+known issue: the phase-excursion check flags the wrong words, but the lane
+is erased to its next good marker. ``lane_p160_freq_step_low_snr`` makes a
+-75 ppm step at 19.45 dB that the check misses (see "Phase excursion"), and
+is a known issue too.
 
 Line and branch coverage comes from the runner's coverage build
 (``COVERAGE=1 dv/run_tests.sh ci``), counted as ``make coverage`` counts it

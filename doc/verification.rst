@@ -912,11 +912,13 @@ top_threshold_writes_window,                0x800 and 0xFFFF (``_mse``), ``BURST
 top_threshold_writes_window_tight,          0, 4, 8 and 15 and the bad-marker threshold between 0,
 top_threshold_writes_closed,                1, 4 and 15 (``_burst``), the MSE window between 6, 8
 top_threshold_writes_energy,                and 10 (``_window``), the MSE window between 4, 6, 8,
-top_threshold_writes_acq,                   10 and 12 with ``HEALTH_MSE`` at 0x20, about four
-top_threshold_writes_quality                times the lanes' MSE at 26 dB (``_window_tight``),
-                                            ``CLOSED_THRESH`` from 0 to 20 and 255 and back and
-                                            from 20 to 40 and 255 (``_closed``), ``HEALTH_ENERGY``
+top_threshold_writes_excursion,             10 and 12 with ``HEALTH_MSE`` at 0x20, about four
+top_threshold_writes_acq,                   times the lanes' MSE at 26 dB (``_window_tight``),
+top_threshold_writes_quality                ``CLOSED_THRESH`` from 0 to 20 and 255 and back and
+                                            from 20 to 40 and 255 (``_closed``), ``ENERGY_LIMIT``
                                             between 0, 48, 96 and 255 (``_energy``),
+                                            ``EXCURSION_LIMIT`` between 0, 192 and 255 on the
+                                            2 + 1 build, whose reset value is 0 (``_excursion``),
                                             ``ACQ_TIMEOUT`` between 0, 1, 0xFFFF and 30,000
                                             (``_acq``) and ``QUALITY_LIMIT`` between 0, 1, 0xFFFF
                                             and 12,288 (``_quality``), as whole words and by byte

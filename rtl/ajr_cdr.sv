@@ -28,11 +28,12 @@ module ajr_cdr #(
     input logic signed          [ajr_pkg::STEP_W-1:0] common_step,
     input logic signed          [ajr_pkg::STEP_W-1:0] transfer,
 
-    output logic        [   ajr_pkg::PI_W-1:0] pi_code,
-    output logic signed [ ajr_pkg::STEP_W-1:0] step,
-    output logic signed [ajr_pkg::INTEG_W-1:0] integrator,
-    output logic                               tracking,
-    output logic                               cdr_lock
+    output logic        [               ajr_pkg::PI_W-1:0] pi_code,
+    output logic signed [             ajr_pkg::STEP_W-1:0] step,
+    output logic signed [            ajr_pkg::INTEG_W-1:0] integrator,
+    output logic                                           tracking,
+    output logic                                           cdr_lock,
+    output logic signed [ajr_pkg::ERR_W+4+$clog2(CFG.K):0] detector
 );
 
   import ajr_pkg::*;
@@ -681,6 +682,8 @@ module ajr_cdr #(
       big_hold <= big_count;
     end
   end
+
+  assign detector = pd_hold;
 
   // Acquisition. A lane starts with its integrator held at a trial frequency (F alone when F
   // is valid) while the proportional path pulls the phase in, because the detector's mean over

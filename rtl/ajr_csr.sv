@@ -107,7 +107,9 @@ module ajr_csr #(
   localparam logic [31:0] EYE_WINDOW_RESET = 32'h0000_0100;
   localparam logic [31:0] REPAIR_HOLDOFF_RESET = 32'(REPAIR_HOLDOFF_DEFAULT);
   localparam logic [31:0] ACQ_TIMEOUT_RESET = 32'(ACQ_TIMEOUT_DEFAULT);
-  localparam logic [31:0] HEALTH_ENERGY_RESET = 32'(ENERGY_LIMIT_DEFAULT);
+  localparam logic [31:0] HEALTH_ENERGY_RESET = {
+    16'd0, ajr_excursion_limit_reset(CFG), ENERGY_LIMIT_DEFAULT
+  };
   localparam logic [31:0] QUALITY_LIMIT_RESET = 32'(QUALITY_LIMIT_DEFAULT);
   localparam logic [31:0] LANE_CTRL_RESET = 32'h0000_003E;
   localparam logic [31:0] FE_TRIM_RESET = 32'h0000_0080;
@@ -584,7 +586,7 @@ module ajr_csr #(
       end
       if (glob_write.health_energy) begin
         glob_regs.health_energy <=
-            merge_strobes(glob_regs.health_energy, req_q.pwdata, req_q.pstrb) & 32'hFF;
+            merge_strobes(glob_regs.health_energy, req_q.pwdata, req_q.pstrb) & 32'hFFFF;
       end
       if (glob_write.quality_limit) begin
         glob_regs.quality_limit <=
@@ -747,6 +749,7 @@ module ajr_csr #(
     glob_cfg.repair_holdoff = glob_regs.repair_holdoff[15:0];
     glob_cfg.acq_timeout = glob_regs.acq_timeout[15:0];
     glob_cfg.energy_limit = glob_regs.health_energy[7:0];
+    glob_cfg.excursion_limit = glob_regs.health_energy[15:8];
     glob_cfg.quality_limit = glob_regs.quality_limit[15:0];
     glob_cfg.eye_start = glob_regs.eye_ctrl[0];
     glob_cfg.eye_lane = glob_regs.eye_ctrl[7:4];

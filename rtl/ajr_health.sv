@@ -7,9 +7,10 @@
 // gone acq_timeout beats without CDR lock. A failed lane clears after one more
 // whole window of good health. Beside that, a fast quality detector drops
 // quality_ok one cycle after a burst of large errors or a run of inner-only
-// decisions, two cycles after the beat that closes the eye, and three cycles
-// after the beat that takes the error energy of a CDR-locked lane to its
-// absolute limit, long before the slow checks could react. A drop of a
+// decisions, two cycles after the beat that closes the eye or takes the mean
+// detector sum of a locked lane to the excursion limit, and three cycles after
+// the beat that takes the error energy of a CDR-locked lane to its absolute
+// limit, long before the slow checks could react. A drop of a
 // marker-locked lane with CDR lock, other than a dead input, puts the lane in
 // quality hold until its next good marker instead of restarting the hunt, and
 // a lane held for quality_limit beats with CDR lock is declared failed.
@@ -21,8 +22,9 @@ module ajr_health #(
     input logic rst_n,
     input logic soft_reset,
 
-    input logic                pd_valid,
-    input pd_pos_t [CFG.K-1:0] pd,
+    input logic                                           pd_valid,
+    input pd_pos_t     [                       CFG.K-1:0] pd,
+    input logic signed [ajr_pkg::ERR_W+4+$clog2(CFG.K):0] detector,
 
     input logic                      signal_detect,
     input logic                      cdr_lock,
@@ -39,6 +41,7 @@ module ajr_health #(
     input logic [               3:0] bad_marker_thresh,
     input logic [               7:0] closed_thresh,
     input logic [               7:0] energy_limit,
+    input logic [               7:0] excursion_limit,
     input logic [              15:0] acq_timeout,
     input logic [              15:0] quality_limit,
 
@@ -94,6 +97,14 @@ module ajr_health #(
   localparam int unsigned CLIPPED_SUM_W = CLIPPED_W + $clog2(ENERGY_SAMPLES_PER_BEAT);
   localparam int unsigned WINDOW_ENERGY_W = 8 + $clog2(ENERGY_SAMPLES) + 1;
 
+  // Phase excursion: clock recovery's corrected detector sum over the last EXCURSION_BEATS
+  // beats, at least 128 positions
+  localparam int unsigned DETECTOR_W = ERR_W + 5 + K_LOG2;
+  localparam int unsigned EXCURSION_POSITIONS = 128;
+  localparam int unsigned EXCURSION_BEATS = (EXCURSION_POSITIONS + CFG.K - 1) / CFG.K;
+  localparam int unsigned EXCURSION_W = DETECTOR_W + $clog2(EXCURSION_BEATS) + 1;
+  localparam int unsigned EXCURSION_SCALE = EXCURSION_BEATS * CFG.K;
+
   localparam logic [1:0] LEVEL_OUTER_LOW = 2'd0;
   localparam logic [1:0] LEVEL_OUTER_HIGH = 2'd3;
 
@@ -114,6 +125,7 @@ module ajr_health #(
   logic                 dead_now;
   logic                 closed_now;
   logic                 energy_now;
+  logic                 excursion_now;
 
   always_comb begin
     large_count = '0;
@@ -141,7 +153,8 @@ module ajr_health #(
   logic                   hold_start;
 
   assign dead_fire = dead_now && (&dead_history);
-  assign quality_next = !((burst_now && (&burst_history)) || dead_fire || closed_now || energy_now);
+  assign quality_next = !((burst_now && (&burst_history)) || dead_fire || closed_now || energy_now ||
+                           excursion_now);
 
   // A dead input, or a drop of a lane without CDR lock or marker lock, restarts the hunt. Any
   // other drop keeps the lane's alignment and holds it erased.
@@ -404,6 +417,41 @@ module ajr_health #(
     end
   end
 
+  // Phase excursion. The detector sum that clock recovery registers, with its gain correction
+  // taken out, is summed over the last EXCURSION_BEATS beats, and the check fires when the
+  // magnitude reaches excursion_limit per 16 positions. The errors fold into half a level
+  // spacing, so a lane sampling far off the eye centre can keep its error checks quiet while
+  // the detector sum, which grows with the offset, already shows it. The check runs only on a
+  // lane with CDR lock and marker lock, so every drop starts a quality hold. A zero limit
+  // disables it.
+
+  logic signed [     DETECTOR_W-1:0]                 detector_sample;
+  logic        [EXCURSION_BEATS-1:0][DETECTOR_W-1:0] detector_history;
+  logic signed [    EXCURSION_W-1:0]                 excursion_sum;
+  logic signed [    EXCURSION_W+4:0]                 excursion_scaled;
+  logic signed [    EXCURSION_W+4:0]                 excursion_bound;
+
+  assign detector_sample = square_valid ? detector : '0;
+  assign excursion_scaled = (EXCURSION_W + 5)'(excursion_sum) <<< 4;
+  assign excursion_bound = (EXCURSION_W + 5)'(excursion_limit) * (EXCURSION_W + 5)'(EXCURSION_SCALE);
+  assign excursion_now = cdr_lock && marker_lock && (excursion_limit != '0) &&
+      (excursion_scaled >= excursion_bound || excursion_scaled <= -excursion_bound);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detector_history <= '0;
+      excursion_sum    <= '0;
+    end else if (hold) begin
+      detector_history <= '0;
+      excursion_sum    <= '0;
+    end else begin
+      detector_history <= {detector_history[EXCURSION_BEATS-2:0], detector_sample};
+      excursion_sum <= excursion_sum + EXCURSION_W'(detector_sample) - EXCURSION_W'($signed(
+          detector_history[EXCURSION_BEATS-1]
+      ));
+    end
+  end
+
   // Window accumulation
   // A change of the window length restarts the window as the soft reset does, and the window
   // that was running is dropped without a compare. Its total would otherwise be divided by the
@@ -660,6 +708,12 @@ module ajr_health #(
 
   a_energy_drops_quality :
   assert property (@(posedge clk) disable iff (!rst_n || hold) energy_now |=> !quality_ok);
+
+  a_excursion_drops_quality :
+  assert property (@(posedge clk) disable iff (!rst_n || hold) excursion_now |=> !quality_ok);
+
+  a_excursion_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || hold) excursion_now && !dead_fire |=> held);
 
   a_quality_alarm_held :
   assert property (@(posedge clk) disable iff (!rst_n || hold) $fell(

@@ -24,6 +24,7 @@ module ajr_lane #(
     input logic                   [               3:0] bad_marker_thresh,
     input logic                   [               7:0] closed_thresh,
     input logic                   [               7:0] energy_limit,
+    input logic                   [               7:0] excursion_limit,
     input logic                   [              15:0] acq_timeout,
     input logic                   [              15:0] quality_limit,
 
@@ -124,6 +125,7 @@ module ajr_lane #(
   logic [3:0] bad_marker_thresh_q;
   logic [7:0] closed_thresh_q;
   logic [7:0] energy_limit_q;
+  logic [7:0] excursion_limit_q;
   logic [15:0] acq_timeout_q;
   logic [15:0] quality_limit_q;
 
@@ -135,6 +137,7 @@ module ajr_lane #(
       bad_marker_thresh_q <= BAD_MARKER_THRESH_DEFAULT;
       closed_thresh_q     <= CLOSED_THRESH_DEFAULT;
       energy_limit_q      <= ENERGY_LIMIT_DEFAULT;
+      excursion_limit_q   <= ajr_excursion_limit_reset(CFG);
       acq_timeout_q       <= ACQ_TIMEOUT_DEFAULT;
       quality_limit_q     <= QUALITY_LIMIT_DEFAULT;
     end else begin
@@ -144,6 +147,7 @@ module ajr_lane #(
       bad_marker_thresh_q <= bad_marker_thresh;
       closed_thresh_q     <= closed_thresh;
       energy_limit_q      <= energy_limit;
+      excursion_limit_q   <= excursion_limit;
       acq_timeout_q       <= acq_timeout;
       quality_limit_q     <= quality_limit;
     end
@@ -306,6 +310,8 @@ module ajr_lane #(
   end
 
   // Clock recovery
+  logic signed [ERR_W+4+$clog2(CFG.K):0] detector;
+
   ajr_cdr #(
       .CFG(CFG)
   ) u_cdr (
@@ -327,7 +333,8 @@ module ajr_lane #(
       .step(step),
       .integrator(integrator),
       .tracking(tracking),
-      .cdr_lock(cdr_lock)
+      .cdr_lock(cdr_lock),
+      .detector(detector)
   );
 
   // Health monitor
@@ -352,6 +359,7 @@ module ajr_lane #(
       .soft_reset(reset_copy[RESET_HEALTH]),
       .pd_valid(pd_valid),
       .pd(pd),
+      .detector(detector),
       .signal_detect(signal_q),
       .cdr_lock(cdr_lock),
       .marker_lock(marker_lock),
@@ -367,6 +375,7 @@ module ajr_lane #(
       .bad_marker_thresh(bad_marker_thresh_q),
       .closed_thresh(closed_thresh_q),
       .energy_limit(energy_limit_q),
+      .excursion_limit(excursion_limit_q),
       .acq_timeout(acq_timeout_q),
       .quality_limit(quality_limit_q),
       .mse(mse),

@@ -146,9 +146,17 @@ package ajr_pkg;
   localparam logic [3:0] BAD_MARKER_THRESH_DEFAULT = 4'd4;
   localparam logic [7:0] CLOSED_THRESH_DEFAULT = 8'd20;
   localparam logic [7:0] ENERGY_LIMIT_DEFAULT = 8'd48;
+  localparam logic [7:0] EXCURSION_LIMIT_DEFAULT = 8'd192;
   localparam logic [15:0] REPAIR_HOLDOFF_DEFAULT = 16'd1024;
   localparam logic [15:0] ACQ_TIMEOUT_DEFAULT = 16'd30000;
   localparam logic [15:0] QUALITY_LIMIT_DEFAULT = 16'd12288;
+
+  // The phase-excursion check resets on only where a beat holds 32 detector positions. The
+  // smaller builds' detector sums over 128 positions reach the limit in normal traffic, and
+  // their sampling phase moves too slowly under a frequency step to need the check.
+  function automatic logic [7:0] ajr_excursion_limit_reset(ajr_cfg_t cfg);
+    return (cfg.K >= 32) ? EXCURSION_LIMIT_DEFAULT : 8'd0;
+  endfunction
 
   // APB4
   localparam int unsigned APB_ADDR_W = 16;
@@ -320,6 +328,7 @@ package ajr_pkg;
     logic [3:0]             bad_marker_thresh;
     logic [7:0]             closed_thresh;
     logic [7:0]             energy_limit;
+    logic [7:0]             excursion_limit;
     logic [15:0]            repair_holdoff;
     logic [15:0]            acq_timeout;
     logic [15:0]            quality_limit;

@@ -147,6 +147,7 @@ module ajr_top #(
         .bad_marker_thresh(glob_cfg.bad_marker_thresh),
         .closed_thresh(glob_cfg.closed_thresh),
         .energy_limit(glob_cfg.energy_limit),
+        .excursion_limit(glob_cfg.excursion_limit),
         .acq_timeout(glob_cfg.acq_timeout),
         .quality_limit(glob_cfg.quality_limit),
         .freq(lane_freq[p]),

@@ -141,6 +141,9 @@ void test_reset_values(Harness& h) {
           AJR_ACQ_TIMEOUT_RESET);
   h.check(h.dut.energy_limit == AJR_HEALTH_ENERGY_LIMIT(AJR_HEALTH_ENERGY_RESET), "energy_limit out",
           h.dut.energy_limit, AJR_HEALTH_ENERGY_LIMIT(AJR_HEALTH_ENERGY_RESET));
+  h.check(h.dut.excursion_limit == AJR_HEALTH_ENERGY_EXCURSION_LIMIT(AJR_HEALTH_ENERGY_RESET),
+          "excursion_limit out", h.dut.excursion_limit,
+          AJR_HEALTH_ENERGY_EXCURSION_LIMIT(AJR_HEALTH_ENERGY_RESET));
   h.check(h.dut.quality_limit == AJR_QUALITY_LIMIT_BEATS(AJR_QUALITY_LIMIT_RESET),
           "quality_limit out", h.dut.quality_limit, AJR_QUALITY_LIMIT_BEATS(AJR_QUALITY_LIMIT_RESET));
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
@@ -253,7 +256,7 @@ void test_read_write(Harness& h, std::mt19937& rng) {
                                {AJR_HEALTH_MSE, 0xFFFF},  {AJR_HEALTH_CFG, 0xFF0F0F0Fu},
                                {AJR_EYE_WINDOW, 0xFFFF},  {AJR_REPAIR_HOLDOFF, 0xFFFF},
                                {AJR_ACQ_TIMEOUT, 0xFFFF},
-                               {AJR_HEALTH_ENERGY, 0xFF}, {AJR_QUALITY_LIMIT, 0xFFFF}};
+                               {AJR_HEALTH_ENERGY, 0xFFFF}, {AJR_QUALITY_LIMIT, 0xFFFF}};
   for (unsigned lane = 0; lane < kNumPhys; lane++) {
     registers.push_back({AJR_LANE_REG(lane, AJR_FE_OFFSET), 0xFF});
     registers.push_back({AJR_LANE_REG(lane, AJR_FE_TRIM), 0xFF});
@@ -281,12 +284,13 @@ void test_read_write(Harness& h, std::mt19937& rng) {
   h.write(AJR_HEALTH_CFG, 0x5A040408u);
   h.write(AJR_REPAIR_HOLDOFF, 0x1234);
   h.write(AJR_ACQ_TIMEOUT, 0xBEEF);
-  h.write(AJR_HEALTH_ENERGY, 0x3C);
+  h.write(AJR_HEALTH_ENERGY, 0xA53C);
   h.write(AJR_QUALITY_LIMIT, 0xFFFF1357u);
   h.check(h.dut.closed_thresh == 0x5A, "closed_thresh out", h.dut.closed_thresh, 0x5A);
   h.check(h.dut.repair_holdoff == 0x1234, "repair_holdoff out", h.dut.repair_holdoff, 0x1234);
   h.check(h.dut.acq_timeout == 0xBEEF, "acq_timeout out", h.dut.acq_timeout, 0xBEEF);
   h.check(h.dut.energy_limit == 0x3C, "energy_limit out", h.dut.energy_limit, 0x3C);
+  h.check(h.dut.excursion_limit == 0xA5, "excursion_limit out", h.dut.excursion_limit, 0xA5);
   h.check(h.dut.quality_limit == 0x1357, "quality_limit out", h.dut.quality_limit, 0x1357);
 }
 

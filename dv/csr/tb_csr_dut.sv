@@ -31,6 +31,7 @@ module tb_csr_dut
     output logic [         1:0] last_bank_wr_kind,
     output logic [         7:0] closed_thresh,
     output logic [         7:0] energy_limit,
+    output logic [         7:0] excursion_limit,
     output logic [        15:0] repair_holdoff,
     output logic [        15:0] acq_timeout,
     output logic [        15:0] quality_limit
@@ -122,6 +123,7 @@ module tb_csr_dut
   assign commit = glob_cfg.commit;
   assign closed_thresh = glob_cfg.closed_thresh;
   assign energy_limit = glob_cfg.energy_limit;
+  assign excursion_limit = glob_cfg.excursion_limit;
   assign repair_holdoff = glob_cfg.repair_holdoff;
   assign acq_timeout = glob_cfg.acq_timeout;
   assign quality_limit = glob_cfg.quality_limit;

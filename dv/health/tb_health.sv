@@ -25,37 +25,43 @@ module tb_health #(
   localparam int unsigned ENERGY_BEATS = (2 * K >= 16) ? 8 : (128 + 2 * K - 1) / (2 * K);
   localparam int unsigned ENERGY_SAMPLES = ENERGY_BEATS * 2 * K;
 
-  logic                    clk = 1'b0;
-  logic                    rst_n = 1'b0;
-  logic                    soft_reset = 1'b0;
-  logic                    pd_valid = 1'b0;
-  ajr_pd_pos_t [    K-1:0] pd = '0;
-  logic                    signal_detect = 1'b0;
-  logic                    cdr_lock = 1'b0;
-  logic                    marker_lock = 1'b0;
-  logic                    good_marker = 1'b0;
-  logic                    bad_marker = 1'b0;
-  logic                    good_other = 1'b0;
-  logic                    good;
-  logic                    mapped = 1'b1;
-  logic                    hold_failed = 1'b0;
-  logic        [MSE_W-1:0] mse_thresh = 16'd64;
-  logic        [      3:0] mse_window_log2 = 4'd4;
-  logic        [      7:0] burst_thresh = 8'd4;
-  logic        [      3:0] bad_marker_thresh = 4'd3;
-  logic        [      7:0] closed_thresh = 8'd28;
-  logic        [      7:0] energy_limit = 8'd48;
-  logic        [     15:0] acq_timeout = 16'd0;
-  logic        [     15:0] quality_limit = 16'd0;
-  logic        [MSE_W-1:0] mse;
-  logic                    quality_ok;
-  logic                    quality_restart;
-  logic                    quality_hold;
-  logic                    quality_alarm;
-  logic                    failed;
-  logic                    failed_event;
-  logic                    acq_failed;
-  logic                    quality_timeout;
+  // Phase excursion, as the interface specification gives it: clock recovery's detector sum
+  // over the last beats that hold at least 128 positions, against the limit per 16 positions
+  localparam int unsigned EXCURSION_BEATS = (128 + K - 1) / K;
+
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic                           soft_reset = 1'b0;
+  logic                           pd_valid = 1'b0;
+  ajr_pd_pos_t [           K-1:0] pd = '0;
+  logic signed [ERR_W+4+K_LOG2:0] detector = '0;
+  logic                           signal_detect = 1'b0;
+  logic                           cdr_lock = 1'b0;
+  logic                           marker_lock = 1'b0;
+  logic                           good_marker = 1'b0;
+  logic                           bad_marker = 1'b0;
+  logic                           good_other = 1'b0;
+  logic                           good;
+  logic                           mapped = 1'b1;
+  logic                           hold_failed = 1'b0;
+  logic        [       MSE_W-1:0] mse_thresh = 16'd64;
+  logic        [             3:0] mse_window_log2 = 4'd4;
+  logic        [             7:0] burst_thresh = 8'd4;
+  logic        [             3:0] bad_marker_thresh = 4'd3;
+  logic        [             7:0] closed_thresh = 8'd28;
+  logic        [             7:0] energy_limit = 8'd48;
+  logic        [             7:0] excursion_limit = EXCURSION_LIMIT_DEFAULT;
+  logic        [            15:0] acq_timeout = 16'd0;
+  logic        [            15:0] quality_limit = 16'd0;
+  logic        [       MSE_W-1:0] mse;
+  logic                           quality_ok;
+  logic                           quality_restart;
+  logic                           quality_hold;
+  logic                           quality_alarm;
+  logic                           failed;
+  logic                           failed_event;
+  logic                           acq_failed;
+  logic                           quality_timeout;
 
   ajr_health #(
       .CFG(CFG)
@@ -65,6 +71,7 @@ module tb_health #(
       .soft_reset(soft_reset),
       .pd_valid(pd_valid),
       .pd(pd),
+      .detector(detector),
       .signal_detect(signal_detect),
       .cdr_lock(cdr_lock),
       .marker_lock(marker_lock),
@@ -80,6 +87,7 @@ module tb_health #(
       .bad_marker_thresh(bad_marker_thresh),
       .closed_thresh(closed_thresh),
       .energy_limit(energy_limit),
+      .excursion_limit(excursion_limit),
       .acq_timeout(acq_timeout),
       .quality_limit(quality_limit),
       .mse(mse),
@@ -135,6 +143,8 @@ module tb_health #(
   longint unsigned since_reset;
   longint unsigned beat_sums[$];
   longint unsigned clipped_sums[$];
+  longint detector_sums[$];
+  bit model_valid_q;
   int model_burst_run;
   int model_dead_run;
   bit model_quality;
@@ -180,6 +190,11 @@ module tb_health #(
     return longint'(clipped_sums[i]);
   endfunction
 
+  function automatic longint detector_at(longint i);
+    if (i < 0 || i >= longint'(detector_sums.size())) return 0;
+    return detector_sums[i];
+  endfunction
+
   function automatic longint clipped_square(int e);
     int magnitude;
     magnitude = (e < 0) ? -e : e;
@@ -191,6 +206,8 @@ module tb_health #(
     since_reset = 0;
     beat_sums.delete();
     clipped_sums.delete();
+    detector_sums.delete();
+    model_valid_q = 0;
     model_burst_run = 0;
     model_dead_run = 0;
     model_quality = 1;
@@ -248,6 +265,8 @@ module tb_health #(
     bit closed;
     bit acq_expired;
     bit energy_high;
+    bit excursion_high;
+    longint excursion;
     bit dead_fire;
     bit restart;
     bit in_hold;
@@ -297,8 +316,21 @@ module tb_health #(
         window_energy >= longint'(energy_limit) * longint'(ENERGY_SAMPLES);
     clipped_sums.push_back(pd_valid ? clipped : 0);
 
+    // Phase excursion: the detector sum comes registered from clock recovery with the beat
+    // before, so it is valid with the pd_valid of the previous edge, and the compare at this
+    // edge sees the window that the previous edges completed
+    excursion = 0;
+    for (int b = 1; b <= int'(EXCURSION_BEATS); b++) begin
+      excursion += detector_at(longint'(since_reset) - b);
+    end
+    if (excursion < 0) excursion = -excursion;
+    excursion_high = cdr_lock && marker_lock && excursion_limit != 0 &&
+        16 * excursion >= longint'(excursion_limit) * longint'(EXCURSION_BEATS * K);
+    detector_sums.push_back(model_valid_q ? longint'(detector) : 0);
+    model_valid_q = pd_valid;
+
     dead_fire = model_dead_run >= 3;
-    model_quality = !(model_burst_run >= 4 || dead_fire || closed || energy_high);
+    model_quality = !(model_burst_run >= 4 || dead_fire || closed || energy_high || excursion_high);
     if (!model_quality && marker_lock) model_quality_alarm = 1;
     else if ((marker_lock && !model_lock_q) || hold_end) model_quality_alarm = 0;
     model_lock_q = marker_lock;
@@ -1205,6 +1237,118 @@ module tb_health #(
     bring_up();
   endtask
 
+  // Phase excursion
+
+  // Quiet beats with every detector sum at `value`, checking that quality_ok stays up
+  task automatic detector_quiet(int value, int beats, string what);
+    for (int b = 0; b < beats; b++) begin
+      quiet_beat(6);
+      detector = $bits(detector)'(value);
+      tick();
+      if (!quality_ok) begin
+        fail($sformatf("%s dropped quality_ok", what));
+        break;
+      end
+    end
+  endtask
+
+  // Detector sums at `value` until quality_ok drops; returns the beats taken, the first
+  // beat counted as one, or -1
+  task automatic detector_until_drop(int value, int limit, output int latency);
+    latency = -1;
+    for (int b = 0; b < limit && latency < 0; b++) begin
+      quiet_beat(6);
+      detector = $bits(detector)'(value);
+      tick();
+      if (!quality_ok) latency = b + 1;
+    end
+  endtask
+
+  // Quiet beats with a marker every 16 until the quality hold has ended
+  task automatic end_hold();
+    int guard;
+    detector = '0;
+    guard = 0;
+    while (quality_hold && guard < 400) begin
+      quiet_beat(6);
+      good_marker = (guard % 16) == 15;
+      tick();
+      guard++;
+    end
+    good_marker = 0;
+    if (quality_hold) fail("quality hold did not end at a marker");
+  endtask
+
+  task automatic case_excursion();
+    int per_beat;
+    int latency;
+    $display("case: phase excursion, %0d beats of %0d positions", EXCURSION_BEATS, K);
+    closed_thresh = 8'd0;
+    energy_limit = 8'd0;
+    burst_thresh = 8'd4;
+    quality_limit = 16'd0;
+    excursion_limit = EXCURSION_LIMIT_DEFAULT;
+    do_reset();
+    bring_up();
+
+    // A beat's sum at the limit is limit x K / 16, so a whole window of them is exactly at it
+    per_beat = int'(excursion_limit) * int'(K) / 16;
+    detector_quiet(per_beat - 1, 4 * int'(EXCURSION_BEATS), "detector just under the limit");
+    detector_until_drop(per_beat, 4 * int'(EXCURSION_BEATS), latency);
+    $display("  at the limit: quality_ok low %0d beats after the first such beat", latency);
+    if (latency != int'(EXCURSION_BEATS) + 1)
+      fail($sformatf("excursion latency %0d beats, expected %0d", latency, EXCURSION_BEATS + 1));
+    if (!quality_hold || quality_restart || !quality_alarm)
+      fail("an excursion of a locked lane did not start a quality hold");
+    end_hold();
+
+    detector_quiet(-(per_beat - 1), 4 * int'(EXCURSION_BEATS),
+                   "negative detector just under the limit");
+    detector_until_drop(-per_beat, 4 * int'(EXCURSION_BEATS), latency);
+    if (latency != int'(EXCURSION_BEATS) + 1)
+      fail($sformatf(
+           "negative excursion latency %0d beats, expected %0d", latency, EXCURSION_BEATS + 1));
+    end_hold();
+
+    // Not without marker lock, nor with a zero limit, nor from beats without pd_valid. Each
+    // spell ends with a window of zero sums, so the check is back in force on a clean window.
+    marker_lock = 0;
+    detector_quiet(4 * per_beat, 4 * int'(EXCURSION_BEATS), "an excursion without marker lock");
+    detector_quiet(0, int'(EXCURSION_BEATS) + 1, "a zero detector sum");
+    marker_lock = 1;
+    excursion_limit = 8'd0;
+    detector_quiet(4 * per_beat, 4 * int'(EXCURSION_BEATS), "an excursion with a zero limit");
+    detector_quiet(0, int'(EXCURSION_BEATS) + 1, "a zero detector sum");
+    excursion_limit = EXCURSION_LIMIT_DEFAULT;
+    detector_quiet(0, 2, "a zero detector sum");
+    pd_valid = 0;
+    detector_quiet(0, 1, "a zero detector sum");
+    detector_quiet(4 * per_beat, 4 * int'(EXCURSION_BEATS), "detector sums without pd_valid");
+    detector = '0;
+    pd_valid = 1;
+    detector_quiet(0, 2 * int'(EXCURSION_BEATS), "a zero detector sum");
+
+    // Threshold writes under traffic: the new limit holds from the next edge
+    excursion_limit = EXCURSION_LIMIT_DEFAULT + 8'd40;
+    detector_quiet(per_beat, 4 * int'(EXCURSION_BEATS),
+                   "the default limit's sum under a higher limit");
+    quiet_beat(6);
+    excursion_limit = EXCURSION_LIMIT_DEFAULT - 8'd20;
+    tick();
+    if (quality_ok) fail("a lowered excursion limit did not fire from the next edge");
+    excursion_limit = 8'd0;
+    end_hold();
+    detector = $bits(detector)'(per_beat);
+    detector_quiet(per_beat, 4 * int'(EXCURSION_BEATS), "an excursion with a zero limit");
+    excursion_limit = EXCURSION_LIMIT_DEFAULT + 8'd2;
+    detector_quiet(per_beat, 4 * int'(EXCURSION_BEATS), "a limit written from zero above the sum");
+    detector = '0;
+    excursion_limit = EXCURSION_LIMIT_DEFAULT;
+    burst_thresh = 8'd4;
+    closed_thresh = 8'd28;
+    energy_limit = 8'd48;
+  endtask
+
   // Quality hold and the quality limit
 
   // Four burst beats, then quiet beats until quality_ok is low. Returns with the first cycle of
@@ -1547,8 +1691,10 @@ module tb_health #(
 
   task automatic case_random();
     int dark_left;
+    int detector_span;
     $display("case: random traffic, %0d beats", RANDOM_BEATS);
     dark_left = 0;
+    detector_span = int'(K);
     acq_timeout = 16'd150;
     for (int b = 0; b < int'(RANDOM_BEATS); b++) begin
       int kind;
@@ -1562,6 +1708,9 @@ module tb_health #(
       if (rand_range(0, 1) == 0) begin
         for (int k = 0; k < int'(K); k++) pd[k].err_prev = ERR_W'(rand_range(-12, 12));
       end
+      // Detector sums mostly well inside the default limit (8 K a beat), with spells near it
+      if (rand_range(0, 299) == 0) detector_span = int'(K) * rand_range(1, 12);
+      detector = $bits(detector)'(rand_range(-detector_span, detector_span));
       pd_valid = rand_range(0, 99) < 97;
       signal_detect = rand_range(0, 999) < 997;
       cdr_lock = rand_range(0, 999) < 996;
@@ -1579,6 +1728,7 @@ module tb_health #(
       burst_thresh = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 17)) : burst_thresh;
       closed_thresh = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 40)) : closed_thresh;
       energy_limit = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 120)) : energy_limit;
+      excursion_limit = (rand_range(0, 999) == 0) ? 8'(rand_range(0, 255)) : excursion_limit;
       acq_timeout = (rand_range(0, 1999) == 0) ? 16'(rand_range(0, 300)) : acq_timeout;
       quality_limit = (rand_range(0, 1999) == 0) ? 16'(rand_range(0, 600)) : quality_limit;
       good_other = rand_range(0, 99) < 95;
@@ -1621,6 +1771,7 @@ module tb_health #(
     case_fast_detector();
     case_closed_eye();
     case_error_energy();
+    case_excursion();
     case_acq_timeout();
     case_early_up();
     case_quality_hold();

@@ -24,7 +24,10 @@ constexpr uint32_t kAdaptCfgReset = 0x0100000B;
 constexpr uint32_t kHealthMseReset = 0x0400;
 constexpr uint32_t kHealthCfgReset = 0x00040408;
 constexpr uint32_t kFreqCtrlReset = 0x0000080F;
-constexpr uint32_t kHealthEnergyReset = 48;
+// HEALTH_ENERGY resets with the excursion check on only where K = 32 (P = 160)
+constexpr uint32_t kHealthEnergyReset = 0xC030;
+constexpr uint32_t kHealthEnergyResetSmall = 0x0030;
+constexpr uint32_t kBuildReset = 0xFFFFFFFFu;
 constexpr uint32_t kQualityLimitReset = 0x3000;
 
 constexpr int kMaxColdLock = 30000;
@@ -52,6 +55,7 @@ struct Options {
   double noise_snr_db = 10.0;
   uint32_t quality_limit = kQualityLimitReset;
   uint32_t health_cfg = kHealthCfgReset;
+  uint32_t health_energy = kBuildReset;
   // Frequency step of the partner, phase continuous, step_after beats after the first aligned
   // marker, with step_trace beats of per-beat lines from the step on
   double step_ppm = 0.0;
@@ -86,6 +90,7 @@ Options parse(VerilatedContext* ctx) {
   if (!(v = plusarg(ctx, "noise_snr")).empty()) o.noise_snr_db = std::stod(v);
   if (!(v = plusarg(ctx, "quality_limit")).empty()) o.quality_limit = std::stoul(v, nullptr, 0);
   if (!(v = plusarg(ctx, "health_cfg")).empty()) o.health_cfg = std::stoul(v, nullptr, 0);
+  if (!(v = plusarg(ctx, "health_energy")).empty()) o.health_energy = std::stoul(v, nullptr, 0);
   if (!(v = plusarg(ctx, "step_ppm")).empty()) {
     o.step_ppm = std::stod(v);
     o.step = true;
@@ -141,6 +146,7 @@ class Bench {
     p_ = static_cast<int>(dut_->build_p);
     taps_ = static_cast<int>(dut_->build_taps);
     pre_ = static_cast<int>(dut_->build_pre);
+    if (o_.health_energy == kBuildReset) o_.health_energy = p_ >= 128 ? kHealthEnergyReset : kHealthEnergyResetSmall;
     partner_ = std::make_unique<lane::Partner>(p_, 0, o.marker_phase,
                                                static_cast<uint32_t>(0x1234567 + o.seed * 977));
     lane::ChannelParams params;
@@ -162,6 +168,7 @@ class Bench {
 
   Vtb_lane_dut& dut() { return *dut_; }
   int p() const { return p_; }
+  uint32_t health_energy() const { return o_.health_energy; }
   int pre() const { return pre_; }
   int64_t beat() const { return beat_; }
   lane::Partner& partner() { return *partner_; }
@@ -192,7 +199,7 @@ class Bench {
     d.bank_wr_valid = 0;
     d.health_mse = kHealthMseReset;
     d.health_cfg = o_.health_cfg;
-    d.health_energy = kHealthEnergyReset;
+    d.health_energy = o_.health_energy;
     d.quality_limit = o_.quality_limit;
     d.freq_share_en = o_.freq_share ? 1 : 0;
     d.freq_ctrl = kFreqCtrlReset;
@@ -549,6 +556,7 @@ int run(VerilatedContext* ctx, const Options& o) {
   int64_t base_det_errors = 0;
   int64_t base_beats = 0;
   int64_t step_not_good = 0;
+  int64_t step_good_wrong = 0;
   int64_t step_drops = 0;
   int64_t step_first_drop = -1;
   bool was_ok = true;
@@ -621,7 +629,7 @@ int run(VerilatedContext* ctx, const Options& o) {
       }
     }
     if (limit_mode && failed_at >= 0 && now == failed_at + 200) {
-      d.health_energy = kHealthEnergyReset;
+      d.health_energy = bench.health_energy();
       restore_at = now;
     }
 
@@ -653,7 +661,7 @@ int run(VerilatedContext* ctx, const Options& o) {
       markers_out++;
       // Lower the error-energy limit below the lane's own noise right after a marker, so that
       // no marker ends the hold before the quality limit
-      if (limit_mode && markers_out == 2) d.health_energy = 1;
+      if (limit_mode && markers_out == 2) d.health_energy = (bench.health_energy() & 0xFF00) | 1;
     }
     if (d.beat_valid && expected_beat >= 0) {
       for (int k = 0; k < p; k++) {
@@ -686,6 +694,7 @@ int run(VerilatedContext* ctx, const Options& o) {
       step_det_errors += det_wrong_now;
       if (now - step_beat < 150) step_window_errors += det_wrong_now;
       if (checked && !d.beat_good) step_not_good++;
+      if (checked && d.beat_good && wrong) step_good_wrong++;
       if (!d.quality_ok && was_ok) {
         step_drops++;
         if (step_first_drop < 0) step_first_drop = now - step_beat;
@@ -763,11 +772,14 @@ int run(VerilatedContext* ctx, const Options& o) {
       (long long)not_good, (long long)slips, rms, d.mse, d.failed);
   if (o.step) {
     std::printf("RESULT step ppm=%+.0f peak_ui=%+.4f peak_beat=%lld quality_drops=%lld first_drop=%lld "
-                "not_good=%lld detector_errors=%lld detector_errors_150=%lld errors_before=%lld beats_before=%lld\n",
+                "not_good=%lld good_wrong=%lld detector_errors=%lld detector_errors_150=%lld errors_before=%lld "
+                "beats_before=%lld\n",
                 o.step_ppm, step_peak, (long long)step_peak_beat, (long long)step_drops,
-                (long long)step_first_drop, (long long)step_not_good, (long long)step_det_errors,
-                (long long)step_window_errors, (long long)base_det_errors, (long long)base_beats);
+                (long long)step_first_drop, (long long)step_not_good, (long long)step_good_wrong,
+                (long long)step_det_errors, (long long)step_window_errors, (long long)base_det_errors,
+                (long long)base_beats);
     if (step_beat < 0) fail("the run ended before the frequency step");
+    if (step_good_wrong) fail("%lld wrong beats after the step left good", (long long)step_good_wrong);
   }
   if (det_errors && !hold_mode) fail("%lld detector errors", (long long)det_errors);
   if (marker_lock_beat >= 0 && markers_seen < 1) fail("no aligned marker beat");

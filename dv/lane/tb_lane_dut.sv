@@ -34,7 +34,7 @@ module tb_lane_dut
     // Global registers
     input logic [MSE_W-1:0] health_mse,
     input logic [     31:0] health_cfg,
-    input logic [      7:0] health_energy,
+    input logic [     15:0] health_energy,
     input logic [     15:0] quality_limit,
     input logic             freq_share_en,
     input logic [     31:0] freq_ctrl,
@@ -150,7 +150,8 @@ module tb_lane_dut
       .burst_thresh({4'd0, health_cfg[11:8]}),
       .bad_marker_thresh(health_cfg[19:16]),
       .closed_thresh(health_cfg[31:24]),
-      .energy_limit(health_energy),
+      .energy_limit(health_energy[7:0]),
+      .excursion_limit(health_energy[15:8]),
       .acq_timeout(ACQ_TIMEOUT_DEFAULT),
       .quality_limit(quality_limit),
       .freq(freq),

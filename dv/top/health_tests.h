@@ -576,6 +576,9 @@ inline std::vector<ThresholdWrite> threshold_writes(const std::string& variant) 
   if (variant == "energy")
     return {{reg::HEALTH_ENERGY, 0x00, 0xF}, {reg::HEALTH_ENERGY, 0x30, 0xF}, {reg::HEALTH_ENERGY, 0xFF, 0xF},
             {reg::HEALTH_ENERGY, 0x00, 0x1}, {reg::HEALTH_ENERGY, 0x60, 0x1}, {reg::HEALTH_ENERGY, 0x30, 0xF}};
+  if (variant == "excursion")
+    return {{reg::HEALTH_ENERGY, 0x0030, 0xF}, {reg::HEALTH_ENERGY, 0xC030, 0xF}, {reg::HEALTH_ENERGY, 0xFF30, 0xF},
+            {reg::HEALTH_ENERGY, 0x0000, 0x2}, {reg::HEALTH_ENERGY, 0xC000, 0x2}, {reg::HEALTH_ENERGY, 0x0030, 0xF}};
   if (variant == "acq")
     return {{reg::ACQ_TIMEOUT, 0x0000, 0xF}, {reg::ACQ_TIMEOUT, 0x0001, 0xF}, {reg::ACQ_TIMEOUT, 0xFFFF, 0xF},
             {reg::ACQ_TIMEOUT, 0x0000, 0x3}, {reg::ACQ_TIMEOUT, 0x7530, 0xF}};

@@ -70,12 +70,12 @@ inline std::vector<RegSpec> global_registers(const BuildConfig& cfg) {
 
 // Registers and fields added for the dead-lane, hold-off, alarm and error-energy rules,
 // checked on their own until the register block has them
-inline std::vector<RegSpec> added_global_registers() {
+inline std::vector<RegSpec> added_global_registers(const BuildConfig& cfg) {
   return {
       {reg::HEALTH_CFG, 'W', 0x14040408, 0xFF0F0F0F},
       {reg::REPAIR_HOLDOFF, 'W', 0x0400, 0xFFFF},
       {reg::ACQ_TIMEOUT, 'W', 0x7530, 0xFFFF},
-      {reg::HEALTH_ENERGY, 'W', 0x30, 0xFF},
+      {reg::HEALTH_ENERGY, 'W', cfg.p >= 128 ? 0xC030u : 0x0030u, 0xFFFF},
   };
 }
 
@@ -147,7 +147,7 @@ void test_registers_added(Bench<Dut>& bench) {
   for (int p = 0; p < cfg.phys(); ++p) bench.force_signal_detect(p, 0);
   bench.reset();
   bench.run(4);
-  for (const RegSpec& r : added_global_registers()) {
+  for (const RegSpec& r : added_global_registers(cfg)) {
     auto got = bench.apb(false, r.offset);
     if (got.error) bench.fail("read of 0x%04X returned PSLVERR", r.offset);
     if (got.data != r.reset) bench.fail("0x%04X reads 0x%08X after reset, expected 0x%08X", r.offset, got.data, r.reset);
@@ -157,7 +157,7 @@ void test_registers_added(Bench<Dut>& bench) {
     if (status & (reg::ST_PHASE_ALARM | reg::ST_QUALITY_ALARM | reg::ST_ACQ_TIMEOUT))
       bench.fail("lane %d LANE_STATUS 0x%08X has an alarm set right after reset", p, status);
   }
-  for (const RegSpec& r : added_global_registers()) {
+  for (const RegSpec& r : added_global_registers(cfg)) {
     for (uint32_t pattern : {0xFFFFFFFFu, 0x5A5A5A5Au, 0x0u}) {
       auto w = bench.apb(true, r.offset, pattern);
       if (w.error) bench.fail("write to 0x%04X returned PSLVERR", r.offset);
