@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vtb_lane_dut.h"
+#include "../top/failures.h"
 #include "lane_link.h"
 #include "verilated.h"
 
@@ -101,7 +102,9 @@ Options parse(VerilatedContext* ctx) {
 }
 
 int errors = 0;
+ajr::FailureTally failures;
 
+// Counted by its format, so the runner can tell one check from another
 void fail(const char* format, ...) {
   va_list args;
   va_start(args, format);
@@ -109,6 +112,7 @@ void fail(const char* format, ...) {
   std::vprintf(format, args);
   std::printf("\n");
   va_end(args);
+  failures.add(format);
   errors++;
 }
 
@@ -266,7 +270,8 @@ class Bench {
     d.eval();
     beat_++;
     if (beat_ > o_.watchdog) {
-      std::printf("ERROR: watchdog at %lld beats\n", (long long)beat_);
+      fail("cycle watchdog of %lld beats expired", (long long)o_.watchdog);
+      failures.print();
       std::printf("TEST FAILED\n");
       std::exit(1);
     }
@@ -838,7 +843,9 @@ int main(int argc, char** argv) {
   ctx->randReset(2);
   Options o = parse(ctx.get());
   run(ctx.get(), o);
-  if (errors || ctx->gotError()) {
+  if (failures.model_error(*ctx)) fail(ajr::kModelErrorCheck);
+  failures.print();
+  if (errors) {
     std::printf("TEST FAILED\n");
     return 1;
   }
