@@ -439,6 +439,27 @@ top_dead_lane_no_lock                           signal detect high over noise of
                                                 failed on lm_status within 10,000 beats of reset (and
                                                 show LANE_STATUS bit 18 without CDR lock in the second
                                                 test), then be repaired onto the spare
+top_early_loss,                 ci              One-lane build with REPAIR_EN: lane 0 loses its
+top_early_loss_acq_off,                         signal for good 50 to 250 beats after logical lane 0
+top_early_loss_cdr,                             first leaves good data (four points across the range,
+top_early_loss_cdr_acq_off                      each from reset), or is cut to noise with adc_valid
+                                                high so that its CDR lock falls (``_cdr``), with
+                                                ACQ_TIMEOUT at reset or zero (``_acq_off``). The lane
+                                                must read failed on lm_status within 16 beats of the
+                                                loss or of the lock's fall, not by the acquisition
+                                                timeout, the request must follow within 32 beats, and
+                                                logical lane 0 must be clean on the spare for 200
+                                                beats within 10,000 beats of the loss
+top_join_at_takedown,           ci              One-lane build: the only mapped lane loses its signal
+top_join_at_takedown_neighbours                 before a marker, and the link manager's accept (after
+                                                230 to 250 beats) is aimed at 0 to 30 beats after
+                                                that marker reaches the lane, so the spare is due to
+                                                join at the marker read two marker periods after the
+                                                one that dropped lane 0. The group must stay up (no
+                                                IRQ_GROUP_DOWN, no two low TVALID beats) and logical
+                                                lane 0 must be restored within 10,000 beats. The
+                                                second test aims the accept 60 to 10 beats before and
+                                                40 to 60 beats after the marker
 top_damaged_marker              ci              Three header symbols (one each in the sync word, the
                                                 sequence count and the CRC) of one marker on the last
                                                 logical lane are flipped: the lane stays aligned on

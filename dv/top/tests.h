@@ -2666,6 +2666,7 @@ void test_reconfig(Bench<Dut>& bench, const TestArgs& args) {
 #include "pulse_tests.h"
 #include "health_tests.h"
 #include "handoff_tests.h"
+#include "repair_tests.h"
 
 namespace ajr {
 
@@ -2744,6 +2745,8 @@ int run_test(const BuildConfig& cfg, int argc, char** argv) {
       {"quarter_step_aimed", test_quarter_step_aimed<Dut>},
       {"master_handoff", test_master_handoff<Dut>},
       {"phase_step_others", test_phase_step_others<Dut>},
+      {"early_loss", test_early_loss<Dut>},
+      {"join_at_takedown", test_join_at_takedown<Dut>},
   };
   auto it = tests.find(args.name);
   if (it == tests.end()) {
