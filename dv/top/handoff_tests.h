@@ -26,7 +26,7 @@ inline int64_t freq_field(uint32_t value) {
 inline double freq_for_ppm(const BuildConfig& cfg, double ppm) { return -ppm * 1e-6 * cfg.p * 64.0 * 65536.0; }
 
 // Master failure points against the step, or none
-enum class HandoffTiming { start, middle, settled, second, none };
+enum class HandoffTiming { start, middle, settled, second, late, none };
 
 struct HandoffCase {
   HandoffTiming timing = HandoffTiming::start;
@@ -41,6 +41,7 @@ inline bool parse_handoff_case(const std::string& variant, HandoffCase& out) {
                                                          {"middle", HandoffTiming::middle},
                                                          {"settled", HandoffTiming::settled},
                                                          {"second", HandoffTiming::second},
+                                                         {"late", HandoffTiming::late},
                                                          {"none", HandoffTiming::none}};
   bool known = false;
   for (const auto& name : names)
@@ -90,10 +91,11 @@ class HandoffRig {
   void arm(int64_t from) { watch_from_ = from; }
 
   // The lane loses its signal at beat `at`, with signal detect 50 beats late
-  void take_down(int phys, int64_t at) {
+  // unless told otherwise
+  void take_down(int phys, int64_t at, int detect_delay = 50) {
     down_[phys] = true;
     bench_.channel().fault(phys).loss_from = at;
-    bench_.channel().fault(phys).detect_delay = 50;
+    bench_.channel().fault(phys).detect_delay = detect_delay;
   }
   // Leaves `phys` out of the lane checks while its signal stays, for a lane
   // that the test itself disturbs
@@ -501,7 +503,11 @@ int bring_up_for_step(Bench<Dut>& bench, const TestArgs& args, int64_t link_beat
 // partner: in the step's first beat, once F has made half its way, or once F
 // has settled. In the fourth case the master falls in the step's first beat
 // and the lane that takes over falls 16 beats after it does. Case none takes
-// no lane down, and the master must then keep its role. The link comes up at
+// no lane down, and the master must then keep its role. Case late spreads the
+// lanes' skews over up to 64 beats before the bring-up and takes the master
+// down 100 to 300 beats after the step, drawn from the seed, and the watch
+// then ends 3,000 beats after the failure with a master elected on another
+// lane. The link comes up at
 // 26 dB and then drops to the test's SNR. Every surviving lane must stay up
 // with no erased beat from the step to the end, and at 19.45 dB no word may
 // have more than a quarter of its symbols wrong, nor a lane more than 32
@@ -517,6 +523,11 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
                args.variant.c_str());
     return;
   }
+
+  std::mt19937_64 draw(args.seed * 0x9E3779B97F4A7C15ull + 23);
+  if (hc.timing == HandoffTiming::late)
+    for (int p = 0; p < cfg.phys(); ++p)
+      bench.channel().set_skew(p, int(draw() % uint64_t(cfg.skew_beats * cfg.p)), double(draw() % 100) / 100.0);
 
   uint32_t map = 0;
   int master = bring_up_for_step(bench, args, 30000, map);
@@ -566,6 +577,10 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
       fail_at = step_at;
       if (second >= 0) rig.take_down_when_master(second);
       break;
+    case HandoffTiming::late:
+      fail_at = step_at + 100 + int64_t(draw() % 201);
+      rig.poll_until([&] { return bench.cycle() >= fail_at - 4; }, 400);
+      break;
     case HandoffTiming::middle:
       if (!rig.poll_until([&] { return progress() >= 0.5; }, 8000)) {
         bench.fail("F made %.2f of its way in 8,000 beats after the step", progress());
@@ -603,7 +618,7 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
     bench.note("master is lane %d, not %d, when it is taken down", rig.master(), master);
     master = rig.master();
   }
-  if (fail_at >= 0) rig.take_down(master, fail_at);
+  if (fail_at >= 0) rig.take_down(master, fail_at, hc.timing == HandoffTiming::late ? 0 : 50);
 
   // Wrong symbols of the surviving lanes after the step and the failure, over
   // the 256-beat transient that the step tests allow and the path to the output
@@ -624,7 +639,15 @@ void test_master_handoff(Bench<Dut>& bench, const TestArgs& args) {
     bench.fail("%zu master handoffs seen where %zu were expected", rig.handoffs(), expected_moves);
     return;
   }
-  rig.poll_for(2 * int64_t(cfg.marker_period));
+  if (hc.timing == HandoffTiming::late) {
+    rig.poll_for(std::max<int64_t>(0, fail_at + 3000 - bench.cycle()));
+    int now_master = master_lane(bench.read(reg::MASTER_STATUS));
+    if (now_master < 0 || now_master == master)
+      bench.fail("no master on another lane 3,000 beats after lane %d fell (MASTER_STATUS shows %d)", master,
+                 now_master);
+  } else {
+    rig.poll_for(2 * int64_t(cfg.marker_period));
+  }
   if (hc.timing == HandoffTiming::none && rig.handoffs())
     bench.fail("master moved %zu times on a frequency step with no lane taken down", rig.handoffs());
 
