@@ -366,6 +366,14 @@ top_freq_step_minus, each also  (``_shipped``)  with no lane taken down, at 26 a
                                                 Every lane must ride it under the checks of the
                                                 handoff tests, the master must keep its role, and F
                                                 must settle on the new offset
+top_handoff_late_shipped_1      long            Shipped build at 26 dB, lane skews spread over up to
+to ``_5``                                       64 beats and a partner offset of -79 to +72 ppm (one
+                                                per test): a +100 ppm step, and the master's
+                                                adc_valid falls 100 to 300 beats later. Under the
+                                                checks of the handoff tests no surviving logical
+                                                lane may be erased or carry a wrong symbol from the
+                                                step to 3,000 beats after the failure, and a master
+                                                must then be elected on another lane
 top_phase_step_others,          ci, long        The sampling phase of one lane steps by +0.25 UI
 top_phase_step_others_low_snr,  (``_shipped``)  and, three marker periods later, by -0.25 UI. The
 top_phase_step_others_master,                   stepped lane is the highest payload lane that is
