@@ -45,7 +45,9 @@ Every port is synchronous to the rising edge of ``clk`` except ``rst_n``.
 Inputs are sampled at the rising edge, with an input delay of at most 1.0 ns
 and at least 0.1 ns after the edge. Outputs are driven from flops, with an
 output delay (the receiver's setup) of 1.0 ns and a hold of 0.1 ns. The
-clock period is 3.0117 ns (332.03 MHz). ``NUM_PHYS`` is NUM_LANES + 1.
+nominal clock period is 3.0117 ns (332.03 MHz), and a single period may be
+shorter by the amount that "Clocking and the PHY contract" allows.
+``NUM_PHYS`` is NUM_LANES + 1.
 
 ============== ====== =================================== ====================================
 Port           Dir    Width                               Description
@@ -190,6 +192,26 @@ the lane stops tracking from cycle c + 2 as well.
 Every code, the common one included, moves by at most 4 codes per beat in
 every beat outside ``rst_n``. Asserting ``rst_n`` moves every code to zero at
 once, and the PHY must be reset together with the block.
+
+Because ``clk`` follows the common code, a beat in which that code steps by
+-4 codes is 4/64 UI shorter than 160 UI, so 3,010.59 ps at 53.125 GBd
+against the nominal 3,011.76 ps. On top of that step the PHY must keep the
+period jitter of ``clk`` at the block's pin within 10 ps, which means that no
+single period may be more than 10 ps shorter than 160 UI plus the step of
+its beat. The shortest period that the block must accept is then 3,000.59
+ps. The 10 ps covers the PHY's PLL, the phase interpolator's error on a step,
+the reference's frequency error and the divider and driver that bring
+``clk`` to the block. It is a budget rather than a measured figure. A PLL
+that samples 53.125 GBd symbols has random jitter far below it, and the
+rest is left for the supply noise of the PHY's clock path, which is not
+known until the PHY is chosen.
+
+The block is signed off at both corners with a setup uncertainty of 21.2 ps
+on ``clk``: 1.2 ps for the code step, 10 ps for the PHY's period jitter and
+10 ps for the jitter of the block's own clock tree, about 2% of the tree's
+delay at the slow corner. Hold compares launch and capture on the same edge,
+so neither the step nor the PHY's jitter applies, and the hold uncertainty of
+5 ps covers only the tree's noise between the two branches.
 
 Reset
 -----

@@ -21,6 +21,8 @@ sit on the same clock tree. All times are in picoseconds.
 Constraint                  Value (ps)   Applies to
 =========================== ============ ===================================
 Clock period                3,011.7      ``clk``
+Clock uncertainty, setup    21.2         ``clk``, every path
+Clock uncertainty, hold     5            ``clk``, every path
 Input delay, maximum        1,000        every input but ``clk``, from the
                                          ideal edge
 Output delay, maximum       1,000        every output, from the ideal edge
@@ -35,6 +37,13 @@ Output delay, minimum       -35          every output of a unit laid out
                                          alone, from the clock at the
                                          reference register
 =========================== ============ ===================================
+
+The clock uncertainty is that of the interface specification, section
+"Clocking and the PHY contract". It holds the code step, the PHY's period
+jitter and our own tree's jitter, and every stage of the layout times with
+it at both corners. The layout check fails if the final constraints of a
+layout carry no setup or no hold uncertainty on ``clk``, or a setup
+uncertainty no larger than the 1.18 ps code step.
 
 A unit's inputs come from registers of other units, whose clock comes from
 the same tree as its own. The launching register's clock therefore arrives

@@ -28,6 +28,20 @@ set neighbour_output_min -35.0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Clock uncertainty. The PHY may shorten a beat by the phase code's largest
+# step (4 codes of 1/64 UI, 1.18 ps, and the period above is already 0.06 ps
+# under 160 UI) and by the period jitter that the interface chapter allows at
+# the clk pin (10 ps). Our own tree adds jitter from supply noise between two
+# edges, for which we allow 2% of the one-lane top's insertion delay at the
+# slow corner (about 500 ps). Hold compares one edge with itself, so only the
+# tree's noise below the split of launch and capture counts there, and we
+# take half the tree's figure.
+set code_step 1.2
+set phy_period_jitter 10.0
+set tree_jitter 10.0
+set_clock_uncertainty -setup [expr {$code_step + $phy_period_jitter + $tree_jitter}] [get_clocks clk]
+set_clock_uncertainty -hold [expr {$tree_jitter / 2}] [get_clocks clk]
+
 # Every input but the clock, the reset included
 set timed_inputs [list]
 foreach port [get_ports *] {

@@ -7,8 +7,8 @@ count, the port delays of the final constraints, the equivalence verdict and
 the flow's time, peak memory and hold buffers. Prints one table, with the
 time and memory of each stage and of each part of the proof below its unit, and fails on a missing report or section, an
 unparsed line, a negative setup or hold slack at any corner, an unrouted net,
-a DRC violation, a port without both a minimum and a maximum delay or an
-equivalence that was not proved."""
+a DRC violation, a port without both a minimum and a maximum delay, a clock
+without a setup and a hold uncertainty or an equivalence that was not proved."""
 import json
 import os
 import re
@@ -16,6 +16,10 @@ import sys
 
 CORNERS = ("WC", "BC")
 EQUIVALENCE_PARTS = ("synthesis", "layout")
+
+# Largest step of a phase code in one beat, 4 codes of 1/64 UI at 53.125 GBd,
+# in ps. The setup uncertainty must exceed it, since clk's jitter comes on top.
+CODE_STEP = 4 / 64 / 53.125e9 * 1e12
 
 # Every unit that is laid out, with the size it is laid out at
 UNITS = {
@@ -85,6 +89,33 @@ def check_port_delays(base, unit, problems):
         problems.append(f"ports without both a minimum and a maximum delay: {len(incomplete)}, "
                         f"first {sorted(incomplete)[0]}")
     return len(bits["input"]) + len(bits["output"]), len(incomplete)
+
+
+def check_clock_uncertainty(base, unit, problems):
+    """Setup and hold uncertainty of clk in 6_final.sdc, in ps"""
+    found = {}
+    for line in read_lines(f"{base}/results/asap7/{unit}/base/6_final.sdc", problems) or []:
+        if not line.startswith("set_clock_uncertainty"):
+            continue
+        match = re.fullmatch(r"set_clock_uncertainty((?:\s+-(?:setup|hold))*)\s+(-?[\d.]+)\s+"
+                             r"(?:\[get_clocks \{?([^}\]]*)\}?\]|(\S+))\s*", line)
+        if not match:
+            problems.append(f"unparsed uncertainty in 6_final.sdc: {line}")
+            continue
+        options, value, listed, bare = match.groups()
+        clocks = listed if listed is not None else bare
+        kinds = [kind for kind in ("setup", "hold") if f"-{kind}" in options] or ["setup", "hold"]
+        if "clk" in clocks.split():
+            for kind in kinds:
+                found[kind] = float(value)
+    if "setup" not in found:
+        problems.append("no setup uncertainty on clk in 6_final.sdc")
+    elif found["setup"] <= CODE_STEP:
+        problems.append(f"setup uncertainty of clk {found['setup']} ps does not exceed the code step "
+                        f"({CODE_STEP:.2f} ps)")
+    if "hold" not in found:
+        problems.append("no hold uncertainty on clk in 6_final.sdc")
+    return found
 
 
 def read_lines(path, problems):
@@ -192,6 +223,9 @@ def check_unit(folder, unit):
     counts = check_port_delays(base, unit, problems)
     row["ports"] = "missing" if counts is None else f"{counts[0] - counts[1]}/{counts[0]}"
 
+    # Clock uncertainty that the final constraints still carry
+    row["uncertainty"] = check_clock_uncertainty(base, unit, problems)
+
     # Equivalence of the routed netlist, as the RTL against the synthesized netlist and that
     # against the routed one. Both parts must be there and pass.
     lines = read_lines(f"{folder}/{unit}/equiv/verdict.txt", problems)
@@ -233,7 +267,7 @@ def main():
         print("not in the layout check's list of units: " + " ".join(unknown))
         failed = True
     header = ("Unit", "Size", "Cells", "Macros", "Hold buffers", "WC setup", "WC hold", "BC setup", "BC hold",
-              "Unrouted", "DRC", "Port delays", "Equivalence", "Minutes", "Peak GB", "Last stage")
+              "Unrouted", "DRC", "Port delays", "Uncertainty", "Equivalence", "Minutes", "Peak GB", "Last stage")
     print(" | ".join(header))
     for unit in units:
         if unit not in UNITS:
@@ -246,7 +280,10 @@ def main():
             for kind in ("max", "min"):
                 value = slack.get((name, kind))
                 cells.append("missing" if value is None else f"{value:+.1f}")
-        cells += [str(row.get("unrouted", "missing")), str(row.get("drc", "missing")), row["ports"], row["equiv"]]
+        uncertainty = "/".join(f"{row['uncertainty'][kind]:g}" if kind in row["uncertainty"] else "missing"
+                               for kind in ("setup", "hold"))
+        cells += [str(row.get("unrouted", "missing")), str(row.get("drc", "missing")), row["ports"], uncertainty,
+                  row["equiv"]]
         cells += ["missing" if row["minutes"] is None else f"{row['minutes']:.1f}",
                   "missing" if row["peak_gb"] is None else f"{row['peak_gb']:.1f}", row["stage"] or "missing"]
         print(" | ".join(cells))
