@@ -144,6 +144,13 @@ of its own (``healthy``, ``good_now`` and the other signals with shares in
 the design chapter) is covered by the rows of the registers it is formed
 from, whose worst slack is a lower bound of the slack of its path.
 
+Every figure of ``make synth`` and ``make synth-repeat`` in this section
+was measured before the clock uncertainty of section Constraints was
+added, and neither target has been run with it. Synthesis reads the
+uncertainty too, so the slack of every path before repair and by the
+estimate is now 21.2 ps lower for the same netlist, and the netlist itself
+will be drawn anew.
+
 ``make synth-repeat`` ran on 43ba981 on three threads. The first run took
 321 s of CPU time (synthesis's own count) at a peak of 10.8 GB by
 synthesis's count, and the second 321 s at 10.6 GB, 13.5 minutes for both.
@@ -403,27 +410,32 @@ the whole detector, and the first part of its proof may take 7,200 s and
 flow reads the same ``syn/config.mk`` as the units, at the utilization of
 a unit with macros (30%).
 
-The run below was made on the design of 5919f2c and checked by
-``syn/check_layout.py``. The top came to 964,226 cells with 97,229
-registers in synthesis, which timed it at -123.8 ps before repair, and to
-1,097,127 cells after layout.
+The run below was made on the RTL of b2863a5 with the clock uncertainty of
+section Constraints, by ``make pnr-unit PNR_UNIT=ajr_top_p32_l1
+PNR_CORES=4 PNR_EQUIV_WALL_ajr_top_p32_l1=1500``, and checked by
+``syn/check_layout.py``. The top came to 887,422 cells with 98,434
+registers in synthesis, which timed it at -17.0 ps before repair, and to
+1,015,586 cells after layout. The worst setup path at WC is the recovery
+check from the reset synchronizer's last stage into the detector.
 
 =============================== ===========================================
 Figure                          Value
 =============================== ===========================================
-Setup slack, WC / BC            +347.2 ps / +1,281.9 ps
-Hold slack, WC / BC             +40.2 ps / +8.6 ps
+Setup slack, WC / BC            +184.1 ps / +1,167.3 ps
+Hold slack, WC / BC             +25.4 ps / +7.7 ps
 Unrouted nets, router DRC       0, 0
-Clock arrival at the registers  461 to 507 ps at WC, 284 to 317 ps at BC
-Hold buffers                    46,530 (34,737 after the clock tree and
-                                11,793 after global route)
-Flow                            14.5 minutes, peak 10.6 GB in the clock
-                                tree stage
-Synthesis                       247 s of CPU time, peak 6.1 GB
-Proof, RTL to synthesis         no answer (exit 2): stopped after 2,858 s
-                                at 7.4 GB, with 2.1 GB more in the
-                                certificate checker
-Proof, synthesis to layout      passed, in 11 s at 1.9 GB
+Clock arrival at the registers  482 to 536 ps at WC, 289 to 330 ps at BC
+Hold buffers                    44,277 (33,466 after the clock tree and
+                                10,811 after global route)
+Flow                            21.9 minutes, peak 10.0 GB in the clock
+                                tree and routing stages
+Synthesis                       471 s of CPU time, peak 5.9 GB
+Proof, RTL to synthesis         no answer (exit 2): its wall budget of
+                                1,500 s ran out after 1,490 s at 7.6 GB,
+                                with 80,012 compare points undecided
+Proof, synthesis to layout      passed, in 37 s at 2.1 GB
+Whole run                       53 minutes from synthesis to the end of
+                                the proof, peak 10.5 GB
 =============================== ===========================================
 
 Two earlier runs of the first part of the proof, on the RTL of c15bba1,
@@ -443,20 +455,20 @@ a clear. The first
 part of the top's proof therefore checks its clears by their form
 (``PNR_PLAIN_CLEARS`` in the Makefile, section Equivalence).
 
-With that setting the run above did not end on the synchronizer. Its
-search ran for 2,858 s without an answer and was then stopped, within its
-7,200 s budget, because the machine was needed for the shipped synthesis.
-So the proof from the RTL to the
+With that setting the proof no longer ends on the synchronizer, but it has
+not given an answer either. In the run above its search used up the
+1,500 s given on the command line, and the longest search so far, on
+5919f2c, was stopped after 2,858 s. So the proof from the RTL to the
 routed netlist has still not passed, and the layout check fails on the
-top. We do not know whether the search would have ended within its
-budget.
+top. We do not know whether the search would end within the Makefile's
+7,200 s.
 
 The clock arrival comes from ``6_clock_latency.rpt``, which the flow's
 final hook writes. Every path between the units of the lane and the
 shared units is timed here after routing at both corners, at P = 32 and
 with one lane. The top's inputs count from the ideal edge while its tree
-reaches the registers 461 ps or more after it at WC, so a share of the
-hold buffers serves the port paths. We did not measure how the 46,530
+reaches the registers 482 ps or more after it at WC, so a share of the
+hold buffers serves the port paths. We did not measure how the 44,277
 buffers divide between port paths and paths between registers.
 
 Equivalence
@@ -503,15 +515,20 @@ report that the flow's final hook writes, the router's DRC count and report,
 the port delays of the final constraints (``6_final.sdc``) and the verdicts
 of both parts of the equivalence proof. It fails on a missing report or
 section, an unparsed line, a negative setup or hold slack, an unrouted net,
-a DRC violation, a port without both a minimum and a maximum delay, or a
-part of the proof that did not pass. It also prints the flow's time and
+a DRC violation, a port without both a minimum and a maximum delay, a
+clock with no setup or hold uncertainty, or a part of the proof that did
+not pass. It also prints the flow's time and
 peak memory by stage, summed from the stage logs.
 
-The table gives the rows laid out on the design of 5919f2c, and the
-timing branch on d2ce09b, whose RTL differs from it only in that branch.
-Clock recovery, the register block, frequency sharing and the health
-monitor were laid out on 5919f2c last, after the other rows, whose RTL
-they share.
+Four rows were laid out with the clock uncertainty of section
+Constraints (21.2 ps for setup and 5 ps for hold) on the RTL of b2863a5:
+the health monitor, the deskew lane and the two-lane deskew buffer, whose
+RTL changed, and frequency sharing, which served to check that the flow
+keeps the uncertainty (its RTL is the same in b2863a5). The rows with no
+uncertainty were measured before it was added, on the design of 5919f2c,
+or for the timing branch on d2ce09b, whose RTL differs from it only in
+that branch. They have not been laid out again, so they are not a
+sign-off against the clock of the interface specification.
 Each row is one ``make pnr-unit`` on four threads, in ps after extraction, with recovery
 and removal from ``rst_n`` counted with setup and hold. Each was checked
 by ``syn/check_layout.py``. Every row routed every net with no router DRC
@@ -520,29 +537,29 @@ passed both parts of its proof. The flow's minutes are the sum of its
 stage times and leave out synthesis and the proof. The proof's figures are
 those of its first part, and the second took 15 s at 2.2 GB or less.
 
-================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
-Unit              Size                Synthesis Layout    Macros Hold    WC setup WC hold BC setup BC hold Flow  Peak Proof
+================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== ========= ===========
+Unit              Size                Synthesis Layout    Macros Hold    WC setup WC hold BC setup BC hold Flow  Peak Proof     Uncertainty
                                       cells     cells            buffers                                   (min) (GB) (s, GB)
-================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
-ajr_lane_mgr      shipped             3,037     3,930     0      2       +195.2   +15.9   +620.4   +21.8   0.1   0.4  1, 0.2
-ajr_marker        shipped             11,585    13,766    0      138     +671.2   +13.2   +847.0   +8.7    0.4   0.4  22, 0.7
-ajr_xbar          shipped             16,133    27,561    0      143     +1,306.9 +46.5   +1,674.7 +15.7   0.6   0.7  6, 0.9
-ajr_adapt         shipped             8,828     11,483    0      0       +938.8   +17.0   +1,516.6 +18.2   0.2   0.4  6, 0.6
-ajr_frontend      shipped             34,845    41,380    0      2       +866.8   +21.0   +1,471.4 +20.2   0.5   0.7  25, 1.4
-ajr_deskew_lane   shipped             3,136     5,649     11     31      +852.1   +33.7   +934.1   +20.4   0.2   0.4  1, 0.2
-ajr_eye_hist      shipped             12,716    30,606    0      131     +1,436.7 +21.4   +1,690.5 +16.0   0.5   1.2  6, 0.8
-ajr_mlse_block    shipped             103,377   112,801   0      449     +807.6   +33.1   +1,445.8 +19.0   1.0   1.6  17, 1.9
-ajr_mlse          shipped             987,490   1,060,243 0      4,585   +420.5   +23.7   +1,244.1 +16.5   8.8   10.1 211, 15.0
-ajr_ffe           shipped             267,051   314,106   0      859     +666.1   +19.1   +1,394.2 +16.3   3.8   4.8  86, 4.0
-ajr_deskew_p32_l2 2 + 1 lanes, P = 32 2,814     5,512     9      137     +1,446.5 +34.1   +1,715.6 +17.1   0.1   0.4  1, 0.2
-ajr_slicer        shipped             499,577   571,457   0      1,198   +709.2   +19.9   +1,419.7 +15.6   4.9   8.3  88, 6.4
-ajr_ffe_p32       P = 32, 8 taps      34,931    39,611    0      69      +772.2   +18.5   +1,426.0 +17.6   0.4   0.8  10, 1.1
-ajr_cdr           shipped             9,506     11,439    0      0       +78.0    +17.0   +1,088.4 +21.5   0.2   0.4  5, 0.6
-ajr_csr           shipped             11,731    26,511    0      99      +1,436.0 +32.3   +1,722.9 +16.6   0.3   0.9  2, 0.6
-ajr_freq_share    shipped             2,045     3,602     0      0       +1,186.5 +65.5   +1,618.3 +19.4   0.1   0.4  0.4, 0.2
-ajr_health        shipped             7,422     8,776     0      0       +408.2   +26.1   +909.5   +21.0   0.1   0.4  6, 0.5
-ajr_slicer_p16    P = 16, 8 taps      94,061    102,568   0      52      +681.3   +25.7   +1,417.6 +14.8   0.8   1.6  29, 2.7
-================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== =========
+================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== ========= ===========
+ajr_lane_mgr      shipped             3,037     3,930     0      2       +195.2   +15.9   +620.4   +21.8   0.1   0.4  1, 0.2    none
+ajr_marker        shipped             11,585    13,766    0      138     +671.2   +13.2   +847.0   +8.7    0.4   0.4  22, 0.7   none
+ajr_xbar          shipped             16,133    27,561    0      143     +1,306.9 +46.5   +1,674.7 +15.7   0.6   0.7  6, 0.9    none
+ajr_adapt         shipped             8,828     11,483    0      0       +938.8   +17.0   +1,516.6 +18.2   0.2   0.4  6, 0.6    none
+ajr_frontend      shipped             34,845    41,380    0      2       +866.8   +21.0   +1,471.4 +20.2   0.5   0.7  25, 1.4   none
+ajr_deskew_lane   shipped             3,139     6,720     11     257     +864.3   +27.5   +927.4   +15.3   0.4   0.4  2, 0.2    21.2 / 5
+ajr_eye_hist      shipped             12,716    30,606    0      131     +1,436.7 +21.4   +1,690.5 +16.0   0.5   1.2  6, 0.8    none
+ajr_mlse_block    shipped             103,377   112,801   0      449     +807.6   +33.1   +1,445.8 +19.0   1.0   1.6  17, 1.9   none
+ajr_mlse          shipped             987,490   1,060,243 0      4,585   +420.5   +23.7   +1,244.1 +16.5   8.8   10.1 211, 15.0 none
+ajr_ffe           shipped             267,051   314,106   0      859     +666.1   +19.1   +1,394.2 +16.3   3.8   4.8  86, 4.0   none
+ajr_deskew_p32_l2 2 + 1 lanes, P = 32 2,823     5,718     9      316     +1,477.3 +23.6   +1,734.0 +13.3   0.4   0.4  2, 0.2    21.2 / 5
+ajr_slicer        shipped             499,577   571,457   0      1,198   +709.2   +19.9   +1,419.7 +15.6   4.9   8.3  88, 6.4   none
+ajr_ffe_p32       P = 32, 8 taps      34,931    39,611    0      69      +772.2   +18.5   +1,426.0 +17.6   0.4   0.8  10, 1.1   none
+ajr_cdr           shipped             9,506     11,439    0      0       +78.0    +17.0   +1,088.4 +21.5   0.2   0.4  5, 0.6    none
+ajr_csr           shipped             11,731    26,511    0      99      +1,436.0 +32.3   +1,722.9 +16.6   0.3   0.9  2, 0.6    none
+ajr_freq_share    shipped             2,045     3,642     0      38      +1,167.9 +10.2   +1,612.2 +11.4   0.4   0.4  3, 0.2    21.2 / 5
+ajr_health        shipped             7,466     8,828     0      4       +396.1   +19.4   +895.9   +17.4   0.4   0.4  13, 0.5   21.2 / 5
+ajr_slicer_p16    P = 16, 8 taps      94,061    102,568   0      52      +681.3   +25.7   +1,417.6 +14.8   0.8   1.6  29, 2.7   none
+================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== ========= ===========
 
 The FFE synthesized alone times at -395.2 ps before repair (-288.1 ps
 at P = 32), on paths from its ADC word (``in_data``) into its product
@@ -565,11 +582,17 @@ synthesis, 1,108,856 after layout) had needed 19.1 GB for the first part.
 The whole detector's first part compared all 321 outputs in 211 s at
 15.0 GB, and its second paired all 127,092 registers in 15 s at 2.2 GB.
 
+The health monitor synthesized alone times at -25.6 ps before repair,
+against the period less the setup uncertainty, on a path from its
+threshold input ``closed_thresh`` into its ``limit`` register. As for the
+FFE, that input takes the uniform 1.0 ns input delay alone, and layout
+meets setup on it by 396.1 ps at WC.
+
 The reduced timing branch (``ajr_slicer_p16``) was laid out on 43ba981,
-with the timing branch of d2ce09b, after the other rows. Every row of the
-check now has a layout with the present constraints on the design as it
-stands, and none needs the second hold repair after the clock tree (no
-log holds the resizer's warning that hold buffers pass 20% of the cells).
+with the timing branch of d2ce09b, after the other rows. No row needs the
+second hold repair after the clock tree (no log holds the resizer's
+warning that hold buffers pass 20% of the cells). The fourteen rows
+without uncertainty have not been laid out with it yet.
 
 Gate-level simulation
 ---------------------
