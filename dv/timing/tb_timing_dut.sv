@@ -54,7 +54,9 @@ module tb_timing_dut
     output logic                                  pd_sum_valid,
     output logic signed [        31:0]            pd_sum,
     output logic signed [        31:0]            pd_post,
-    output logic signed [        31:0]            pd_pre
+    output logic signed [        31:0]            pd_pre,
+    output logic        [        31:0]            err_square,
+    output logic        [        31:0]            err_clipped
 );
 
   assign build_p = CFG.P;
@@ -176,6 +178,26 @@ module tb_timing_dut
   end
 
   assign pd_sum = pd_post + pd_pre;
+
+  // Squared errors of the beat as the quality checks take them: the position's own error
+  // squared and held at 256, and both errors clipped at 16 before squaring
+  function automatic int clipped_square(logic signed [ERR_W-1:0] err);
+    int magnitude;
+    magnitude = (err < 0) ? -int'(err) : int'(err);
+    if (magnitude > 16) magnitude = 16;
+    return magnitude * magnitude;
+  endfunction
+
+  always_comb begin
+    err_square  = '0;
+    err_clipped = '0;
+    for (int k = 0; k < CFG.K; k++) begin
+      int square;
+      square = int'(pd[k].err) * int'(pd[k].err);
+      err_square += (square > 256) ? 256 : square;
+      err_clipped += clipped_square(pd[k].err) + clipped_square(pd[k].err_prev);
+    end
+  end
 
   assign pd_sum_valid = pd_valid;
 

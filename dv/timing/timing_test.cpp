@@ -52,6 +52,11 @@ struct Options {
   // Phase step of the partner in UI, and the beats run after each step
   double step_ui = 0.25;
   int64_t step_beats = 6000;
+  // Frequency step of the partner in ppm, phase continuous
+  double step_ppm = 100.0;
+  // Beats after the frequency step at which F takes it (negative: never), and its sign
+  int64_t ff_delay = -1;
+  double ff_sign = -1.0;
   std::string sweep;
   bool check_rms = false;
   int64_t lock_limit = 60000;
@@ -75,6 +80,9 @@ Options parse(VerilatedContext* ctx) {
   if (!(v = plusarg(ctx, "skip")).empty()) o.skip = std::stoll(v);
   if (!(v = plusarg(ctx, "step_ui")).empty()) o.step_ui = std::stod(v);
   if (!(v = plusarg(ctx, "step_beats")).empty()) o.step_beats = std::stoll(v);
+  if (!(v = plusarg(ctx, "step_ppm")).empty()) o.step_ppm = std::stod(v);
+  if (!(v = plusarg(ctx, "ff_delay")).empty()) o.ff_delay = std::stoll(v);
+  if (!(v = plusarg(ctx, "ff_sign")).empty()) o.ff_sign = std::stod(v);
   if (!(v = plusarg(ctx, "beats")).empty()) o.beats = std::stoll(v);
   if (!(v = plusarg(ctx, "settle")).empty()) o.settle = std::stoll(v);
   if (!(v = plusarg(ctx, "runs")).empty()) o.runs = std::stoi(v);
@@ -188,6 +196,7 @@ class Lane {
     phase_ = phase;
   }
   void unfreeze() { frozen_ = false; }
+  void freeze_here() { frozen_ = true; }
 
   // Partner phase step: a positive shift makes the lane sample later in the partner's stream
   void shift(double ui) { shift_ui_ += ui; }
@@ -1050,6 +1059,114 @@ int run_step(VerilatedContext* ctx, const Options& o) {
   return 0;
 }
 
+// Model of two checks of the quality monitor at K = 32, from the lane's slicer errors. The
+// closed-eye ratio (mean square of the last two beats against the lane's 256-beat average) fires
+// at 5 with the default threshold, and the error energy per error over eight beats at 48.
+struct CheckModel {
+  double average = 0.0;
+  bool primed = false;
+  std::vector<double> squares = std::vector<double>(8, 0.0);
+  std::vector<double> clipped = std::vector<double>(8, 0.0);
+  int64_t count = 0;
+  double peak_ratio = 0.0;
+  double peak_energy = 0.0;
+  int k = 32;
+
+  void add(double square, double clip, bool watch) {
+    squares[count % 8] = square;
+    clipped[count % 8] = clip;
+    count++;
+    double window = squares[(count - 1) % 8] + squares[(count + 6) % 8];
+    double floor_avg = std::max(average, 8.0 * k);
+    double ratio = window / (2.0 * floor_avg);
+    double energy = 0.0;
+    for (double c : clipped) energy += c;
+    energy /= 8.0 * 2 * k;
+    if (watch) {
+      peak_ratio = std::max(peak_ratio, ratio);
+      peak_energy = std::max(peak_energy, energy);
+    }
+    if (!primed) {
+      average = square;
+      primed = true;
+    } else {
+      average += (square - average) / 256.0;
+    }
+  }
+};
+
+// Frequency step of the partner, phase continuous, measured by hand. A locked lane sees its
+// sampling position move by step_ppm of a beat in every beat from the step on. With
+// +ff_delay=L the bench moves F by the exact step before beat L of the ramp, which bounds what a
+// common frequency path with that delay could do.
+int run_freq_step(VerilatedContext* ctx, const Options& o) {
+  for (int run = 0; run < o.runs; run++) {
+    Options local = o;
+    local.ppm = (run % 2 == 0) ? o.ppm : -o.ppm;
+    Setup s = make_setup(local, o.p, 12, 3, o.seed + run, 0.37 * run + 0.05);
+    Lane lane(ctx, "lane", s.params);
+    auto& d = lane.dut();
+    int64_t lock = seeded_lock(lane, local, s);
+    check(lock >= 0, "step lane did not lock");
+    if (lock < 0) continue;
+    for (int64_t i = 0; i < o.settle + 97 * run; i++) lane.cycle();
+    double before = 0.0;
+    for (int i = 0; i < 2000; i++) {
+      lane.cycle();
+      before += lane.offset();
+    }
+    before /= 2000.0;
+    CheckModel checks;
+    checks.k = static_cast<int>(d.build_k);
+    double quiet_sq = 0.0;
+    for (int i = 0; i < 1000; i++) {
+      lane.cycle();
+      checks.add(d.err_square, d.err_clipped, true);
+      double e = lane.offset() - before;
+      quiet_sq += e * e;
+    }
+    double quiet_rms = std::sqrt(quiet_sq / 1000.0);
+    double quiet_ratio = checks.peak_ratio;
+    double quiet_energy = checks.peak_energy;
+    checks.peak_ratio = 0.0;
+    checks.peak_energy = 0.0;
+    const double ramp = o.step_ppm * 1e-6 * o.p;
+    double peak = 0.0;
+    int64_t peak_at = 0;
+    std::string trace;
+    for (int64_t i = 0; i < o.step_beats; i++) {
+      lane.shift(ramp);
+      if (i == o.ff_delay) {
+        int32_t moved = static_cast<int32_t>(std::llround(
+            signed_value(d.freq, 22, 0) + o.ff_sign * 64.0 * ramp * (1 << kStepFrac)));
+        d.freq = moved & 0x3FFFFF;
+        d.common_step = d.freq;
+      }
+      lane.cycle();
+      checks.add(d.err_square, d.err_clipped, i < 200);
+      double error = lane.offset() - before;
+      error -= std::floor(error + 0.5);
+      if (std::fabs(error) > std::fabs(peak)) {
+        peak = error;
+        peak_at = i;
+      }
+      if (i < 60) {
+        char text[32];
+        std::snprintf(text, sizeof text, " %+.3f", error);
+        trace += text;
+      }
+    }
+    std::printf("RESULT freq_step run=%d ppm=%+.0f step_ppm=%+.0f snr=%.2f peak_error_ui=%+.4f "
+                "peak_beat=%lld lock=%d quiet_rms_ui=%.4f closed_ratio=%.2f (quiet %.2f) "
+                "energy=%.1f (quiet %.1f) trace:%s\n",
+                run, local.ppm, o.step_ppm, snr_of(local), peak, static_cast<long long>(peak_at),
+                d.cdr_lock, quiet_rms, checks.peak_ratio, quiet_ratio, checks.peak_energy,
+                quiet_energy, trace.c_str());
+    std::fflush(stdout);
+  }
+  return 0;
+}
+
 // Prints the loop state every few beats, for tuning by hand
 int run_trace(VerilatedContext* ctx, const Options& o) {
   Setup s = make_setup(o, o.p, 12, 3, o.seed, o.start_phase);
@@ -1104,6 +1221,9 @@ int main(int argc, char** argv) {
     run_scurve(ctx.get(), o);
   } else if (o.mode == "step") {
     run_step(ctx.get(), o);
+  } else if (o.mode == "freq_step") {
+    run_freq_step(ctx.get(), o);
+    check(false, "freq_step is a measurement, not a test");
   } else {
     check(false, "unknown mode");
   }
