@@ -438,6 +438,17 @@ Whole run                       53 minutes from synthesis to the end of
                                 the proof, peak 10.5 GB
 =============================== ===========================================
 
+The same command on the RTL of bc2bb92, which adds the phase-excursion
+check, gave 1,008,799 cells after layout with 35,814 hold buffers, setup
++346.5 ps and hold +34.6 ps at WC, +1,261.8 ps and +14.5 ps at BC, no
+unrouted net and no router DRC violation. Its proof from synthesis to layout
+passed in 27 s, and the proof from the RTL to synthesis again ended with no
+answer at its 1,500 s budget (1,501 s, 7.7 GB). On the same RTL the health
+monitor (9,317 cells, +426.0 / +19.8 ps at WC, +887.8 / +19.0 ps at BC),
+clock recovery (11,413 cells, +97.9 / +14.2 ps, +1,084.9 / +17.3 ps) and
+the register block (25,848 cells, +1,400.3 / +16.6 ps, +1,699.1 / +11.9 ps)
+were laid out with the uncertainty and proved in both parts.
+
 Two earlier runs of the first part of the proof, on the RTL of c15bba1,
 ended with no answer after 849 s at 7.6 GB and 1,965 s at 7.9 GB. Both
 named the second stage of the reset synchronizer
