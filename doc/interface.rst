@@ -999,16 +999,17 @@ Offset Name            Type Reset       Fields
                                         without CDR lock and has never come
                                         up is declared failed while mapped
                                         (zero turns the check off)
-0x064  HEALTH_ENERGY   RW   0x8030      [7:0] ENERGY_LIMIT, the error-energy
+0x064  HEALTH_ENERGY   RW   0xC030      [7:0] ENERGY_LIMIT, the error-energy
                                         limit in squared LSB per slicer
                                         error; [15:8] EXCURSION_LIMIT, the
                                         phase-excursion limit on the
                                         detector sum per 16 timing
-                                        positions, which resets to 0x80
+                                        positions, which resets to 0xC0
                                         where K = 32 and to zero in the
-                                        builds with fewer positions
-                                        (0x30 in all) ("Bonded output";
-                                        zero turns either check off)
+                                        builds with fewer positions,
+                                        whose register resets to 0x30
+                                        ("Bonded output"; zero turns
+                                        either check off)
 0x068  QUALITY_LIMIT   RW   0x3000      [15:0] beats of quality hold with CDR
                                         lock after which a lane is declared
                                         failed ("Bonded output"; zero turns
