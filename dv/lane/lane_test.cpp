@@ -63,6 +63,9 @@ struct Options {
   bool step = false;
   int64_t step_after = 500;
   int64_t step_trace = 0;
+  // With step_fix_word = W (0 or more) the PHY takes the step out of its sampling phase from word W
+  // of the ramp on, as if a perfect correction of the lane's phase and frequency landed there
+  int64_t step_fix_word = -1;
 };
 
 std::string plusarg(VerilatedContext* ctx, const char* name) {
@@ -98,6 +101,7 @@ Options parse(VerilatedContext* ctx) {
   }
   if (!(v = plusarg(ctx, "step_after")).empty()) o.step_after = std::stoll(v);
   if (!(v = plusarg(ctx, "step_trace")).empty()) o.step_trace = std::stoll(v);
+  if (!(v = plusarg(ctx, "step_fix_word")).empty()) o.step_fix_word = std::stoll(v);
   return o;
 }
 
@@ -179,6 +183,14 @@ class Bench {
   void set_snr_db(double snr_db) { channel_->set_snr_db(snr_db); }
   // The partner's new frequency from the first sample of the next ADC word on
   void set_frequency(double ppm) { channel_->set_frequency(ppm, static_cast<double>(p_) * (beat_ + 1)); }
+
+  // From word `word` of a step of `delta` that starts with the next ADC word, every word is
+  // sampled where the partner would have been without the step, at the middle of the word
+  void fix_step_from(int64_t word, double delta) {
+    fix_from_ = beat_ + 1 + word;
+    fix_start_ = static_cast<double>(p_) * static_cast<double>(beat_ + 1);
+    fix_delta_ = delta;
+  }
 
   // Symbol index minus sample index of a cycle's ADC word, and its mid-beat phase error in UI
   int64_t symbol_offset(int64_t cycle) const {
@@ -281,6 +293,10 @@ class Bench {
  private:
   void form_word(int64_t cycle, double phase) {
     auto& d = *dut_;
+    if (cycle >= fix_from_) {
+      double middle = static_cast<double>(p_) * static_cast<double>(cycle) + p_ / 2.0;
+      phase -= 64.0 * fix_delta_ * (middle - fix_start_);
+    }
     channel_->word(cycle, phase, word_);
     for (std::size_t i = 0; i < sizeof(d.adc_data) / sizeof(d.adc_data[0]); i++) d.adc_data[i] = 0;
     for (int k = 0; k < p_; k++) {
@@ -309,6 +325,9 @@ class Bench {
   double phase_ = 0.0;
   int code_ = 0;
   double phase_error_ = 0.0;
+  int64_t fix_from_ = INT64_MAX;
+  double fix_start_ = 0.0;
+  double fix_delta_ = 0.0;
   std::vector<int> word_;
   std::map<int64_t, int64_t> offset_;
 };
@@ -627,6 +646,7 @@ int run(VerilatedContext* ctx, const Options& o) {
       }
       if (now == first_marker_out + o.step_after) {
         bench.set_frequency(o.ppm + o.step_ppm);
+        if (o.step_fix_word >= 0) bench.fix_step_from(o.step_fix_word, o.step_ppm * 1e-6);
         step_beat = now;
         step_base = step_base_sum / static_cast<double>(step_base_count);
         std::printf("frequency step of %+.0f ppm to %+.0f ppm after beat %lld, mean phase %+.4f UI\n",
@@ -776,10 +796,10 @@ int run(VerilatedContext* ctx, const Options& o) {
       (long long)markers_seen, (long long)aligned_beats, (long long)aligned_wrong,
       (long long)not_good, (long long)slips, rms, d.mse, d.failed);
   if (o.step) {
-    std::printf("RESULT step ppm=%+.0f peak_ui=%+.4f peak_beat=%lld quality_drops=%lld first_drop=%lld "
+    std::printf("RESULT step ppm=%+.0f fix_word=%lld peak_ui=%+.4f peak_beat=%lld quality_drops=%lld first_drop=%lld "
                 "not_good=%lld good_wrong=%lld detector_errors=%lld detector_errors_150=%lld errors_before=%lld "
                 "beats_before=%lld\n",
-                o.step_ppm, step_peak, (long long)step_peak_beat, (long long)step_drops,
+                o.step_ppm, (long long)o.step_fix_word, step_peak, (long long)step_peak_beat, (long long)step_drops,
                 (long long)step_first_drop, (long long)step_not_good, (long long)step_good_wrong,
                 (long long)step_det_errors, (long long)step_window_errors, (long long)base_det_errors,
                 (long long)base_beats);
