@@ -250,9 +250,9 @@ model:
 # plain make rather than $(MAKE), because make runs a line that names $(MAKE)
 # even under -n, and the flow would then lay the unit out for real.
 FLOW_MAKE := make
-PNR_UNITS ?= ajr_lane_mgr ajr_freq_share ajr_health ajr_marker ajr_cdr ajr_xbar ajr_csr \
-  ajr_adapt ajr_frontend ajr_deskew_lane ajr_eye_hist ajr_mlse_block ajr_mlse ajr_ffe ajr_slicer \
-  ajr_deskew_p32_l2 ajr_top_p32_l1
+
+# The layout check holds the list of units, so that make pnr lays out exactly the units it checks
+PNR_UNITS = $(shell python3 syn/check_layout.py --list)
 PNR_MACRO_UNITS := ajr_deskew_lane ajr_deskew_p32_l2 ajr_top_p32_l1
 PNR_DIR = $(abspath $(BUILD))/pnr
 
@@ -282,13 +282,19 @@ PNR_EQUIV_RSS_GB_ajr_top_p32_l1 ?= 16
 # rule finds it no partner, so that part ends with no answer.
 PNR_PLAIN_CLEARS := ajr_top_p32_l1
 
+# The check takes every unit of its list, whatever PNR_UNITS was set to, and fails on a unit with
+# no layout or with a report older than the stamp of this run.
 pnr: $(BUILD)/pnr/design.f
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@status=0; \
-	for unit in $(PNR_UNITS); do \
+	@units="$(PNR_UNITS)"; \
+	test -n "$$units" || { echo "pnr: the layout check lists no units"; exit 1; }; \
+	mkdir -p $(PNR_DIR); \
+	touch $(PNR_DIR)/start.stamp; \
+	status=0; \
+	for unit in $$units; do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
-	python3 syn/check_layout.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt || status=1; \
+	python3 syn/check_layout.py --since $(PNR_DIR)/start.stamp $(PNR_DIR) | tee $(PNR_DIR)/summary.txt || status=1; \
 	exit $$status
 
 # A unit laid out at a reduced size is a wrapper in syn/ that sets its
