@@ -3,11 +3,18 @@
 tools/synth_units.tcl:  tools/synth_table.py DIR OUT.rst [--signals LIST] UNIT...
 
 With --signals, also the table of the signals between units (DIR/signals.rst),
-one row for each row of LIST. Fails on a missing report or section, a line it
-cannot parse, a unit or signal of the list that has no figure, or a negative
-slack (before repair, by the layout estimate or on a signal's path)."""
+one row for each row of LIST. Run it from the folder that the paths of
+DIR/inputs.txt count from."""
+import hashlib
 import re
 import sys
+
+# Timing exceptions, each of which needs a comment above it that gives its reason
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay", "set_clock_groups",
+              "set_disable_timing")
+
+# Times of estimate.txt have three decimals and FLOW-040 gives whole picoseconds
+PERIOD_TOLERANCE = 1e-3
 
 
 def fail(message):
@@ -23,6 +30,77 @@ def read(path):
         fail(f"cannot read {path}: {error.strerror}")
 
 
+def digest(path):
+    sha = hashlib.sha256()
+    try:
+        with open(path, "rb") as handle:
+            for block in iter(lambda: handle.read(1 << 20), b""):
+                sha.update(block)
+    except OSError as error:
+        fail(f"cannot read {path}, which inputs.txt lists: {error.strerror}")
+    return sha.hexdigest()
+
+
+def stated_period(folder):
+    """Period of clk in the constraints of the run. Every file that inputs.txt lists must still have
+    its sum, since otherwise the figures are of another text."""
+    listed = []
+    for line in read(f"{folder}/inputs.txt"):
+        if line.startswith(("tool: ", "options: ")):
+            continue
+        match = re.fullmatch(r"([0-9a-f]{64}) [ *](.+)", line)
+        if not match:
+            fail(f"inputs.txt: unparsed line: {line}")
+        listed.append((match.group(1), match.group(2)))
+    changed = [path for checksum, path in listed if digest(path) != checksum]
+    if changed:
+        fail("changed since the run: " + " ".join(changed))
+
+    constraints = [path for _, path in listed if path.endswith(".sdc")]
+    if not constraints:
+        fail("inputs.txt lists no constraints")
+    periods = []
+    for path in constraints:
+        variables = {}
+        lines = re.sub(r"\\\n\s*", " ", "\n".join(read(path))).splitlines()
+        for number, line in enumerate(lines):
+            line = line.strip()
+            if match := re.fullmatch(r"set (\w+) (-?[\d.]+)", line):
+                variables[match.group(1)] = float(match.group(2))
+            elif line.startswith("create_clock"):
+                match = re.fullmatch(r"create_clock -name (\S+) -period (\$\w+|[\d.]+) .*", line)
+                if not match:
+                    fail(f"{path}: unparsed clock: {line}")
+                value = match.group(2)
+                if value.startswith("$") and value[1:] not in variables:
+                    fail(f"{path}: {value} is not set to a number before the clock")
+                if match.group(1) == "clk":
+                    periods.append(variables[value[1:]] if value.startswith("$") else float(value))
+            elif line.startswith(EXCEPTIONS):
+                before = lines[number - 1].strip() if number else ""
+                if not before.startswith("#") and not before.startswith(EXCEPTIONS):
+                    fail(f"{path}: timing exception without a reason above it: {line}")
+    if len(periods) != 1:
+        fail(f"the constraints create clk {len(periods)} times, not once")
+    return periods[0]
+
+
+def check_period(folder, period):
+    """The run must have timed at the stated period and not have built for a longer one"""
+    found = []
+    for line in read(f"{folder}/estimate.txt"):
+        if match := re.match(r"Module (\S+): period ([\d.]+)", line):
+            found.append((match.group(1), float(match.group(2))))
+    if not found:
+        fail("estimate.txt: no period")
+    for module, value in found:
+        if abs(value - period) > PERIOD_TOLERANCE:
+            fail(f"estimate.txt: {module} timed at {value:g} ps, not at the {period:g} ps of the constraints")
+    for line in read(f"{folder}/synth.log"):
+        if "[FLOW-042]" in line:
+            fail(f"synth.log: the clock was out of reach and synthesis aimed at a longer one: {line}")
+
+
 def main():
     if len(sys.argv) < 4:
         fail("usage: synth_table.py DIR OUT.rst [--signals LIST] UNIT...")
@@ -32,6 +110,10 @@ def main():
         if len(expected) < 3:
             fail("usage: synth_table.py DIR OUT.rst [--signals LIST] UNIT...")
         signal_list, expected = expected[1], expected[2:]
+
+    # Clock of the constraints
+    period = stated_period(folder)
+    check_period(folder, period)
 
     # Design figures
     known = {
@@ -65,11 +147,14 @@ def main():
     for line in read(f"{folder}/synth.log"):
         if "[FLOW-040]" not in line:
             continue
-        match = re.search(r"\[FLOW-040\] .*the clock of \d+ ps is (met|missed) (?:with|by) "
+        match = re.search(r"\[FLOW-040\] .*the clock of (\d+) ps is (met|missed) (?:with|by) "
                           r"(-?\d+) ps", line)
         if not match:
             fail(f"synth.log: unparsed layout estimate: {line}")
-        estimate = int(match.group(2)) * (1 if match.group(1) == "met" else -1)
+        if abs(int(match.group(1)) - period) > 0.5 + PERIOD_TOLERANCE:
+            fail(f"synth.log: layout estimate at a clock of {match.group(1)} ps, not at the {period:g} ps "
+                 "of the constraints")
+        estimate = int(match.group(3)) * (1 if match.group(2) == "met" else -1)
     if estimate is None:
         fail("synth.log: no layout estimate (FLOW-040)")
 
