@@ -632,13 +632,9 @@ module ajr_cdr #(
     end
   end
 
-  // Registered detector for the integrator and the lock filter, with the gain error taken out.
-  // The integral term is shifted here, from the setting as it enters, because the integrator's
-  // own stage has no room for the shifter. It is the same term as a shift of the registered and
-  // limited detector by the registered setting.
+  // Registered detector for the integrator and the lock filter, with the gain error taken out
   logic signed [PD_W:0] pd_hold;
   logic signed [PD_W:0] pd_hold_next;
-  logic signed [KI_W-1:0] ki_term;
   logic [COUNT_W-1:0] big_hold;
   logic pd_hold_valid;
 
@@ -673,12 +669,10 @@ module ajr_cdr #(
     if (!rst_n) begin
       pd_hold_valid <= 1'b0;
       pd_hold <= '0;
-      ki_term <= '0;
       big_hold <= '0;
     end else begin
       pd_hold_valid <= pd_valid && tracking && track_now;
       pd_hold <= pd_hold_next;
-      ki_term <= (KI_W'(pd_integ) <<< KI_LEFT) >>> ki_shift;
       big_hold <= big_count;
     end
   end
@@ -788,6 +782,23 @@ module ajr_cdr #(
     end
   end
 
+  // Integral term. It is shifted here, from the setting as it enters, because the integrator's
+  // own stage has no room for the shifter, and it is loaded as zero in a beat that the integrator
+  // does not take it, so that the integrator's sum starts from registers alone. It is the same
+  // term as a shift of the registered and limited detector by the registered setting, gated by
+  // the registered detector valid and acquisition state.
+  logic signed [KI_W-1:0] ki_term;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ki_term <= '0;
+    end else if (pd_valid && tracking && track_now && acq_next == ACQ_TRACK) begin
+      ki_term <= (KI_W'(pd_integ) <<< KI_LEFT) >>> ki_shift;
+    end else begin
+      ki_term <= '0;
+    end
+  end
+
   // Integrator. The transfer comes from the frequency unit late in the beat, but it is never
   // larger than TRANSFER_LIMIT, so the sum of the registers is formed first and the transfer
   // only enters the low bits. The upper bits select that sum's upper part, one more or one less,
@@ -820,12 +831,7 @@ module ajr_cdr #(
   logic integ_over;
   logic integ_under;
 
-  always_comb begin
-    partial = INTEG_SUM_W'(integrator);
-    if (pd_hold_valid && acq == ACQ_TRACK) begin
-      partial = partial + INTEG_SUM_W'(ki_term);
-    end
-  end
+  assign partial = INTEG_SUM_W'(integrator) + INTEG_SUM_W'(ki_term);
 
   assign transfer_used = tracking ? transfer : '0;
 
