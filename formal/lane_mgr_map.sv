@@ -81,6 +81,7 @@ module lane_mgr_map #(
       .held              (held),
       .hold_failed       (hold_failed),
       .hunt_restart      (hunt_restart),
+      .hunt_restart_next (),
       .hunt_id           (hunt_id),
       .hunt_id_valid     (hunt_id_valid),
       .repair_event      (repair_event),

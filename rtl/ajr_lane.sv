@@ -42,7 +42,7 @@ module ajr_lane #(
     // Lane manager
     input logic                          mapped,
     input logic                          hold_failed,
-    input logic                          hunt_restart,
+    input logic                          hunt_restart_next,
     input logic [ajr_pkg::LANE_ID_W-1:0] hunt_id,
     input logic                          hunt_id_valid,
 
@@ -415,7 +415,19 @@ module ajr_lane #(
   );
 
   // Marker lock and alignment
+  // The lane manager hands over the next value of its hunt restart, which is registered here, so
+  // that only a register reads it past the lane's border. The register holds the lane manager's
+  // own bit of the same cycle.
   logic force_unlock;
+  logic hunt_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hunt_restart <= 1'b0;
+    end else begin
+      hunt_restart <= hunt_restart_next;
+    end
+  end
 
   // A quality drop that puts the lane in quality hold keeps the lock
   assign force_unlock = soft_reset || !signal_q || quality_restart || phase_alarm;
@@ -461,18 +473,6 @@ module ajr_lane #(
   assign good_now = lane_up && marker_lock && quality_ok && !quality_hold && !phase_alarm_held &&
       !hold_failed && position_confirmed;
 
-  // The status reads its own copy of the MSE. The monitor's register also feeds the monitor's
-  // threshold compare, and its path to the lane's border missed the layout estimate.
-  logic [MSE_W-1:0] mse_status;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mse_status <= '0;
-    end else begin
-      mse_status <= mse;
-    end
-  end
-
   // Status and counted events
   always_comb begin
     lane_stat = '0;
@@ -489,7 +489,7 @@ module ajr_lane #(
     lane_stat.swap_pending = swap_pending;
     lane_stat.shadow = shadow;
     lane_stat.active = banks[active_sel];
-    lane_stat.mse = mse_status;
+    lane_stat.mse = mse;
     lane_stat.phase_alarm = phase_alarm_held;
     lane_stat.quality_alarm = quality_alarm;
     lane_stat.acq_failed = acq_failed;

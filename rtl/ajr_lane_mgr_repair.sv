@@ -55,6 +55,7 @@ module ajr_lane_mgr_repair #(
     output logic       [          NUM_PHYS-1:0] reserved,
     output logic       [          NUM_PHYS-1:0] held,
     output logic       [          NUM_PHYS-1:0] hunt_restart,
+    output logic       [          NUM_PHYS-1:0] hunt_restart_next,
     output logic       [ajr_pkg::LANE_ID_W-1:0] hunt_id,
     output logic       [          NUM_PHYS-1:0] hunt_id_valid,
 
@@ -388,6 +389,17 @@ module ajr_lane_mgr_repair #(
 
   // Status and hunt control
 
+  always_comb begin
+    hunt_restart_next = release_held ? held : '0;
+    if (take_accept) begin
+      hunt_restart_next[spare_phys] = 1'b1;
+    end
+    // The partner may stop sending l on the old lane, so its lock is not trusted any longer
+    if (relocked) begin
+      hunt_restart_next[failed_phys] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding   <= 1'b0;
@@ -404,14 +416,9 @@ module ajr_lane_mgr_repair #(
       reserved     <= reserved_next;
       held         <= held_next;
       relock_wait  <= relock_wait_next;
-      hunt_restart <= release_held ? held : '0;
+      hunt_restart <= hunt_restart_next;
       if (take_accept) begin
-        hunt_restart[spare_phys] <= 1'b1;
-        hunt_id                  <= LANE_ID_W'(logical);
-      end
-      // The partner may stop sending l on the old lane, so its lock is not trusted any longer
-      if (relocked) begin
-        hunt_restart[failed_phys] <= 1'b1;
+        hunt_id <= LANE_ID_W'(logical);
       end
       hunt_id_valid <= '0;
       if (take_accept || (state == REPAIR_WAIT_LOCK && !relocked && !ended_held)) begin

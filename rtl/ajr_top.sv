@@ -110,7 +110,7 @@ module ajr_top #(
   logic [NUM_PHYS-1:0] lane_tracking;
   logic [NUM_PHYS-1:0] lane_healthy;
   logic [NUM_PHYS-1:0] lane_watch_armed;
-  logic [NUM_PHYS-1:0] hunt_restart;
+  logic [NUM_PHYS-1:0] hunt_restart_next;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] hunt_id;
   logic [NUM_PHYS-1:0] hunt_id_valid;
   logic [NUM_PHYS-1:0] beat_valid;
@@ -161,7 +161,7 @@ module ajr_top #(
         .watch_armed(lane_watch_armed[p]),
         .mapped(mapped[p]),
         .hold_failed(hold_failed[p]),
-        .hunt_restart(hunt_restart[p]),
+        .hunt_restart_next(hunt_restart_next[p]),
         .hunt_id(hunt_id[p]),
         .hunt_id_valid(hunt_id_valid[p]),
         .beat_valid(beat_valid[p]),
@@ -280,7 +280,11 @@ module ajr_top #(
       .reserved(reserved),
       .held(held),
       .hold_failed(hold_failed),
-      .hunt_restart(hunt_restart),
+      // The lanes register the next value at their entry
+      /* verilator lint_off PINCONNECTEMPTY */
+      .hunt_restart(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .hunt_restart_next(hunt_restart_next),
       .hunt_id(hunt_id),
       .hunt_id_valid(hunt_id_valid),
       .repair_event(repair_event),
@@ -404,15 +408,17 @@ module ajr_top #(
       .done(glob_stat.eye_done)
   );
 
-  // Good and failure flags of LANE_STATUS
+  // Good and failure flags of LANE_STATUS, and the MSE
   // These flags show the lane one cycle late, from registers here rather than in the lane. A
   // register in the lane that drove them straight across its border into the read data missed
   // synthesis's estimate of the border, which leaves such a register little of the beat. The
   // failure and its causes pass the same registers, so that each cause is set with the failure.
+  // The MSE register shows the health monitor's MSE one cycle late for the same reason.
   logic [NUM_PHYS-1:0] good_status;
   logic [NUM_PHYS-1:0] failed_status;
   logic [NUM_PHYS-1:0] acq_failed_status;
   logic [NUM_PHYS-1:0] quality_timeout_status;
+  logic [NUM_PHYS-1:0][MSE_W-1:0] mse_status;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -420,12 +426,14 @@ module ajr_top #(
       failed_status <= '0;
       acq_failed_status <= '0;
       quality_timeout_status <= '0;
+      mse_status <= '0;
     end else begin
       good_status <= good_now;
       for (int p = 0; p < int'(NUM_PHYS); p++) begin
         failed_status[p] <= lane_core_stat[p].failed;
         acq_failed_status[p] <= lane_core_stat[p].acq_failed;
         quality_timeout_status[p] <= lane_core_stat[p].quality_timeout;
+        mse_status[p] <= lane_core_stat[p].mse;
       end
     end
   end
@@ -446,6 +454,7 @@ module ajr_top #(
       lane_stat[p].failed = failed_status[p];
       lane_stat[p].acq_failed = acq_failed_status[p];
       lane_stat[p].quality_timeout = quality_timeout_status[p];
+      lane_stat[p].mse = mse_status[p];
       lane_stat[p].aligned = aligned[p];
       lane_stat[p].skew_error = skew_error[p];
       lane_stat[p].reserved = reserved[p] || held[p];

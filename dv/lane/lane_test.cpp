@@ -219,7 +219,7 @@ class Bench {
     d.quality_limit = o_.quality_limit;
     d.freq_share_en = o_.freq_share ? 1 : 0;
     d.freq_ctrl = kFreqCtrlReset;
-    d.hunt_restart = 0;
+    d.hunt_restart_next = 0;
     d.hunt_id = 0;
     d.hunt_id_valid = 0;
     std::printf("P %d, %d taps (%d pre), %+.0f ppm, SNR %.1f dB, AGC target %d\n", p_, taps_,

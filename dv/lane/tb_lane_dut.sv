@@ -40,7 +40,7 @@ module tb_lane_dut
     input logic [     31:0] freq_ctrl,
 
     // Lane manager
-    input logic                 hunt_restart,
+    input logic                 hunt_restart_next,
     input logic [LANE_ID_W-1:0] hunt_id,
     input logic                 hunt_id_valid,
 
@@ -164,7 +164,7 @@ module tb_lane_dut
       .healthy(healthy),
       .mapped(1'b1),
       .hold_failed(1'b0),
-      .hunt_restart(hunt_restart),
+      .hunt_restart_next(hunt_restart_next),
       .hunt_id(hunt_id),
       .hunt_id_valid(hunt_id_valid),
       .beat_valid(beat_valid),

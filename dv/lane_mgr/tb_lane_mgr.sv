@@ -42,6 +42,7 @@ module tb_lane_mgr #(
   logic [NUM_PHYS-1:0] held;
   logic [NUM_PHYS-1:0] hold_failed;
   logic [NUM_PHYS-1:0] hunt_restart;
+  logic [NUM_PHYS-1:0] hunt_restart_next;
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] hunt_id;
   logic [NUM_PHYS-1:0] hunt_id_valid;
   logic [NUM_PHYS-1:0] repair_event;
@@ -82,6 +83,7 @@ module tb_lane_mgr #(
       .held(held),
       .hold_failed(hold_failed),
       .hunt_restart(hunt_restart),
+      .hunt_restart_next(hunt_restart_next),
       .hunt_id(hunt_id),
       .hunt_id_valid(hunt_id_valid),
       .repair_event(repair_event),
@@ -886,6 +888,8 @@ module tb_lane_mgr #(
   logic [NUM_PHYS-1:0][LANE_ID_W-1:0] seen_hunt_id = '0;
   logic seen_take = '0;
   ajr_remap_req_t seen_req = '0;
+  logic [NUM_PHYS-1:0] seen_restart_next = '0;
+  bit seen_in_run = 0;
 
   // Every cycle runs once here, so the model is elaborated once however
   // many places wait for a beat
@@ -898,6 +902,12 @@ module tb_lane_mgr #(
       world_checks();
       port_checks();
     end
+    // The lanes register the next hunt restart themselves, so the port must show it a cycle later
+    if (seen_in_run && rst_n && hunt_restart != seen_restart_next)
+      fail($sformatf("hunt_restart %b, its next value a cycle before %b", hunt_restart,
+                     seen_restart_next));
+    seen_restart_next = hunt_restart_next;
+    seen_in_run = rst_n;
     seen_hunt_restart = hunt_restart;
     seen_hold = hold_failed;
     seen_hunt_valid = hunt_id_valid;
