@@ -5,8 +5,9 @@
 # seed= picks the draw (0 by default). The same inputs, options and seed give the same netlist
 # at any thread count, so a table compares only between runs whose inputs.txt match.
 # margins="FILE.." gives paths a margin that synthesis builds for and the reports leave out.
+# period_share=S builds for that share of the period (1 by default).
 
-array set opt {threads 1 dont_use {} keep {} stages {} seed 0 margins {}}
+array set opt {threads 1 dont_use {} keep {} stages {} seed 0 margins {} period_share {}}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -99,6 +100,17 @@ foreach row $margin_rows {
   set ends [margin_ends $row]
   set_path_margin [lindex $row 0] -to $ends
   puts "synth.tcl: margin [lindex $row 0] ps on [llength $ends] registers"
+}
+
+# period_share= builds for that share of the period, as the aim of the layout estimate. The
+# estimate's paths are then needed earlier by the rest, while its closing note, FLOW-040, and the
+# reports still count against the clock.
+if {$opt(period_share) ne ""} {
+  if {![string is double -strict $opt(period_share)] || $opt(period_share) <= 0 ||
+      $opt(period_share) > 1} {
+    error "synth.tcl: period_share= must be a share above 0 and at most 1: $opt(period_share)"
+  }
+  set_layout_estimate -figures [list aim $opt(period_share)]
 }
 
 if {$opt(stages) ne ""} {
