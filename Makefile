@@ -45,6 +45,13 @@ SYNTH_SEED ?= 0
 SYNTH_MARGINS ?= $(if $(filter $(DESIGN_TOP) ajr_lane,$(SYNTH_TOP)),syn/synth_margins.txt) \
   $(if $(filter $(DESIGN_TOP),$(SYNTH_TOP)),syn/synth_margins_top.txt)
 
+# Share of the period that the shipped top is built for. Synthesis trades any time that a path
+# has to spare for area, so the paths of the shipped top sat at zero in the layout estimate, the
+# margined ones too, and a register that drives a port of the lane into logic on the far side
+# sat below it. Built for 96% of the period, the lane keeps about 95 ps and the shared units
+# about 39 ps of the clock in the estimate. The reports still time against the clock.
+SYNTH_PERIOD_SHARE ?= $(if $(filter $(DESIGN_TOP),$(SYNTH_TOP)),0.96)
+
 # Three threads on the shared machine. The netlist does not depend on the count.
 SYNTH_THREADS ?= 3
 
@@ -188,13 +195,14 @@ synth: $(BUILD)/design.f
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
 	@{ echo "tool: $$($(SYNTH_VERSION))"; \
-	  echo "options: top=$(SYNTH_TOP) keep=$(SYNTH_KEEP) seed=$(SYNTH_SEED) script=$(SYNTH_SCRIPT)"; \
+	  echo "options: top=$(SYNTH_TOP) keep=$(SYNTH_KEEP) seed=$(SYNTH_SEED) script=$(SYNTH_SCRIPT)" \
+	    "period_share=$(SYNTH_PERIOD_SHARE)"; \
 	  sha256sum $$(grep -v '^-' $(BUILD)/design.f) $(SYNTH_SDC) syn/ajr_top.sdc $(SYNTH_SIGNALS) $(SYNTH_MARGINS) \
 	    $(SYNTH_SCRIPT) tools/synth.tcl $(SLOW_LIBS) $(MACRO_LIBS); } > $(SYNTH_DIR)/inputs.txt
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(SYNTH_TOP) files=$(BUILD)/design.f sdc=$(SYNTH_SDC) \
 	  out=$(SYNTH_DIR) threads=$(SYNTH_THREADS) seed=$(SYNTH_SEED) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
 	  dont_use="$(DONT_USE)" keep="$(SYNTH_KEEP)" paths=$(SYNTH_PATHS) signals=$(SYNTH_SIGNALS) \
-	  margins="$(strip $(SYNTH_MARGINS))" \
+	  margins="$(strip $(SYNTH_MARGINS))" $(if $(SYNTH_PERIOD_SHARE),period_share=$(SYNTH_PERIOD_SHARE)) \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@cat $(SYNTH_DIR)/results.txt
 	$(SYNTH_TABLE) $(SYNTH_DIR) $(SYNTH_DIR)/units.rst $(if $(SYNTH_SIGNALS),--signals $(SYNTH_SIGNALS)) \
