@@ -248,7 +248,8 @@ ajr_lane_mgr
   ``repair_timeout``, ``repair_release``, per lane status and
   ``lane_reset``, link-manager request ready and response.
   out: ``map_active``, ``lanes_active``, commit result, per lane
-  ``mapped``, ``hunt_restart``, ``hunt_id``, ``reserved``, ``held``,
+  ``mapped``, ``hunt_restart`` and its next value ``hunt_restart_next``,
+  ``hunt_id``, ``reserved``, ``held``,
   ``hold_failed``, ``repair_event``, repair status, ``rsp_dropped_count``,
   link-manager request and status, and ``irq_event`` with its causes.
 
@@ -283,7 +284,7 @@ integer part of the phase register), the marker unit's beat, tags,
 ``marker_id`` and events, the health monitor's ``mse``, ``quality_ok``,
 ``quality_alarm``, ``failed_event`` and ``acq_failed``, and the phase
 watch's outputs. Between the lanes and the shared units: every output of
-frequency sharing, the lane manager's ``hunt_restart``, ``hunt_id``,
+frequency sharing, the lane manager's ``hunt_id``,
 ``hunt_id_valid``, ``reserved``, ``held``, ``map_active`` and
 ``lanes_active``, the register block's ``glob_cfg`` and ``lane_cfg``, the
 crossbar's outputs and the eye histogram's outputs. ``transfer`` and the
@@ -391,6 +392,12 @@ Signal           From, logic           To               From      To
 ``swap_pending``                       status
 ``locked_next``  marker unit, next     phase watch,     40%       50%
                  lock state            health monitor
+``hunt_restart`` lane manager, next    lane (register   60%       30%
+(next value)     value of its hunt     at its entry)
+                 restart, from the
+                 release, the accepted
+                 response and the
+                 relock
 ``apb_rsp``,     register block,       block ports      as the    as the
 ``lm_status``    lane manager                           ports     ports
 ================ ===================== ================ ========= =========
@@ -400,7 +407,11 @@ and the lane's ``good_now`` into the deskew buffer crosses three units in
 one beat: the lane takes 10%, the lane manager 30%, the lane again 10% and
 the deskew buffer 40%, with 10% for the wires. The marker unit's
 ``locked_next`` counts its 40% from the edge, so it includes the 10% of
-``force_unlock`` ahead of it. ``healthy`` used to take the
+``force_unlock`` ahead of it. The lane manager's ``hunt_restart_next`` also
+counts from the edge, so its 60% includes the 1.0 ns input delay of the
+link manager's response. Each lane registers it where it enters, and that
+register holds the lane manager's ``hunt_restart`` of the same cycle, so
+only a register reads it past the lane's border. ``healthy`` used to take the
 ADC's valid straight from the block's port, and frequency sharing gated its
 ``transfer`` with the master's health in the same beat, so one path ran from
 the ADC port through a lane, frequency sharing and every lane's integrator.

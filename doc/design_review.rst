@@ -9,7 +9,7 @@ R14 and R15 are design changes made once the timing loop had been measured
 at the operating SNR and at the slow corner. The strict top-level runs, in
 which no shifted beat may leave unflagged, added H1 to H5 (lane events and
 the health monitor), and the timing closure of the shipped build added T1
-to T23. C1 is a change of clock recovery made after its S-curve and its late
+to T24. C1 is a change of clock recovery made after its S-curve and its late
 inputs had been measured, and D1 to D3 widen the detector's stable range
 and let the loop ride the quarter-UI phase step of case V18. H6 comes from
 the phase-step run at the operating SNR and T11 from the layout estimate of
@@ -1390,3 +1390,42 @@ so.
        before repair and its signal row at -104 ps. A higher synthesis
        effort moved the border paths of a 2 + 1 build by less than 2 ps.
      - ``make synth``, ``make synth-repeat``. Open
+   * - T24
+     - ``make synth`` of the shipped build on 5284da4 failed before repair
+       in clock recovery, by 16.4 ps at ``integrator[12]``. The path ran
+       from ``pd_hold_valid`` (10 loads, then an OR2 of 32 loads that gated
+       ``ki_term``) through a ripple chain of about 35 full adders, which
+       synthesis built because the estimate allowed it, into the
+       saturation compare. The layout estimate missed by 23 ps from the
+       lane's ``mse_status`` into ``lane_stat``, by 3.4 ps from the lane
+       manager's ``hunt_restart`` into the lane, and by 0.35 ps on ``pd``
+       into ``phase``, a path that carries its 350 ps margin in the
+       estimate.
+     - Low
+     - The integral term is registered as zero in every beat that the
+       integrator does not add it, so the integrator's sum starts from two
+       registers, and the integrator gets a margin of 150 ps, as ``drift``
+       has. The MSE of the lane's status passes a register in the top in
+       place of the lane's copy, loaded in the same beat. The lane manager
+       hands out the next value of ``hunt_restart``, and each lane
+       registers it where it enters, so the lane's register holds the
+       lane manager's bit of the same cycle. ``make synth`` builds the
+       shipped top for 96% of the period. With the first three changes and
+       98%, the estimate missed by 15 ps from the marker unit's ``lane_id``
+       into ``lane_stat`` (``MARKER_ID``), whose register also drives the
+       lane's ``marker_id`` port into the crossbar. That is a register of
+       the lane into logic past the border, as in case T23.
+     - ``cdr_*``, ``lane_mgr*`` (which now checks that ``hunt_restart``
+       follows ``hunt_restart_next`` by one cycle), ``lane_*``,
+       ``timing_*``, ``top_*``. ``make synth`` passes with 17,027,729
+       cells, the estimate at +26 ps and the worst slack before repair at
+       +13 ps (clock recovery's ``drift``), with the integrator at +69 ps.
+       Open: the border paths pass by the time that the shorter aim leaves
+       in the lane (95 ps), not by their structure. Each register of the
+       lane that drives a port into logic past the border still reaches it
+       65 to 70 ps after the time that synthesis gives the port, and
+       synthesis does not know the slack of paths across the border at
+       this size. With ``SYNTH_SEED=1`` the same text meets the estimate
+       by 40 ps but the lane manager's ``keep`` misses by 96 ps before
+       repair, through nets of 20 to 38 loads that the timing before repair
+       does not buffer.

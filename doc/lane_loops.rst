@@ -445,7 +445,9 @@ integrator's own stage. F + Ip is one sum of registers.
 
 Three inputs come from other units late in the beat: ``transfer`` and
 ``freq`` from the frequency unit and ``common_step``. Each passes through
-one short sum. The integrator adds the registered integral term first, and
+one short sum. The integral term is registered as zero in every beat that
+the integrator does not take it (before the release, or without a detector
+beat), so the integrator adds two registers first, and
 ``transfer``, which the frequency unit never lets exceed 1/256 code
 (256 LSB), enters only the low ten bits. The carry out of those bits and
 the transfer's sign then pick the upper bits from the partial sum, the

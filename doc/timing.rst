@@ -80,8 +80,8 @@ Synthesis also builds a few paths for less than the clock. On the shipped
 top and the lane, ``make synth`` gives clock recovery's loop registers
 (``phase``, ``step`` and ``ki_term``) a margin of 350 ps, the registers of
 its sums of F (``base_run``, ``room_up_run`` and the others, with their
-start copies) 300 ps, and its ``drift`` and the timing branch's ``pd``
-150 ps (``syn/synth_margins.txt``). On the shipped top alone, the lane
+start copies) 300 ps, and its ``drift``, its ``integrator`` and the timing
+branch's ``pd`` 150 ps (``syn/synth_margins.txt``). On the shipped top alone, the lane
 manager's ``keep``, ``map`` and ``lanes_active`` get 200 ps
 (``syn/synth_margins_top.txt``). Synthesis trades any spare time on a path
 for area until its layout estimate just meets the clock, and on these paths
@@ -90,6 +90,14 @@ the estimate, so their slack before repair would land near or under zero.
 The margin is taken off again before the reports, so every slack before
 repair in the tables below is against the clock. The layout estimate keeps
 it, so it is pessimistic by up to the margin on those paths.
+
+On the shipped top, ``make synth`` also builds the whole design for 96% of
+the period (``SYNTH_PERIOD_SHARE``). The estimate's closing figure still
+counts against the clock, so each path keeps what the shorter aim left it,
+about 95 ps in the lane and 39 ps in the shared units (the run's
+``estimate.txt`` gives the figure of each module). Without it the margined
+paths sat at zero in the estimate, and a lane register that drives a port
+into logic on the far side sat below zero (next section).
 
 Signals between units follow the rule of the design chapter (section
 "Signals between units"): a signal leaves its unit from a register, or the
@@ -223,8 +231,8 @@ little more than its own delay, about 127 ps. The lane as built then reaches
 a heavily loaded port 20 to 30 ps later, because the register (the
 library's only flip-flop with an asynchronous reset, of the smallest
 drive) and one inverter drive the port's whole load. A copy of such a
-register with no other load does not help. The lane's ``mse_status`` has no
-other load and misses in the same way. Where the timing allows, we
+register with no other load does not help. The lane's copy of the MSE
+(``mse_status``) had no other load and missed in the same way. Where the timing allows, we
 therefore put the register past the border instead, so that nothing but a
 register reads the port on the far side.
 
@@ -236,6 +244,10 @@ towards the eye histogram, and by 2.5 ps from the lane manager's
 ``LANE_STATUS`` now come from registers in the top, loaded from the lane's
 ``good_now`` and status, and the eye histogram takes every lane's
 decisions through a register stage in the top, one beat late (case T19).
+The MSE of the lane's status now passes a register in the top in place of
+the lane's copy, and each lane registers the lane manager's next
+``hunt_restart`` where it enters, so both paths end at a register past the
+border in the same cycle as before (case T24).
 In the runs on e0f8088 and fffa291 none of the first three paths is among
 the estimate's four latest paths of its kind, so their slack is above the
 fourth's but not known. Synthesis reports no more than four paths of each
@@ -270,8 +282,9 @@ change and the test that covers it.
 * The lane registers its settings where they enter (``offset_setting``,
   ``trim_setting``, ``train_setting`` and the others) and the health
   thresholds (``mse_thresh_q`` to ``acq_timeout_q``, T4), so no path
-  starts at a setting with less than a full beat. The lane keeps its own
-  copy of the health monitor's ``mse`` for its status (T11).
+  starts at a setting with less than a full beat. The MSE of the lane's
+  status is read from a register in the top, loaded from the health
+  monitor's ``mse`` (T11, T24).
 * The front end's input stage is inside the timing loop's round trip, so
   it keeps a single beat. The offset is folded into a per-beat bias and the
   gain is recoded once per beat into six radix-4 digits, so each sample
@@ -286,8 +299,10 @@ change and the test that covers it.
   the detector to two carry-save rows that serve the clamp, the phase, the
   step and the integral path, registers its start values apart from its
   sums of F and writes the sums after the detector's tree as prefix adders
-  (T10). Its loop registers, its sums of F and its ``drift`` carry the
-  synthesis margins above (T10, T13).
+  (T10). The integral term is registered as zero in every beat that the
+  integrator does not take it, so the integrator's sum starts from
+  registers alone. Its loop registers, its sums of F, its ``drift`` and
+  its integrator carry the synthesis margins above (T10, T13, T24).
 * The timing branch splits its entry into a products stage and a values
   stage (T8). Its decision stage runs the chosen pulse model at every
   position and all three at eight positions, without a register inside,
