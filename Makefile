@@ -290,6 +290,16 @@ PNR_EQUIV_RSS_GB_ajr_top_p32_l1 ?= 16
 # rule finds it no partner, so that part ends with no answer.
 PNR_PLAIN_CLEARS := ajr_top_p32_l1
 
+# Modules that the one-lane top keeps in synthesis, with the ports of the text. Flat, synthesis
+# joined and removed registers across the units' borders (the histogram's copy of the decisions
+# against the timing branch's, clock recovery against frequency sharing), and the first part of
+# the proof found no answer in 7,200 s. Kept, each unit is proved alone and the glue with the
+# units as black boxes. The lane manager takes type parameters, which a black box can't, so it
+# stays in the glue's job.
+PNR_KEEP_ajr_top_p32_l1 := ajr_csr ajr_frontend ajr_ffe ajr_slicer ajr_adapt ajr_mlse ajr_cdr \
+  ajr_health ajr_phase_watch ajr_marker ajr_freq_share ajr_lane_mgr ajr_deskew ajr_xbar ajr_eye_hist
+PNR_EQUIV_UNITS_ajr_top_p32_l1 := $(filter-out ajr_lane_mgr,$(PNR_KEEP_ajr_top_p32_l1))
+
 # The check takes every unit of its list, whatever PNR_UNITS was set to, and fails on a unit with
 # no layout or with a report older than the stamp of this run.
 pnr: $(BUILD)/pnr/design.f
@@ -320,7 +330,7 @@ pnr-unit: $(BUILD)/pnr/design.f
 	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(PNR_UNIT) files=$(BUILD)/pnr/design.f sdc=$(SYNTH_SDC) \
 	  out=$(PNR_DIR)/$(PNR_UNIT)/synth threads=$(PNR_CORES) libs="$(SLOW_LIBS) $(MACRO_LIBS)" \
-	  dont_use="$(DONT_USE)" keep= stages=$(PNR_DIR)/$(PNR_UNIT)/stages \
+	  dont_use="$(DONT_USE)" keep="$(PNR_KEEP_$(PNR_UNIT))" stages=$(PNR_DIR)/$(PNR_UNIT)/stages \
 	  paths=$(if $(filter $(PNR_UNIT),$(PNR_NO_PATHS)),0,1) > $(PNR_DIR)/$(PNR_UNIT)/synth.log 2>&1
 	cd $(PNR_DIR)/$(PNR_UNIT) && MAKEFLAGS= $(FLOW_MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) PNR_SYN_DIR=$(abspath syn) \
@@ -331,6 +341,8 @@ pnr-unit: $(BUILD)/pnr/design.f
 	EQUIV_WALL_S=$(or $(PNR_EQUIV_WALL_$(PNR_UNIT)),$(PNR_EQUIV_WALL)) \
 	  EQUIV_RSS_GB=$(or $(PNR_EQUIV_RSS_GB_$(PNR_UNIT)),$(PNR_EQUIV_RSS_GB)) \
 	  EQUIV_PLAIN_CLEARS=$(if $(filter $(PNR_UNIT),$(PNR_PLAIN_CLEARS)),1,0) \
+	  EQUIV_THREADS=$(PNR_CORES) EQUIV_UNITS="$(PNR_EQUIV_UNITS_$(PNR_UNIT))" \
+	  EQUIV_SDC=$(SYNTH_SDC) EQUIV_DONT_USE="$(DONT_USE)" \
 	  $(EQUIV) $(PNR_UNIT) $(BUILD)/pnr/design.f $(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_UNIT).v \
 	  $(PNR_DIR)/$(PNR_UNIT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v \
 	  $(PNR_DIR)/$(PNR_UNIT)/stages $(PNR_DIR)/$(PNR_UNIT)/equiv $(SLOW_LIBS) $(MACRO_LIBS)

@@ -398,27 +398,35 @@ def check_unit(folder, unit, stated, since):
     row.update(check_constraints(base, unit, stated, problems))
 
     # Equivalence of the routed netlist, as the RTL against the synthesized netlist and that
-    # against the routed one. Both parts must be there and pass.
+    # against the routed one. Both parts must be there and pass. Where the first part is proved
+    # unit by unit, each of its jobs has a line of its own (synthesis/...), and each must pass.
     lines = read_lines(f"{folder}/{unit}/equiv/verdict.txt", problems)
     exits = {}
     for line in lines or []:
         match = re.fullmatch(r"equivalence (\S+) (\S+) exit (\d+) (.*)", line)
-        if not match or match.group(1) != unit or match.group(2) not in EQUIVALENCE_PARTS:
+        part = match.group(2) if match else None
+        if (not match or match.group(1) != unit
+                or not (part in EQUIVALENCE_PARTS or re.fullmatch(r"synthesis(?:/\w+)+", part))):
             problems.append(f"unparsed line in verdict.txt: {line}")
             continue
-        exits[match.group(2)] = match.group(3)
-        if "clears by form" in match.group(4):
+        if part in exits:
+            problems.append(f"two verdicts of {part} in verdict.txt")
+        exits[part] = match.group(3)
+        if part == "synthesis" and "clears by form" in match.group(4):
             row["clears"] = "by form"
         if effort := re.search(r", (\d+) s ([\d.]+) GB$", match.group(4)):
-            row["proof"].append(f"{match.group(2)} {effort.group(1)} s {effort.group(2)} GB")
+            row["proof"].append(f"{part} {effort.group(1)} s {effort.group(2)} GB")
     for part in EQUIVALENCE_PARTS:
         if part not in exits:
             problems.append(f"no verdict of the {part} part of the equivalence")
         elif exits[part] != "0":
             problems.append(f"equivalence of the {part} part not proved (exit {exits[part]})")
+    for part in sorted(part for part in exits if part not in EQUIVALENCE_PARTS):
+        if exits[part] != "0":
+            problems.append(f"equivalence of {part} not proved (exit {exits[part]})")
     if lines is None:
         row["equiv"] = "missing"
-    elif all(exits.get(part) == "0" for part in EQUIVALENCE_PARTS):
+    elif all(exits.get(part) == "0" for part in EQUIVALENCE_PARTS) and set(exits.values()) == {"0"}:
         row["equiv"] = "proved" + (", clears by form" if row.get("clears") else "")
     else:
         row["equiv"] = " ".join(f"{part} {'exit ' + exits[part] if part in exits else 'missing'}"
