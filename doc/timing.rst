@@ -152,51 +152,47 @@ of its own (``healthy``, ``good_now`` and the other signals with shares in
 the design chapter) is covered by the rows of the registers it is formed
 from, whose worst slack is a lower bound of the slack of its path.
 
-Every figure of ``make synth`` and ``make synth-repeat`` in this section
-was measured before the clock uncertainty of section Constraints was
-added, and neither target has been run with it. Synthesis reads the
-uncertainty too, so the slack of every path before repair and by the
-estimate is now 21.2 ps lower for the same netlist, and the netlist itself
-will be drawn anew.
+``make synth`` ran on dfe96cd, whose sources are those of the design as it
+stands, with the clock uncertainty, in a fresh clone on three threads: 786 s of CPU time by
+synthesis's count and 16.9 minutes from start to table, at a peak of
+10.8 GB. The design comes to 17,027,729 cells, 1,801,118 of them registers.
+Every unit meets the clock before repair, clock recovery by the smallest
+margin (+13 ps at ``drift``), and so does every one of the 48 rows of the
+signals between units, the worst by 17 ps (clock recovery's ``step``
+across the lane's border). The layout estimate meets the clock by 26 ps,
+with its latest path from the marker unit's ``lane_id`` into the lane's
+status port, so the target passes. The same text with ``SYNTH_SEED=1``
+met the estimate by 40 ps but put the lane manager's ``keep`` at -96 ps
+before repair (case T24), so the pass holds for the default draw and not
+for every draw. ``make synth-repeat`` was last run on 43ba981, before the
+uncertainty: both runs gave the same record of inputs, netlist, unit table
+and signal table, 321 s of CPU time each.
 
-``make synth-repeat`` ran on 43ba981 on three threads. The first run took
-321 s of CPU time (synthesis's own count) at a peak of 10.8 GB by
-synthesis's count, and the second 321 s at 10.6 GB, 13.5 minutes for both.
-Both runs had the same record of inputs and gave the same netlist, unit
-table and signal table. The design comes to 16,793,500 cells, 1,800,201 of
-them registers (20,678,900 and 1,976,043 on fffa291, before the timing
-branch of case T22). Every unit meets the clock before repair, clock
-recovery by the smallest margin (+23 ps), and so does every one of the 47
-rows of the signals between units, the worst by 24 ps (clock recovery's
-``step`` across the lane's border). The target fails on the layout estimate
-alone, at -55 ps, on the path from clock recovery's ``tracking`` out of the
-lane (next section).
-
-==================== ========== ================================================================================
+==================== ========== =================================================================================
 Unit                 Slack (ps) End point
-==================== ========== ================================================================================
-(top)                +1033      ``good_status[3]$_DFF_PN0_/D``
-u_csr                +1154      ``u_csr.decode_q[0]$_DFFE_PN0P_/D``
-u_deskew             +312       ``u_deskew.g_lane[0].u_lane.state[0]$_DFFE_PN0P_/D``
-u_eye_hist           +1180      ``u_eye_hist.hits[16]$_DFF_P_/D``
-u_freq_share         +796       ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
-u_lane               +1982      ``g_lane[0].u_lane/signal_q$_DFF_PN0_/D``
-u_lane/u_adapt       +478       ``g_lane[1].u_lane/u_adapt.tap_acc[11][2]$_DFFE_PN0P_/D``
-u_lane/u_cdr         +23        ``g_lane[0].u_lane/u_cdr.drift[1]$_DFF_PN0_/D``
-u_lane/u_ffe         +784       ``g_lane[0].u_lane/u_ffe.products[1646]$_DFF_P_/D``
-u_lane/u_frontend    +462       ``g_lane[0].u_lane/u_frontend.fe_data[1146]$_DFF_P_/D``
-u_lane/u_health      +347       ``g_lane[0].u_lane/u_health.limit[28]$_DFF_PN1_/D``
-u_lane/u_marker      +565       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
-u_lane/u_mlse        +518       ``g_lane[0].u_lane/u_mlse.g_block[1].u_block.g_step[18].branch_q[70]$_DFF_P_/D``
-u_lane/u_phase_watch +785       ``g_lane[2].u_lane/u_phase_watch.diff[1]$_DFF_PN0_/D``
-u_lane/u_slicer      +136       ``g_lane[0].u_lane/u_slicer.pd[1218]$_DFF_P_/D``
-u_lane_mgr           +174       ``u_lane_mgr.u_repair.keep[0]$_DFF_PN0_/D``
-u_reset_sync         +2869      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
-u_xbar               +303       ``u_xbar.m_axis_tdata[1282]$_DFF_PN0_/D``
-==================== ========== ================================================================================
+==================== ========== =================================================================================
+(top)                +1115      ``good_status[8]$_DFF_PN0_/D``
+u_csr                +1198      ``u_csr.lane_regs[1666]$_DFFE_PN0P_/D``
+u_deskew             +492       ``u_deskew.g_lane[8].u_lane.state[0]$_DFFE_PN0P_/D``
+u_eye_hist           +1143      ``u_eye_hist.hits[226]$_DFF_P_/D``
+u_freq_share         +693       ``u_freq_share.lane_transfer[9]$_DFF_PN0_/D``
+u_lane               +1515      ``g_lane[0].u_lane/hunt_restart$_DFF_PN0_/D``
+u_lane/u_adapt       +427       ``g_lane[0].u_lane/u_adapt.tap_acc[4][21]$_DFFE_PN0P_/D``
+u_lane/u_cdr         +13        ``g_lane[0].u_lane/u_cdr.drift[29]$_DFF_PN0_/D``
+u_lane/u_ffe         +408       ``g_lane[0].u_lane/u_ffe.products[19950]$_DFF_P_/D``
+u_lane/u_frontend    +416       ``g_lane[0].u_lane/u_frontend.fe_data[1172]$_DFF_P_/D``
+u_lane/u_health      +464       ``g_lane[0].u_lane/u_health.limit[27]$_DFF_PN1_/D``
+u_lane/u_marker      +689       ``g_lane[0].u_lane/u_marker.out_marker_good$_DFF_PN0_/D``
+u_lane/u_mlse        +544       ``g_lane[0].u_lane/u_mlse.g_block[8].u_block.g_step[13].branch_q[154]$_DFF_P_/D``
+u_lane/u_phase_watch +998       ``g_lane[0].u_lane/u_phase_watch.diff[0]$_DFF_PN0_/D``
+u_lane/u_slicer      +115       ``g_lane[0].u_lane/u_slicer.offset_new[116]$_DFF_P_/D``
+u_lane_mgr           +151       ``u_lane_mgr.u_repair.keep[6]$_DFF_PN0_/D``
+u_reset_sync         +2848      ``u_reset_sync.sync_q[1]$_DFF_PN0_/D``
+u_xbar               +412       ``u_xbar.m_axis_tdata[1940]$_DFF_PN0_/D``
+==================== ========== =================================================================================
 
-The timing branch of case T22 meets the clock before repair by 136 ps here
-(+68 ps for the branch before it on fffa291). Alone at P = 160, with
+The timing branch of case T22 meets the clock before repair by 115 ps here
+(+136 ps on 43ba981, +68 ps for the branch before it on fffa291). Alone at P = 160, with
 ``SYNTH_MARGINS`` set to ``syn/synth_margins_slicer.txt``, which gives
 ``pd`` the shipped build's 150 ps, it met by 13 ps at ``pd`` and by 51 ps
 in its products stage, on d2ce09b. The run took 1.8 minutes on three
@@ -213,13 +209,12 @@ synthesis step of ``make pnr-unit``     499,577   33,889
 The branch before it came to 944,712 cells and 47,906 registers in the
 synthesis step of ``make pnr-unit``. The worst path alone runs from a
 decision copy of the values into the error fields of ``pd``. Clock
-recovery, whose text did not change, fell from +109 ps on fffa291 to
-+23 ps in this draw, which lies inside the spread that the reading notes
-above give.
+recovery fell from +109 ps on fffa291 to +23 ps on 43ba981 with the same
+text, which lies inside the spread that the reading notes above give.
 
 Among the signals between units the worst are clock recovery's ``step``
-(+24 ps), ``pd`` across the lane's border (+126 ps) and the lane manager's
-outputs (``lane_mgr_out``, +174 ps).
+(+17 ps), the lane manager's outputs (``lane_mgr_out``, +151 ps) and ``pd``
+across the lane's border (+219 ps).
 
 Paths across the lane's border
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -270,6 +265,14 @@ the estimate then missed by 34.6 ps at the marker unit's ``beat_marker``
 into the deskew buffer and the lane manager fell to -133 ps before repair,
 so that change was not kept. A higher synthesis effort moved the border
 paths of a 2 + 1 build by less than 2 ps.
+
+With the shipped top built for 96% of the period, the run on dfe96cd left
+the estimate's four latest border paths 65 to 69 ps short of the aim and
+26 to 30 ps inside the clock: the marker unit's ``lane_id`` into the
+lane's status port (``MARKER_ID``) and the lane's own ``lane_reset`` out
+of the lane. Those registers still drive logic past the border, so these
+paths pass by the time that the shorter aim leaves the lane (95 ps), not
+by their structure (case T24).
 
 How the design meets the clock
 ------------------------------
@@ -345,18 +348,22 @@ the flow nor its settings limit the size of a layout. The limit is the
 memory, disk and time of the machine that runs it. We lay out one unit at
 a time, on four threads.
 
-Every unit is laid out at its shipped size, and the FFE and the timing
-branch also at a reduced size, except the whole deskew buffer. With its
-shared aligner it is laid out at the size of the two-lane build
+The layout check (``syn/check_layout.py``) holds the list of units and the
+size each is laid out at, and ``make pnr`` takes its list from there, so
+it lays out exactly the units that it checks. Every unit of the lane and
+every shared unit is laid out alone at its shipped size, and the FFE and
+the timing branch also at a reduced size, except the whole deskew buffer.
+With its shared aligner it is laid out at the size of the two-lane build
 (``ajr_deskew_p32_l2``, nine macros). The shipped one holds nine deskew
 lanes of about 8,800 cells and 11 macros each, and the deskew lane is laid
 out alone at its shipped size. The detector is laid out whole
 (``ajr_mlse``) and as one of its ten identical sliding blocks
-(``ajr_mlse_block``), which takes two minutes where the whole detector
-takes a quarter of an hour and 15 GB. The one-lane top at P = 32
-(``ajr_top_p32_l1``, the build that ``make gates`` runs) is laid out whole,
-so that the paths between its units are timed after routing. The shipped
-build (20.7 million cells in synthesis) and one lane alone have no layout.
+(``ajr_mlse_block``). The one-lane top at P = 32 (``ajr_top_p32_l1``, the
+build that ``make gates`` runs) is laid out whole, so that the paths
+between its units are timed after routing, and it holds the two units that
+have no layout of their own: the reset synchronizer (two registers) and
+the lane's own logic around its units. The shipped build (17.0 million
+cells in synthesis) and one lane alone at P = 160 have no layout.
 
 The deskew lane carries the SRAM macros of the deskew buffer (eleven
 fakeram7 128 x 64 macros at P = 160), which the flow places with a halo of
@@ -416,86 +423,60 @@ the peak of the run (15.0 GB).
 One-lane top
 ~~~~~~~~~~~~
 
-``make pnr-unit PNR_UNIT=ajr_top_p32_l1`` synthesizes the one-lane top
-whole and lays it out in one piece, with its six deskew macros. Its ports
-are the block's ports, so they keep the minimum delays of the interface
+``make pnr-unit PNR_UNIT=ajr_top_p32_l1`` synthesizes the one-lane top and
+lays it out in one piece, with its six deskew macros. Synthesis keeps each
+unit that the top places as a module of its own, with the ports of the
+text (``PNR_KEEP_ajr_top_p32_l1`` in the Makefile), and the flow flattens
+the netlist for placement. Synthesized flat, the top had joined and
+removed registers across the units' borders (the eye histogram's copy of
+the decisions against the timing branch's, clock recovery's against
+frequency sharing's), and the first part of its proof gave no answer in
+any of six runs, the last after 7,111 s of its 7,200 s budget. Kept apart,
+each unit is proved on its own (section Equivalence). The top's ports are
+the block's ports, so they keep the minimum delays of the interface
 chapter, from the ideal edge. Its placement is not timing-driven, as for
-the whole detector, and the first part of its proof may take 7,200 s and
-16 GB (``PNR_EQUIV_WALL`` and ``PNR_EQUIV_RSS_GB`` in the Makefile). The
-flow reads the same ``syn/config.mk`` as the units, at the utilization of
-a unit with macros (30%).
+the whole detector, and it reads the same ``syn/config.mk`` as the units,
+at the utilization of a unit with macros (30%).
 
-The run below was made on the RTL of b2863a5 with the clock uncertainty of
-section Constraints, by ``make pnr-unit PNR_UNIT=ajr_top_p32_l1
-PNR_CORES=4 PNR_EQUIV_WALL_ajr_top_p32_l1=1500``, and checked by
-``syn/check_layout.py``. The top came to 887,422 cells with 98,434
-registers in synthesis, which timed it at -17.0 ps before repair, and to
-1,015,586 cells after layout. The worst setup path at WC is the recovery
-check from the reset synchronizer's last stage into the detector.
+The run below is the one-lane top's row of ``make pnr`` on the design as
+it stands, on four threads. Synthesis times the top at -85.8 ps before
+repair, and the layout meets setup and hold at both corners, but the
+first part of the proof fails on one job, so the layout check fails on
+the top and ``make pnr`` fails. The box-pin check, the glue and both jobs
+of thirteen units passed. Clock recovery's first job (its RTL against its
+own synthesis) passed in 9 s, but its second (that synthesis against its
+module in the top, register by register) ended with no answer after 12 s
+on unmatched registers: synthesized alone, clock recovery had merged one
+bit of ``idle_down`` and tied seven bits of ``idle_up`` and ``idle_down``
+to constants, which its module in the top keeps. A run of that job by
+hand in mode replace, where registers need no partner, gave no answer in
+its 900 s. In a run of the same scripts on 5284da4, before the integral
+term was registered apart, every job passed (1,290 s at 3.9 GB).
 
 =============================== ===========================================
 Figure                          Value
 =============================== ===========================================
-Setup slack, WC / BC            +184.1 ps / +1,167.3 ps
-Hold slack, WC / BC             +25.4 ps / +7.7 ps
+Cells                           881,384 in synthesis (99,793 registers),
+                                988,858 after layout, six macros
+Setup slack, WC / BC            +198.0 ps / +1,199.8 ps
+Hold slack, WC / BC             +31.6 ps / +8.8 ps
 Unrouted nets, router DRC       0, 0
-Clock arrival at the registers  482 to 536 ps at WC, 289 to 330 ps at BC
-Hold buffers                    44,277 (33,466 after the clock tree and
-                                10,811 after global route)
-Flow                            21.9 minutes, peak 10.0 GB in the clock
-                                tree and routing stages
-Synthesis                       471 s of CPU time, peak 5.9 GB
-Proof, RTL to synthesis         no answer (exit 2): its wall budget of
-                                1,500 s ran out after 1,490 s at 7.6 GB,
-                                with 80,012 compare points undecided
-Proof, synthesis to layout      passed, in 37 s at 2.1 GB
-Whole run                       53 minutes from synthesis to the end of
-                                the proof, peak 10.5 GB
+Hold buffers                    40,555 (26,910 after the clock tree and
+                                13,645 after global route)
+Flow                            25.1 minutes, peak 9.8 GB
+Synthesis                       354 s of CPU time
+Proof, RTL to synthesis         not proved: 29 of its 30 jobs passed in
+                                1,367 s at a peak of 3.9 GB, and clock
+                                recovery's second job gave no answer
+Proof, synthesis to layout      passed, in 37 s at 1.7 GB
 =============================== ===========================================
 
-The same command on the RTL of bc2bb92, which adds the phase-excursion
-check, gave 1,008,799 cells after layout with 35,814 hold buffers, setup
-+346.5 ps and hold +34.6 ps at WC, +1,261.8 ps and +14.5 ps at BC, no
-unrouted net and no router DRC violation. Its proof from synthesis to layout
-passed in 27 s, and the proof from the RTL to synthesis again ended with no
-answer at its 1,500 s budget (1,501 s, 7.7 GB). On the same RTL the health
-monitor (9,317 cells, +426.0 / +19.8 ps at WC, +887.8 / +19.0 ps at BC),
-clock recovery (11,413 cells, +97.9 / +14.2 ps, +1,084.9 / +17.3 ps) and
-the register block (25,848 cells, +1,400.3 / +16.6 ps, +1,699.1 / +11.9 ps)
-were laid out with the uncertainty and proved in both parts.
-
-Two earlier runs of the first part of the proof, on the RTL of c15bba1,
-ended with no answer after 849 s at 7.6 GB and 1,965 s at 7.9 GB. Both
-named the second stage of the reset synchronizer
-(``u_top.u_reset_sync.sync_q[1]``) as a control register with no partner
-of its own in the reference. The cause is the checker's control rule, not
-the synchronizer. The synchronizer is kept under its own name in
-synthesis (the register record of the stages lists both stages as kept),
-and on small probes every register that drove a clear got the same
-verdict against the reference, a one-bit register at the top level
-included, and so did a synchronizer written bit by bit. The same netlist
-checked against itself passed. In mode replace no register of the
-reference is paired, and we take that to be why the rule finds no
-partner. The units pass because none of them has a register that drives
-a clear. The first
-part of the top's proof therefore checks its clears by their form
-(``PNR_PLAIN_CLEARS`` in the Makefile, section Equivalence).
-
-With that setting the proof no longer ends on the synchronizer, but it has
-not given an answer either. In the run above its search used up the
-1,500 s given on the command line, and the longest search so far, on
-5919f2c, was stopped after 2,858 s. So the proof from the RTL to the
-routed netlist has still not passed, and the layout check fails on the
-top. We do not know whether the search would end within the Makefile's
-7,200 s.
-
-The clock arrival comes from ``6_clock_latency.rpt``, which the flow's
-final hook writes. Every path between the units of the lane and the
-shared units is timed here after routing at both corners, at P = 32 and
-with one lane. The top's inputs count from the ideal edge while its tree
-reaches the registers 482 ps or more after it at WC, so a share of the
-hold buffers serves the port paths. We did not measure how the 44,277
-buffers divide between port paths and paths between registers.
+The top's inputs count from the ideal edge while its tree reaches the
+registers about 500 ps after it at WC, so a share of the hold buffers
+serves the port paths. We did not measure how they divide between port
+paths and paths between registers. The earlier flat top (1,008,799 cells
+after layout on bc2bb92) met the clock by +346.5 ps at WC, so keeping the
+units apart cost 148 ps of the top's setup slack.
 
 Equivalence
 ~~~~~~~~~~~
@@ -532,93 +513,91 @@ register that was no synchronizer, and the first part found the
 difference in a copy of a synthesized synchronizer whose second stage
 was fed from the tie cell, so it still catches a shortened synchronizer.
 
+Where synthesis keeps the units apart (the one-lane top), the first part
+is a set of jobs that together make its claim. The glue job proves the
+RTL of the top, with every kept unit a black box, against the netlist
+without the units' modules, so every wire between the units, the ports and
+the top's own registers is compared. A check of the netlist first finds
+every box's clock and reset pin on an input of the top or on a net that
+also clocks or clears a register of the glue, whose form the glue job
+checks. Each unit then has two jobs: its RTL, at the parameters with which
+the top places it, against a synthesis of the unit alone (mode replace,
+with that synthesis's stages as hints), and that netlist against the
+unit's module in the top's netlist register by register (mode strict). The
+lane manager takes type parameters, which a black box cannot carry, so it
+stays in the glue's job. All jobs share the part's wall budget, none may
+take more than 900 s, and the part passes only if every job does. The
+layout check reads every job's line and fails on any that did not pass.
+
 Results
 ~~~~~~~
 
-The check ``syn/check_layout.py`` holds the list of units and the size each
-is laid out at. For each unit it reads the per-corner slack and routing
-report that the flow's final hook writes, the router's DRC count and report,
-the port delays of the final constraints (``6_final.sdc``) and the verdicts
-of both parts of the equivalence proof. It fails on a missing report or
-section, an unparsed line, a negative setup or hold slack, an unrouted net,
-a DRC violation, a port without both a minimum and a maximum delay, a
-clock with no setup or hold uncertainty, or a part of the proof that did
-not pass. It also prints the flow's time and
-peak memory by stage, summed from the stage logs.
+For each unit of its list the layout check reads the per-corner slack and
+routing report that the flow's final hook writes, the router's DRC count
+and report, the extracted parasitics, the final constraints
+(``6_final.sdc``) and the verdict of every job of the equivalence proof.
+It fails on a unit of its list with no layout, a report older than the
+start of the ``make pnr`` run, a missing report or section, an unparsed
+line, a negative setup or hold slack at either corner, an unrouted net, a
+DRC violation, a clock period, clock uncertainty or port delay other than
+``syn/ajr_top.sdc`` states (a top with the interface's minimum delays, a
+unit with those counted from its reference register), a port without both
+a minimum and a maximum delay, a constraint of any other kind (a timing
+exception or a second clock), a clock that is not propagated, or a proof
+job that did not pass. It also prints the flow's time and peak memory by
+stage, summed from the stage logs.
 
-Four rows were laid out with the clock uncertainty of section
-Constraints (21.2 ps for setup and 5 ps for hold) on the RTL of b2863a5:
-the health monitor, the deskew lane and the two-lane deskew buffer, whose
-RTL changed, and frequency sharing, which served to check that the flow
-keeps the uncertainty (its RTL is the same in b2863a5). The rows with no
-uncertainty were measured before it was added, on the design of 5919f2c,
-or for the timing branch on d2ce09b, whose RTL differs from it only in
-that branch. They have not been laid out again, so they are not a
-sign-off against the clock of the interface specification.
-Each row is one ``make pnr-unit`` on four threads, in ps after extraction, with recovery
-and removal from ``rst_n`` counted with setup and hold. Each was checked
-by ``syn/check_layout.py``. Every row routed every net with no router DRC
-violation, gave every port both its minimum and its maximum delay and
-passed both parts of its proof. The flow's minutes are the sum of its
-stage times and leave out synthesis and the proof. The proof's figures are
-those of its first part, and the second took 15 s at 2.2 GB or less.
+Every row below comes from one plain ``make pnr`` in a fresh clone on
+four threads, started on fcc8e34, on the design as it stands, with the
+clock uncertainty. The disk of the machine filled while the FFE was in
+its floorplan, so that row was laid out again by ``make pnr-unit
+PNR_UNIT=ajr_ffe`` in the same folder while the run went on, and the
+layout check of the run took it as a report of the run. Before the
+two-lane deskew buffer started, the clone was brought to 4871803, which
+changes only how the one-lane top is synthesized and proved and how the
+check reads a verdict, so the earlier rows ran the same commands. Every
+row routed every net with no router DRC violation, kept the stated clock,
+uncertainty and port delays, and every row but the one-lane top passed
+every job of its proof (section "One-lane top"). Slacks are
+in ps after extraction, with recovery and removal from ``rst_n`` counted
+with setup and hold. The flow's minutes are the sum of its stage times and
+leave out synthesis and the proof. The proof's figures are those of its
+first part, and the second took 30 s at 1.9 GB or less.
 
-================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== ========= ===========
-Unit              Size                Synthesis Layout    Macros Hold    WC setup WC hold BC setup BC hold Flow  Peak Proof     Uncertainty
-                                      cells     cells            buffers                                   (min) (GB) (s, GB)
-================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== ========= ===========
-ajr_lane_mgr      shipped             3,037     3,930     0      2       +195.2   +15.9   +620.4   +21.8   0.1   0.4  1, 0.2    none
-ajr_marker        shipped             11,585    13,766    0      138     +671.2   +13.2   +847.0   +8.7    0.4   0.4  22, 0.7   none
-ajr_xbar          shipped             16,133    27,561    0      143     +1,306.9 +46.5   +1,674.7 +15.7   0.6   0.7  6, 0.9    none
-ajr_adapt         shipped             8,828     11,483    0      0       +938.8   +17.0   +1,516.6 +18.2   0.2   0.4  6, 0.6    none
-ajr_frontend      shipped             34,845    41,380    0      2       +866.8   +21.0   +1,471.4 +20.2   0.5   0.7  25, 1.4   none
-ajr_deskew_lane   shipped             3,139     6,720     11     257     +864.3   +27.5   +927.4   +15.3   0.4   0.4  2, 0.2    21.2 / 5
-ajr_eye_hist      shipped             12,716    30,606    0      131     +1,436.7 +21.4   +1,690.5 +16.0   0.5   1.2  6, 0.8    none
-ajr_mlse_block    shipped             103,377   112,801   0      449     +807.6   +33.1   +1,445.8 +19.0   1.0   1.6  17, 1.9   none
-ajr_mlse          shipped             987,490   1,060,243 0      4,585   +420.5   +23.7   +1,244.1 +16.5   8.8   10.1 211, 15.0 none
-ajr_ffe           shipped             267,051   314,106   0      859     +666.1   +19.1   +1,394.2 +16.3   3.8   4.8  86, 4.0   none
-ajr_deskew_p32_l2 2 + 1 lanes, P = 32 2,823     5,718     9      316     +1,477.3 +23.6   +1,734.0 +13.3   0.4   0.4  2, 0.2    21.2 / 5
-ajr_slicer        shipped             499,577   571,457   0      1,198   +709.2   +19.9   +1,419.7 +15.6   4.9   8.3  88, 6.4   none
-ajr_ffe_p32       P = 32, 8 taps      34,931    39,611    0      69      +772.2   +18.5   +1,426.0 +17.6   0.4   0.8  10, 1.1   none
-ajr_cdr           shipped             9,506     11,439    0      0       +78.0    +17.0   +1,088.4 +21.5   0.2   0.4  5, 0.6    none
-ajr_csr           shipped             11,731    26,511    0      99      +1,436.0 +32.3   +1,722.9 +16.6   0.3   0.9  2, 0.6    none
-ajr_freq_share    shipped             2,045     3,642     0      38      +1,167.9 +10.2   +1,612.2 +11.4   0.4   0.4  3, 0.2    21.2 / 5
-ajr_health        shipped             7,466     8,828     0      4       +396.1   +19.4   +895.9   +17.4   0.4   0.4  13, 0.5   21.2 / 5
-ajr_slicer_p16    P = 16, 8 taps      94,061    102,568   0      52      +681.3   +25.7   +1,417.6 +14.8   0.8   1.6  29, 2.7   none
-================= =================== ========= ========= ====== ======= ======== ======= ======== ======= ===== ==== ========= ===========
+================= =================== =============== ============ ====== ============ ======== ======= ======== ======= ========== ========= =============
+Unit              Size                Synthesis cells Layout cells Macros Hold buffers WC setup WC hold BC setup BC hold Flow (min) Peak (GB) Proof (s, GB)
+================= =================== =============== ============ ====== ============ ======== ======= ======== ======= ========== ========= =============
+ajr_lane_mgr      shipped             3,000           3,916        0      31           +243.3   +12.1   +639.6   +16.4   0.3        0.4       2, 0.2
+ajr_freq_share    shipped             2,045           3,642        0      38           +1167.9  +10.2   +1612.2  +11.4   0.3        0.4       2, 0.2
+ajr_health        shipped             7,779           9,317        0      6            +426.0   +19.8   +887.8   +19.0   0.6        0.4       12, 0.4
+ajr_marker        shipped             11,577          13,884       0      324          +580.5   +10.3   +795.8   +14.3   0.7        0.4       22, 0.5
+ajr_cdr           shipped             9,518           11,409       0      3            +88.1    +12.7   +1077.1  +16.7   0.5        0.4       14, 0.5
+ajr_phase_watch   shipped             191             315          0      0            +487.7   +15.5   +932.6   +18.2   0.3        0.4       1, 0.1
+ajr_xbar          shipped             16,125          27,356       0      123          +1341.3  +26.2   +1700.2  +10.7   1.5        0.7       10, 0.7
+ajr_csr           shipped             11,773          25,848       0      179          +1400.3  +16.6   +1699.1  +11.9   1.2        0.8       7, 0.5
+ajr_adapt         shipped             8,818           11,475       0      6            +909.9   +12.5   +1493.0  +15.5   0.5        0.4       15, 0.5
+ajr_frontend      shipped             34,821          40,945       0      1            +879.9   +13.6   +1473.0  +18.2   1.3        0.8       51, 1.1
+ajr_deskew_lane   shipped             3,139           6,720        11     257          +864.3   +27.5   +927.4   +15.3   0.6        0.4       3, 0.1
+ajr_eye_hist      shipped             12,713          30,902       0      457          +1398.1  +16.2   +1668.8  +13.4   2.2        1.2       17, 0.6
+ajr_mlse_block    shipped             103,392         112,705      0      374          +779.5   +16.3   +1424.2  +13.1   3.0        1.6       48, 1.8
+ajr_ffe           shipped             267,034         318,637      0      1314         +669.7   +17.9   +1375.5  +17.0   11.6       4.8       248, 4.0
+ajr_mlse          shipped             987,134         1,085,980    0      5241         +325.7   +27.4   +1148.9  +11.1   20.6       10.2      560, 13.3
+ajr_slicer        shipped             499,780         575,256      0      1161         +663.4   +16.1   +1379.4  +12.3   22.8       8.3       466, 6.3
+ajr_ffe_p32       P = 32, 8 taps      34,946          39,703       0      250          +611.6   +17.3   +1334.7  +15.8   1.4        0.8       36, 0.9
+ajr_slicer_p16    P = 16, 8 taps      94,076          103,417      0      143          +668.5   +24.3   +1384.4  +16.3   2.8        1.6       101, 2.3
+ajr_deskew_p32_l2 2 + 1 lanes, P = 32 2,823           5,718        9      316          +1477.3  +23.6   +1734.0  +13.3   0.5        0.4       2, 0.2
+ajr_top_p32_l1    1 + 1 lanes, P = 32 881,384         988,858      6      40,555       +198.0   +31.6   +1199.8  +8.8    25.1       9.8       1367, 3.9
+================= =================== =============== ============ ====== ============ ======== ======= ======== ======= ========== ========= =============
 
-The FFE synthesized alone times at -395.2 ps before repair (-288.1 ps
-at P = 32), on paths from its ADC word (``in_data``) into its product
-registers, because a unit alone takes the uniform 1.0 ns input delay on
-every port. Layout repairs these paths, and the FFE meets setup by 666.1
-ps at WC, but the figure before repair, which the shipped build's table
-asks of every unit, is not met by the FFE alone. In the shipped build its
-inputs come from the front end's registers, and the layout check does not
-read the figure before repair. The FFE's earlier row, 428,695 cells after
-layout from a netlist of the same 267,051 cells, was laid out with the
-minimum port delays from the ideal edge. We did not count its hold
-buffers.
-
-The timing branch of d2ce09b came to 499,577 cells and 33,889 registers
-in synthesis, which timed it at -69.2 ps before repair, and its layout
-took 8 minutes from synthesis to the end of the proof. The first part of
-its proof compared all 1,410 outputs in 88 s at 6.4 GB, and the second
-paired all 33,889 registers. The branch of a0fd7c1 (944,712 cells in
-synthesis, 1,108,856 after layout) had needed 19.1 GB for the first part.
-The whole detector's first part compared all 321 outputs in 211 s at
-15.0 GB, and its second paired all 127,092 registers in 15 s at 2.2 GB.
-
-The health monitor synthesized alone times at -25.6 ps before repair,
-against the period less the setup uncertainty, on a path from its
-threshold input ``closed_thresh`` into its ``limit`` register. As for the
-FFE, that input takes the uniform 1.0 ns input delay alone, and layout
-meets setup on it by 396.1 ps at WC.
-
-The reduced timing branch (``ajr_slicer_p16``) was laid out on 43ba981,
-with the timing branch of d2ce09b, after the other rows. No row needs the
-second hold repair after the clock tree (no log holds the resizer's
-warning that hold buffers pass 20% of the cells). The fourteen rows
-without uncertainty have not been laid out with it yet.
+No row needs the second hold repair after the clock tree (no log holds the
+resizer's warning that hold buffers pass 20% of the cells). Synthesized
+alone, the FFE times at -412.6 ps before repair (-191.5 ps at P = 32), the
+health monitor at -122.3 ps and the timing branch at -7.5 ps, on paths
+from ports, because a unit alone takes the uniform 1.0 ns input delay on
+every port. Layout repairs them, and in the shipped build's synthesis every
+unit meets the clock before repair (section "Shipped build"). The layout
+check does not read the figure before repair. The whole detector's first
+part of the proof sets the peak memory of ``make pnr`` (13.3 GB).
 
 Gate-level simulation
 ---------------------
@@ -689,13 +668,12 @@ top's netlist is not laid out.
 Known limits
 ------------
 
-* ``make synth`` of the shipped build fails on fffa291 on the layout
-  estimate alone (-21 ps), at paths across the lane's border (section
-  "Paths across the lane's border"). Every unit and every signal between
-  units meets the clock before repair, the worst unit by 68 ps (the timing
-  branch). Each change of the text moves the estimate's worst border paths
-  to other registers, so the paths of case T19 are not the last. A higher
-  synthesis effort, which synthesis suggests for this miss, was not tried.
+* ``make synth`` of the shipped build passes only for the default draw and
+  by small figures (clock recovery's ``drift`` +13 ps before repair, the
+  estimate +26 ps). Its border paths pass by the time that the shorter aim
+  leaves the lane, and ``SYNTH_SEED=1`` put the lane manager's ``keep`` at
+  -96 ps before repair (case T24), so a change of the text can fail the
+  target again.
 * The margins stay in the layout estimate, so the estimate is pessimistic
   by up to the margin on those paths. They are sized to the spread of the
   draws seen so far, and a new draw can still take a unit without a margin
@@ -711,27 +689,20 @@ Known limits
   the tree's skew (30 ps at WC in the crossbar, 79 ps in the one-lane top),
   and the reference register may sit anywhere in that spread. Only the
   layout of a whole block checks the paths between units.
-* The health monitor synthesized alone missed the clock at the closed-eye
-  limit when last run alone, on an earlier commit, because its thresholds
-  are then ports with the full input delay. In the lane they come from
-  registers, and ``make synth`` gives it +418 ps.
 * The only whole block laid out is the one-lane top at P = 32, so no
   layout covers the shipped build's paths between lanes and shared units
   at P = 160. The whole deskew buffer is laid out at the size of the
   two-lane build.
-* The one-lane top's routed netlist is proved equal to its synthesized
-  netlist, but the proof from its RTL to that netlist has not passed. Its
-  last run searched for 2,858 s without an answer and was stopped (see
-  "One-lane top"). Its flow left about 24 GB of databases in
-  ``build/pnr``, so ``make pnr`` needs that much free disk beside the
-  units.
+* ``make pnr`` fails on the first part of the one-lane top's proof, at
+  clock recovery's second job, which gave no answer (section "One-lane
+  top"). Every other job and every other check of every row passed.
+* ``make pnr`` took 9,655 s (2.7 hours) on four threads, and needs about 14 GB of
+  memory (the whole detector's proof) and 45 GB of disk beside the sources,
+  of which the one-lane top's flow takes about 24 GB.
 * The first part of the one-lane top's proof checks its clears by their
   form and not for pulses, and leaves their recovery and removal to the
-  layout's timing (section Equivalence).
-* The first part of the whole detector's proof peaks at 15.0 GB, with no
-  memory budget. That of the timing branch peaked at 19.1 GB on a0fd7c1
-  and at 6.4 GB on d2ce09b, so ``make pnr`` needs about 20 GB free with
-  the earlier branch.
+  layout's timing (section Equivalence). The lane manager's logic is
+  proved inside the top's glue job, not as a unit of its own there.
 * ``make gates`` was last run before the timing branch's pulse models and
   the lane's registered soft reset, and not on a0fd7c1. Its top-level netlist
   runs from x in four states only through reset, random ADC words and
