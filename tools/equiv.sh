@@ -84,14 +84,14 @@ write_job() {
   } >"$dir/job.yaml"
 }
 
-# Runs the job of DIR and prints its exit, verdict, time and peak memory
+# Runs the job of DIR and prints its exit, verdict, the words NOTE if given, time and peak memory
 run_job() {
-  local dir=$1 status=0 verdict effort
+  local dir=$1 note=${2:-} status=0 verdict effort
   (cd "$dir" && /usr/bin/time -o time.txt -f '%e %M' eqcheck --config job.yaml >eqcheck.log 2>&1) ||
     status=$?
   verdict=$(grep -o 'Verdict: [A-Z-]*' "$dir/eqcheck.log" | tail -1 || true)
   effort=$(awk 'END { if (NF == 2) printf "%.0f s %.1f GB", $1, $2 / 1024 / 1024 }' "$dir/time.txt" 2>/dev/null || true)
-  echo "exit $status ${verdict:-no verdict}${effort:+, $effort}"
+  echo "exit $status ${verdict:-no verdict}${note:+, $note}${effort:+, $effort}"
 }
 
 result=0
@@ -132,8 +132,8 @@ prove_whole() {
   cp "$synth_netlist" "$dir/in/net.v"
   cp -r "$stages" "$dir/in/st"
   write_job "$dir" "$top" "$top" replace "$wall" "${first_keys[@]}" "hints: ['in/st']"
-  line=$(run_job "$dir")
-  verdict "synthesis $line, clears $clears"
+  line=$(run_job "$dir" "clears $clears")
+  verdict "synthesis $line"
   [[ $line == "exit 0 "* ]] || result=1
 }
 
