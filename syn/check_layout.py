@@ -414,7 +414,7 @@ def check_unit(folder, unit, stated, since):
         exits[part] = match.group(3)
         if part == "synthesis" and "clears by form" in match.group(4):
             row["clears"] = "by form"
-        if effort := re.search(r", (\d+) s ([\d.]+) GB(?:,|$)", match.group(4)):
+        if effort := re.search(r", (\d+) s ([\d.]+) GB$", match.group(4)):
             row["proof"].append(f"{part} {effort.group(1)} s {effort.group(2)} GB")
     for part in EQUIVALENCE_PARTS:
         if part not in exits:
